@@ -1,0 +1,192 @@
+Microarchitecture
+=================
+
+The block is eight units under ``tn_top``, which holds only instances and
+wires. Binning runs tn_setup, tn_bin and tn_list. Rendering runs tn_walk,
+tn_rast, tn_order and tn_tile. tn_axi owns the registers, the frame sequencer
+and the AXI master that every unit reaches through a client port. Shared
+widths and field positions are in ``rtl/include/tn_defs.vh``, the register map
+in ``rtl/include/tn_regs.vh``.
+
+Signals are named after the unit that drives them (``su_`` setup, ``bn_`` bin,
+``ls_`` list, ``wk_`` walk, ``rs_`` rast, ``od_`` order, ``tl_`` tile, ``ax_``
+axi) followed by the receiving unit. Configuration outputs of tn_axi are
+named ``cfg_`` and are stable while ``STATUS.BUSY`` is set. Every stream
+between units is a valid/ready handshake: a transfer happens on a clock edge
+where both are high, valid never depends on ready, and payload holds while
+valid is high and ready low.
+
+Units
+-----
+
+=========  ===============================================================
+unit       job
+=========  ===============================================================
+tn_setup   packet decode, draw-state slots, three 18x18 multiplier lanes
+           under one static schedule, edge and depth planes, reciprocal,
+           cull, early tail-cache probe
+tn_bin     tile range of the bounding box, overlap test per tile at one
+           tile per clock, hierarchical stepping over large triangles
+tn_list    tile-table clear, record and chunk allocation, 32-line tail
+           cache, pending-append queue, run-length entries, write combining,
+           overflow reserve
+tn_walk    raster-order tile scheduler, table and chunk walk, record and
+           draw-state prefetch, bounds checks
+tn_rast    start values, 8x8 block traversal, quad coverage, sample depth,
+           early depth and stencil requests, early or late decision
+tn_order   tag pool, 128-entry ordered queue, scoreboard, late depth, blend
+tn_tile    color ping-pong, depth buffer, depth-port pipeline, writeback,
+           save and reload
+tn_axi     APB registers, frame sequencer, AXI4 master and client ports
+=========  ===============================================================
+
+Memory client ports
+-------------------
+
+Each client of the AXI master has a read port and, where it writes, a write
+port, with the AXI names less ID, size and burst (``ar_addr``, ``ar_len``,
+``r_data``, ``r_resp``, ``r_last``, ``aw_addr``, ``aw_len``, ``w_data``,
+``w_strb``, ``w_last``, ``b_resp``). A client keeps to the burst rules itself
+(at most 16 beats, no 4 KiB crossing, 16-byte aligned addresses). tn_axi
+arbitrates the address channels round robin, tags each burst with the client's
+ID and returns read data and write responses to the client in that client's
+order. A client may present write data before its address is accepted; tn_axi
+only passes the beats of a burst whose address it has granted, in grant order,
+so write data is never interleaved. Clients keep ``r_ready`` and ``b_ready``
+high unless they say otherwise below.
+
+Binning path
+------------
+
+tn_setup to tn_bin (``su_bin_*``) carries kind ``TRI`` with the finished
+512-bit primitive record and the draw-state slot of the triangle, or kind
+``EOF``. Setup sends triangles in packet order and only surviving ones.
+
+Draw states live in ``TN_NSLOT`` slots in tn_setup. A DRAW_STATE packet is
+written to a slot whose reference count is zero and which is not the current
+slot (setup stalls the stream when there is none), and ``su_slot_load`` pulses
+with its index. Setup counts one reference per triangle sent to tn_bin, and
+tn_list returns it with ``ls_slot_release`` when it has finished that
+triangle. tn_list reads slot contents through ``ls_slot_sel`` and
+``su_slot_state`` (combinational). tn_list writes a slot's draw-state record
+the first time a triangle of that slot is appended after the slot was loaded
+or after a pool reset, and keeps the slot's granule until then.
+
+``su_probe_*`` carries early probes: the tile indices of up to four tiles of
+the bounding box, in raster order, as soon as setup knows the box. A probe is
+a hint; setup drops it when ``ls_probe_ready`` is low.
+
+tn_bin to tn_list (``bn_lst_*``) carries, per triangle, one ``REC`` item
+(record, slot, and in ``bn_lst_ntiles`` the number of tiles of the bounding
+box), then one ``APPEND`` item per overlapped tile in raster order
+(``bn_lst_tile``), then one ``TRI_END`` item. ``EOF`` closes binning. tn_list
+gives every ``REC`` the next record index, even when no ``APPEND`` follows.
+
+tn_list pulses ``ls_bin_done`` when, after ``EOF``, every list has been written
+back and every write response has arrived. ``ls_rec_count`` (records in the
+pass) and ``ls_top_granule`` (lowest granule taken from the top, ``G`` when
+none) hold their values through the render that follows, for the walker's
+bounds checks.
+
+Render path
+-----------
+
+``ax_render_start`` pulses once per render, with ``ax_render_mode`` bit 0 set
+for a partial render (raw save) and bit 1 set when tiles reload from the save
+area. tn_walk then sends, for every tile in raster order, ``TILE_BEGIN`` (tile
+descriptor in ``wk_rs_data[19:0]``), the tile's draw states and primitives in
+list order (``STATE`` with the 256-bit state in the low bits, ``PRIM`` with
+the 512-bit record), and ``TILE_END`` with the same descriptor. Empty tiles
+get the two markers, because they still have to be cleared and written.
+
+The tile descriptor (``TN_TD_*``) holds the tile position, ``LAST`` for the
+last tile of the render, ``RELOAD``, ``SAVE`` and ``EMPTY``.
+
+tn_rast to tn_order (``rs_od_*``) carries four kinds:
+
+- ``QUAD``: position, sample mask, handle, facing, late flag, draw-state index
+  and, for late quads, the gradient index and ``rs_od_zq``, the plane value
+  ``P`` at the quad's top-left pixel corner (X = 256x, Y = 256y). The depth of
+  sample ``s`` of pixel ``p`` is then recomputed from ``zq``, ``Gx`` and
+  ``Gy`` with adders only.
+- ``STATE``: loads ``rs_od_state`` into entry ``rs_od_state_idx`` of the
+  order unit's draw-state table, ahead of the first quad that uses it.
+- ``GRAD``: loads ``rs_od_gx`` and ``rs_od_gy`` into gradient entry
+  ``rs_od_grad_idx`` ahead of the first late quad of a primitive.
+- ``TILE``: the end of the tile whose quads came before it, with its
+  descriptor; it becomes an entry that is ready at allocation.
+
+``od_state_free[i]`` and ``od_grad_free[i]`` are high when no queue entry
+refers to table entry ``i``. tn_rast picks a free entry other than the one it
+is using, at its output stage, so every older quad has already been accepted.
+
+Scoreboard
+^^^^^^^^^^
+
+tn_order counts pending late quads per quad position in the tile (1x:
+``16*qy + qx``, 4x: ``8*qy + qx``). tn_rast pulses ``rs_sb_inc`` with the
+position when it decides that a quad runs late, before the quad waits for a
+tag. tn_order decrements the count when the quad's late depth write has
+completed or the quad was dropped. ``od_sb_busy`` answers
+``rs_sb_query_pos`` combinationally; ``od_sb_any`` is high while any count
+is non-zero. A quad runs early only if its draw allows early depth and
+``od_sb_busy`` is low for its position.
+
+Depth port
+^^^^^^^^^^
+
+tn_tile has one depth read-modify-write pipeline with two requesters, tn_order
+(``od_zt_*``) and tn_rast (``rs_zt_*``). tn_order wins when both are valid, so
+a full tag pool always drains. A ``TEST`` request names a buffer word, the
+lanes to test, four 24-bit lane depths (lane ``l`` at bits ``24*l +: 24``),
+the depth-and-stencil slice of the draw state and the facing bit. The
+pipeline reads the word, runs the per-sample operations of steps 1 to 3 of
+the Interface specification for each enabled lane, writes the word and
+returns the pass mask on ``tl_zr_*`` or ``tl_zo_*``, one response per
+request, in request order, with no ready. A later request to the same word
+sees the earlier one's write (forwarding), so a requester may stream
+requests back to back.
+
+A ``TILE`` request carries the descriptor of the next tile. Depth ownership
+passes to that tile when the request leaves the pipeline: the old tile's
+words are saved when it is a partial render or depth store, and every word is
+then cleared or reloaded. Per-word pending bits let the new tile's accesses
+go ahead and stall only on words not yet ready. tn_rast sends ``TILE`` at
+``TILE_BEGIN``, after its last ``TEST`` of the old tile, once ``od_sb_any``
+is low.
+
+Color port and tile token
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The color port belongs to tn_order. A read (``od_ct_rd_*``) returns the
+word's data on ``tl_ct_rd_*`` exactly two clocks later, with a cleared word
+reading as the clear color. A write (``od_ct_wr_*``) stores the enabled lanes
+of the word. Both are always accepted. A read in the same clock as a write to
+the same word returns the old data; tn_order resolves its own hazards.
+
+When a ``TILE`` entry is released and every older write has left the blend
+pipeline, tn_order presents ``od_tok_*`` with the ended tile's descriptor.
+tn_tile accepts it when the spare color buffer has finished its previous
+writeback or save and has been cleared or reloaded for the next tile. The
+buffers then swap: the ended tile's buffer is written back (or saved raw) and
+tn_order's next color accesses go to the other buffer. When the token of the
+``LAST`` tile has been written back and its write responses have arrived,
+``tl_render_done`` pulses.
+
+Frame sequencer
+---------------
+
+START with a passing pool check pulses ``ax_bin_start``: tn_list clears the
+tile table and resets its allocation, and tn_setup opens the packet stream
+until it has taken ``EOF``. ``ls_bin_done`` starts a render with
+``ax_render_start``. ``tl_render_done`` ends the frame. Overflow adds a
+partial render and a new binning phase between these steps.
+
+RAMs and reset
+--------------
+
+Arrays over 4,096 bits sit behind ``tn_ram_1r1w`` (one write port, one read
+port, read data registered one clock after the read enable, read of a word
+written in the same clock returns the old data). Reset enters through
+``tn_reset_sync``. RAM contents are not reset; every control bit that says
+whether RAM data is valid is.
