@@ -149,8 +149,8 @@ contents equal those of a frame rendered in one pass.
 
 The frame-start check requires ``PB_SIZE`` to hold the tile table, the reserve
 (see Parameter buffer) and one triangle's worst case. A frame that fails the
-check sets ``ERROR.POOL_SMALL``, accepts and drops every packet up to the
-end-of-frame packet, renders nothing and ends with frame-done.
+check sets ``ERROR.POOL_SMALL`` and ends at once with frame-done, without
+accepting a packet or writing memory.
 
 Packets
 -------

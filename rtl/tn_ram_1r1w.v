@@ -4,33 +4,33 @@
 // built from the platform's 128x64 (or 64x64) register-file macros.
 
 module tn_ram_1r1w #(
-  parameter integer DEPTH  = 128,
-  parameter integer WIDTH  = 64,
-  parameter integer ADDR_W = 7
+    parameter integer DEPTH  = 128,
+    parameter integer WIDTH  = 64,
+    parameter integer ADDR_W = 7
 ) (
-  input  wire              clk,
-  input  wire              wr_en,
-  input  wire [ADDR_W-1:0] wr_addr,
-  input  wire [WIDTH-1:0]  wr_data,
-  input  wire [WIDTH-1:0]  wr_mask,
-  input  wire              rd_en,
-  input  wire [ADDR_W-1:0] rd_addr,
-  output wire [WIDTH-1:0]  rd_data
+    input  wire              clk,
+    input  wire              wr_en,
+    input  wire [ADDR_W-1:0] wr_addr,
+    input  wire [ WIDTH-1:0] wr_data,
+    input  wire [ WIDTH-1:0] wr_mask,
+    input  wire              rd_en,
+    input  wire [ADDR_W-1:0] rd_addr,
+    output wire [ WIDTH-1:0] rd_data
 );
 
 `ifdef TN_ASAP7
 
   localparam integer MACRO_DEPTH = (DEPTH % 128 == 0) ? 128 : 64;
-  localparam integer MACRO_AW    = (MACRO_DEPTH == 128) ? 7 : 6;
-  localparam integer ROWS        = DEPTH / MACRO_DEPTH;
-  localparam integer COLS        = (WIDTH + 63) / 64;
-  localparam integer PAD_W       = COLS * 64;
-  localparam integer ROW_SEL_W   = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam integer MACRO_AW = (MACRO_DEPTH == 128) ? 7 : 6;
+  localparam integer ROWS = DEPTH / MACRO_DEPTH;
+  localparam integer COLS = (WIDTH + 63) / 64;
+  localparam integer PAD_W = COLS * 64;
+  localparam integer ROW_SEL_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
-  wire [PAD_W-1:0]      wr_data_pad = {{(PAD_W - WIDTH){1'b0}}, wr_data};
-  wire [PAD_W-1:0]      wr_mask_pad = {{(PAD_W - WIDTH){1'b0}}, wr_mask};
+  wire [     PAD_W-1:0] wr_data_pad = {{(PAD_W - WIDTH) {1'b0}}, wr_data};
+  wire [     PAD_W-1:0] wr_mask_pad = {{(PAD_W - WIDTH) {1'b0}}, wr_mask};
   wire [ROWS*PAD_W-1:0] row_data;
-  reg  [ROW_SEL_W-1:0]  rd_row_q;
+  reg  [ ROW_SEL_W-1:0] rd_row_q;
 
   genvar row;
   genvar col;
@@ -41,27 +41,27 @@ module tn_ram_1r1w #(
       for (col = 0; col < COLS; col = col + 1) begin : g_col
         if (MACRO_DEPTH == 128) begin : g_rf128
           fakeregfile_128x64 u_macro (
-            .rclk      (clk),
-            .wclk      (clk),
-            .wen_in    (row_wr),
-            .ren_in    (row_rd),
-            .waddr_in  (wr_addr[MACRO_AW-1:0]),
-            .raddr_in  (rd_addr[MACRO_AW-1:0]),
-            .wdata_in  (wr_data_pad[col*64+:64]),
-            .wmask_in  (wr_mask_pad[col*64+:64]),
-            .rdata_out (row_data[row*PAD_W+col*64+:64])
+              .rclk     (clk),
+              .wclk     (clk),
+              .wen_in   (row_wr),
+              .ren_in   (row_rd),
+              .waddr_in (wr_addr[MACRO_AW-1:0]),
+              .raddr_in (rd_addr[MACRO_AW-1:0]),
+              .wdata_in (wr_data_pad[col*64+:64]),
+              .wmask_in (wr_mask_pad[col*64+:64]),
+              .rdata_out(row_data[row*PAD_W+col*64+:64])
           );
         end else begin : g_rf64
           fakeregfile_64x64 u_macro (
-            .rclk      (clk),
-            .wclk      (clk),
-            .wen_in    (row_wr),
-            .ren_in    (row_rd),
-            .waddr_in  (wr_addr[MACRO_AW-1:0]),
-            .raddr_in  (rd_addr[MACRO_AW-1:0]),
-            .wdata_in  (wr_data_pad[col*64+:64]),
-            .wmask_in  (wr_mask_pad[col*64+:64]),
-            .rdata_out (row_data[row*PAD_W+col*64+:64])
+              .rclk     (clk),
+              .wclk     (clk),
+              .wen_in   (row_wr),
+              .ren_in   (row_rd),
+              .waddr_in (wr_addr[MACRO_AW-1:0]),
+              .raddr_in (rd_addr[MACRO_AW-1:0]),
+              .wdata_in (wr_data_pad[col*64+:64]),
+              .wmask_in (wr_mask_pad[col*64+:64]),
+              .rdata_out(row_data[row*PAD_W+col*64+:64])
           );
         end
       end
@@ -79,7 +79,7 @@ module tn_ram_1r1w #(
 
 `else
 
-  reg [WIDTH-1:0] mem [0:DEPTH-1];
+  reg [WIDTH-1:0] mem[0:DEPTH-1];
   reg [WIDTH-1:0] rd_data_q;
 
   always @(posedge clk) begin

@@ -1,9 +1,9 @@
 // Reset synchronizer: asynchronous assert, synchronous release
 
 module tn_reset_sync (
-  input  wire clk,
-  input  wire rst_in_n,
-  output wire rst_out_n
+    input  wire clk,
+    input  wire rst_in_n,
+    output wire rst_out_n
 );
 
   reg [1:0] sync_q;

@@ -1,0 +1,70 @@
+# Tineo-TBR build and check targets
+
+SHELL      := /bin/bash
+ROOT       := $(abspath .)
+BUILD      ?= $(ROOT)/build
+JOBS       ?= $(shell nproc)
+RTL_F      := rtl/tn.f
+ASAP7_F    := syn/asap7.f
+INC        := -Irtl/include
+TOP        := tn_top
+PYTHON     ?= python3
+
+VERILATOR  ?= verilator
+SLANG      ?= slang
+YOSYS      ?= yosys
+RUMUR      ?= rumur
+
+.PHONY: all lint elab test test-unit test-top model synth mutants clean
+
+all: lint elab test
+
+# Lint: Verilator -Wall and slang on the behavioral and the ASAP7 build
+lint:
+	$(VERILATOR) --lint-only -Wall $(INC) -f $(RTL_F) --top-module $(TOP)
+	$(VERILATOR) --lint-only -Wall $(INC) -DTN_ASAP7 -f $(RTL_F) -f $(ASAP7_F) --top-module $(TOP)
+	$(SLANG) -q $(INC) -f $(RTL_F) --top $(TOP)
+	$(SLANG) -q $(INC) -DTN_ASAP7 -f $(RTL_F) -f $(ASAP7_F) --top $(TOP)
+	@echo "lint: clean"
+
+# Elaboration: no latch, no combinational loop, no undriven or multiply driven net
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	@echo "elab: clean"
+
+# Tests: unit testbenches of the hardest units, then the top level
+test: test-unit test-top
+
+test-unit:
+	$(MAKE) -C dv/unit/setup BUILD=$(BUILD)/unit_setup run
+	$(MAKE) -C dv/unit/order BUILD=$(BUILD)/unit_order run
+
+test-top:
+	PYTHONPATH=$(ROOT)/dv/model $(PYTHON) dv/run_tests.py --build $(BUILD)/top --jobs $(JOBS)
+
+# Murphi models of the list and depth protocols (outside CI)
+model:
+	@mkdir -p $(BUILD)/model
+	@set -e; for m in dv/murphi/*.m; do \
+	  name=$$(basename $$m .m); \
+	  $(RUMUR) --output $(BUILD)/model/$$name.c $$m; \
+	  cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
+	  timeout 300 $(BUILD)/model/$$name; \
+	done
+
+# Synthesis and pre-placement timing at the slow corner
+synth:
+	@mkdir -p $(BUILD)/synth
+	$(MAKE) -C $(BUILD)/synth -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+	  WORK_HOME=$(BUILD)/synth NUM_CORES=$(JOBS) synth
+	$(MAKE) -C $(BUILD)/synth -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+	  WORK_HOME=$(BUILD)/synth NUM_CORES=$(JOBS) \
+	  SYNTH_REPORT=$(BUILD)/synth/report.txt RUN_SCRIPT=$(ROOT)/syn/report.tcl run
+	@for key in cells area_um2 worst_slack_ps; do \
+	  grep -Eq "^$$key: -?[0-9]" $(BUILD)/synth/report.txt || { echo "synth: $$key missing from report"; exit 1; }; \
+	done
+	@cat $(BUILD)/synth/report.txt
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,145 @@
+Design review
+=============
+
+The architecture plan was reviewed before design work by reviewers who had no
+part in it and got only the requirements and the plan. Each finding below has
+its failing case, its severity, the fix now in the design and the test or run
+that covers it. The last column says whether that test exists and passes in
+the current tree; ``make test`` runs the top-level tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 26 18 8
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+     - status
+   * - 1
+     - A late quad L at position P waits for a tag. An early quad E at P
+       from a later draw is decided while the scoreboard, counting only
+       allocated quads, shows nothing pending, and E writes depth before L
+       is tested.
+     - data corruption
+     - The rasterizer counts a late quad in the scoreboard when it decides,
+       before the quad waits for a tag.
+     - Murphi model ``depth_port.m``; top-level test
+       ``late_then_early_backpressure``; SVA and proof that no early depth
+       write hits P while an older late quad at P is pending
+     - model passes; test not yet written
+   * - 2
+     - The last quad of tile N is late and blends word W. The boundary
+       releases a clock later and starts writeback and depth clear before
+       the quad's writes land.
+     - data corruption
+     - The tile boundary is a token through the depth and blend pipelines;
+       swap, writeback, clear and ownership happen when it leaves the last
+       write stage, and forwarding never crosses it.
+     - top-level test ``last_quad_late_blend``
+     - not yet written
+   * - 3
+     - Triangle T covers tiles A and B; A misses, B hits and takes the last
+       granule, and A's fill finds the pool empty. Resuming appends T to B
+       twice or loses A.
+     - data corruption
+     - Overflow is declared in triangle order against a reserve covering
+       every in-flight append; a triangle larger than the reserve appends
+       strictly in tile order.
+     - top-level test ``overflow_misses_pending``
+     - not yet written
+   * - 4
+     - Overflow hits the last triangle of draw A while draw B is already
+       captured; the resumed pass renders A's remaining tiles with B's
+       state, or the walker skips a state record it saw in the last pass.
+     - data corruption
+     - Each triangle carries its own draw-state slot, every state still
+       referenced is written again after a pool reset, states travel as
+       list entries and the walker's state cache is emptied per render.
+     - top-level test ``overflow_draw_boundary``
+     - not yet written
+   * - 5
+     - A partial render must save tile N's depth, but the boundary clears
+       the single depth buffer; saving serially stalls release for about
+       550 clocks per tile.
+     - data corruption, then target miss
+     - Per-word pending bits with a background save and clear or reload
+       engine; only accesses to pending words wait.
+     - top-level test ``overflow_depth_split``; tile-change idle figure for
+       resumed renders
+     - not yet written
+   * - 6
+     - After reset or a change of buffer base or target size, the tile table
+       holds stale entries and the walker follows a stale head.
+     - data corruption or hang
+     - The tile table is cleared at the start of every binning phase.
+     - top-level tests ``random_memory_frame`` and ``target_size_change``
+     - not yet written
+   * - 7
+     - A chunk read returns SLVERR with a link to itself; the walker loops
+       and frame-done never rises.
+     - hang, wild writes
+     - An errored read ends the list or drops the record, every pointer is
+       bounds-checked and chain walks are bounded.
+     - top-level test ``axi_error_injection``
+     - not yet written
+   * - 8
+     - A tag is at the shaders when the block resets; the first new quad
+       gets the same tag and the old return is blended into it.
+     - data corruption
+     - The shader cluster and interconnect reset with the block; stray
+       returns are dropped and counted.
+     - top-level tests ``reset_in_flight`` and ``stray_return``
+     - not yet written
+   * - 9
+     - A chunk link costs a memory latency, so dense tiles yield at most 15
+       primitives per 104 clocks and small triangles reach 0.3 to 0.6 quads
+       per clock.
+     - target miss
+     - Run-length entries over a sequential record region, state entries
+       fetched in parallel, and the rate workload of 8 to 16-pixel boxes.
+     - quad-rate measurement at 100-cycle memory latency
+     - not yet written
+   * - 10
+     - With tags tied to queue entries, a returned quad holds its tag until
+       every older quad returns, giving 0.83 to 0.88 quads per clock.
+     - target miss
+     - Tags are freed at return; a 128-entry ordered queue releases in
+       order.
+     - quad-rate measurement; unit test of tn_order with all 64 returns in
+       reverse order
+     - not yet written
+   * - 11
+     - Two consecutive blends to one word need the first result as the
+       second's destination within 1.67 ns.
+     - timing failure
+     - A three-stage blend; a same-word blending pair waits two clocks.
+     - ``make synth`` timing report; directed same-word blends in the
+       tn_order unit test
+     - not yet written
+   * - 12
+     - A mesh enters a new tile every few triangles; a blocking miss stalls
+       setup for about 80 clocks, and a 1920-wide row has more tiles than
+       the cache has lines.
+     - target miss
+     - Early probe from setup, a pending-append queue of at least 16 and
+       several misses in flight.
+     - bin-rate measurement on a 1920x1080 mesh; Murphi model
+       ``tail_cache.m`` for the refill ordering
+     - model passes; measurement not yet written
+   * - 13
+     - The plan claimed 34-bit gradients, but one reciprocal limb and one
+       residual correction give about 31.
+     - minor
+     - The Arithmetic document states the algorithm, its accuracy and the
+       gradient limit.
+     - depth-accuracy measurement
+     - not yet written
+   * - 14
+     - The small-triangle class of 64 pixels left out triangles touching
+       four tiles in a row.
+     - minor
+     - Small means within 128 pixels of the anchor, still one limb.
+     - bin-rate measurement including one-by-four-tile triangles
+     - not yet written

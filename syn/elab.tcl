@@ -1,0 +1,24 @@
+# Elaboration check: latches, combinational loops, undriven and multiply driven nets
+
+yosys -import
+
+set files {}
+set listing [open rtl/tn.f r]
+foreach line [split [read $listing] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "//*" $line] || [string match "+*" $line]} {
+    continue
+  }
+  lappend files $line
+}
+close $listing
+
+read_slang -Irtl/include --top tn_top {*}$files
+hierarchy -check -top tn_top
+proc
+flatten
+opt_clean
+
+# every latch is unintended here
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
+check -assert
