@@ -188,7 +188,8 @@ A triangle with any coordinate at or above 8192.0 is dropped and sets
 packet is dropped and sets ``ERROR.PACKET``. Setup culls a triangle with zero
 area, one that faces the way the draw's cull mode removes, and one whose
 bounding box lies wholly off the target. Dropped and culled triangles count in
-``CNT_CULLED``.
+``CNT_CULLED``. Every TRIANGLE packet counts in ``CNT_TRI_IN``, whether it
+is binned, culled or dropped.
 
 Draw-state packet (bits not listed are reserved and ignored):
 
@@ -218,6 +219,11 @@ A stencil face holds, from its bit 0: function (3 bits), stencil-fail
 operation (3), depth-fail operation (3), depth-pass operation (3), reference
 (8), read mask (8) and write mask (8). The facing bit of the triangle selects
 the front or back face.
+
+Cull mode 3 culls nothing, as mode 0. In D16 mode the stored depth is 16
+bits, the clear depth is ``CLEAR_DEPTH[23:8]``, there is no stencil (the
+stencil test always passes and stencil operations change nothing), and a
+sample's depth is compared as ``z >> 8``.
 
 Functions (depth and stencil): 0 NEVER, 1 LESS, 2 EQUAL, 3 LEQUAL, 4 GREATER,
 5 NOTEQUAL, 6 GEQUAL, 7 ALWAYS. A depth test passes when the sample's depth
@@ -249,8 +255,10 @@ For every covered sample of a triangle, in submission order:
 4. Unless the shader discarded the pixel, the color is blended into the
    color buffer.
 
-When the draw allows early depth, steps 1 to 3 may run before shading. A
-discarded pixel then keeps its depth and stencil updates. When the draw does
+When the draw allows early depth, steps 1 to 3 may run before shading, and
+a discarded pixel keeps its depth and stencil updates. This holds for every
+quad of such a draw, including quads that the block runs after shading
+because an older quad at the same position is still pending. When the draw does
 not allow early depth, steps 1 to 3 run after shading and a discarded pixel
 makes no depth, stencil or color change. Software allows early depth only for
 draws whose shader does not discard. Either way the result equals a serial
@@ -314,8 +322,9 @@ bits        field
 A run covers records ``first`` to ``first + length - 1``. A draw-state entry
 names the state of every following primitive of the list.
 
-A draw-state record holds the 256-bit DRAW_STATE packet in its first 32
-bytes; the other 32 bytes are not written.
+A draw-state record holds the 256-bit DRAW_STATE packet verbatim, type and
+reserved bits included, in its first 32 bytes; the other 32 bytes are not
+written.
 
 Primitive record (512 bits, bit 0 at the lowest address):
 

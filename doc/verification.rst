@@ -29,6 +29,26 @@ wrote to memory (``ADDR DATA STROBE`` in hex, last value written), and
 ``result.txt`` with the final register values and the cycle counts. The
 checker reads these, runs the reference model and reports every mismatch.
 
+In ``writes.hex`` the address is 16-byte aligned, ``DATA`` has 32 hex digits
+with byte 0 in the least significant digits, and strobe bit ``i`` is set when
+byte ``i`` was written at least once. When an address appears on several
+lines, the checker applies them in file order. ``result.txt`` holds one
+``NAME VALUE`` pair per line, with the register name of the Interface
+specification and the value in hex (for example ``CNT_BINNED 00000190``).
+Lines with other names, such as cycle counts, are ignored by the checker.
+
+Each scene is a file ``dv/tests/cases/NAME.py`` with a function
+``build(seed)`` that returns a ``tnref.scene.Scene``. The case files and the
+check come from the model package::
+
+  export PYTHONPATH=dv/model
+  python3 -m tnref.gen one_triangle build/one_triangle --seed 1
+  # run the testbench on build/one_triangle
+  python3 -m tnref.check one_triangle build/one_triangle
+
+``gen`` also writes ``case.txt`` (scene name and seed), so ``check`` rebuilds
+the same scene without being told the seed again.
+
 Shader cluster model
 --------------------
 
@@ -53,3 +73,147 @@ The AXI memory model answers with a configurable latency (100 clocks in the
 rate tests), reorders responses across IDs, keeps order within an ID, and
 starts from random contents drawn from the run's seed. Error responses can be
 injected per ID and address range.
+
+Reference model
+---------------
+
+The model in ``dv/model/tnref`` is written from the Interface specification
+and the Arithmetic document only. It uses plain Python integers where the
+arithmetic must be exact and NumPy arrays for the per-sample work.
+
+=================  ==========================================================
+module             contents
+=================  ==========================================================
+``arith``          triangle setup into a primitive record or a cull reason,
+                   reciprocal seed table, gradients, coverage, sample depth,
+                   tile overlap test, color formats, blend, depth and stencil,
+                   4x resolve, the shader cluster model
+``scene``          packet encoders, register writes and the case-file writer
+``binning``        serial binning into records and per-tile lists
+``render``         serial render of every covered sample in submission order
+``check``          decode of the written parameter buffer and framebuffer,
+                   comparison and mismatch report
+``accuracy``       depth error against a float64 plane
+=================  ==========================================================
+
+Binning gives the ``k``-th triangle that survives setup record ``k``, whether
+or not it overlaps a tile, and adds it to the list of every tile of its
+bounding box that passes the tile overlap test. Each list entry carries the
+draw-state packet that was current when the triangle arrived.
+
+Rendering takes the records in order and runs the per-sample operations on
+every covered sample of the bounding box. When the draw allows early depth,
+steps 1 to 3 run for discarded pixels too and their depth and stencil updates
+are kept. Otherwise a discarded pixel changes nothing. Because every sample
+of one triangle is independent, we evaluate a whole triangle at once with
+NumPy and keep the triangle order serial.
+
+Checks
+------
+
+A run passes when every check below passes. The report lists the first
+mismatches of each group with tile or pixel coordinates and the expected and
+seen values, and ``check`` exits with status 1.
+
+==============  ==============================================================
+group           what is compared
+==============  ==============================================================
+registers       ``ERROR``, ``CNT_TRI_IN``, ``CNT_CULLED``, ``CNT_BINNED``,
+                ``CNT_PARTIAL`` and ``CNT_STRAY`` equal the model's values,
+                ``INT_STATUS.FRAME_DONE`` is set, ``STATUS.BUSY`` is clear and
+                ``CNT_ISSUED`` equals ``CNT_RELEASED``
+tile table      every tile-table entry was written
+lists           per tile, the decoded list (chunk chain, runs and draw-state
+                records) equals the reference sequence of (record index,
+                256-bit draw state)
+records         every reference record was written and matches bit for bit,
+                including the zero bits 511:484
+framebuffer     every pixel of the target was written and holds the
+                expected value
+stray writes    no byte outside the parameter buffer, the target rows of the
+                framebuffer and (after a partial render or with ZSTORE) the
+                save area was written
+stimulus        ``packets.hex`` equals the scene's packets
+==============  ==============================================================
+
+The framebuffer rows are padded by 64 bytes beyond the target width by
+default, so a write past the right edge of the target shows up as a stray
+write. Lists and records can only be read back for the last pass of a frame.
+A scene that expects an overflow is therefore checked on registers and the
+framebuffer alone, and any other scene fails when ``CNT_PARTIAL`` is not
+zero.
+
+Scenes
+------
+
+Every scene below is 1x, RGBA8 and D24S8, and every draw allows early depth.
+Handles keep bit 31 clear, so the shader model discards nothing.
+
+================  ===========  ===================================================
+scene             target       what it checks
+================  ===========  ===================================================
+one_triangle      64x64        one triangle across four tiles, the basic path
+depth_overlap     128x128      interpenetrating planes under LESS with depth
+                               writes, then GEQUAL without writes
+tile_edges        128x128      edges on tile boundaries, a diagonal through tile
+                               corners, a fan around a pixel centre, horizontal
+                               and vertical shared edges through pixel centres
+                               and a sliver along ``y = 64``. Additive blend over
+                               black, so a sample covered twice shows
+full_screen       128x128      two triangles that cover the target exactly once
+big_triangle      99x70        triangles far larger than a target that ends
+                               inside a tile and inside a beat, vertices up to
+                               8191, one blended
+many_small        128x128      400 random triangles of 2 to 16 pixels with random
+                               depth and facing under LESS, a few of zero area
+mesh_256x128      256x128      1,024 triangles in strips of 8-pixel cells with
+                               jittered inner vertices and alternating winding.
+                               Additive blend, so every pixel is covered once
+mesh_640x480      640x480      2,400 strip triangles of 16-pixel cells, the large
+                               case
+blend_alpha       128x64       source-over blending of overlapping triangles
+blend_modes       128x128      every blend factor as source and destination,
+                               every operation code including the three unused
+                               ones, constant color and five write masks
+cull_and_drop     64x64        a triangle before any draw state, an unknown
+                               packet type, back and front culling, zero area,
+                               triangles off the target and a coordinate at
+                               8192.0. Expects ``ERROR.PACKET`` and
+                               ``ERROR.COORD``
+================  ===========  ===================================================
+
+Depth accuracy
+--------------
+
+``python3 -m tnref.accuracy`` evaluates every covered sample of the scenes
+with a depth test, and 300 random triangles from one pixel up to the
+coordinate limit, against the float64 plane of the Arithmetic document. It
+fails when a sample within the stated bounds is more than one 24-bit LSB
+off. Samples outside the bounds (saturated gradients or plane terms of 2**29
+and more) are counted but not judged.
+
+===========================================  =========================
+run                                          worst error within bounds
+===========================================  =========================
+scenes, seed 1                               1 LSB
+scenes and 300 random triangles, seed 1      1 LSB
+scenes and 2,000 random triangles, seed 7    1 LSB
+===========================================  =========================
+
+Model self-tests
+----------------
+
+``dv/model/tests`` checks the model against hand-computed cases: the
+coverage count of a right triangle with and without vertices on pixel
+centres, a shared edge and a four-triangle fan covered once, culling
+reasons, the record layout, a linear depth plane, gradient precision,
+tile overlap at tile boundaries, blends worked by hand in all three formats,
+rounding of the blend product for every width, and stencil and depth
+sequences. The vectorized render is compared with a per-sample loop in both
+sample modes, all color formats and both depth formats, and the checker is
+run on a behavioral stand-in of the block's writes with and without
+injected faults. The tests run under pytest or as plain scripts::
+
+  python3 dv/model/tests/test_arith.py
+  python3 dv/model/tests/test_render.py
+  python3 dv/model/tests/test_check.py

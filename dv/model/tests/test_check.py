@@ -1,0 +1,139 @@
+"""Checker self-test against a behavioral stand-in for the block's memory writes."""
+
+import os
+import sys
+import tempfile
+
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), ".."))
+
+from tnref import binning, cases, check, render  # noqa: E402
+
+
+class FakeMemory:
+    def __init__(self):
+        self.bytes = {}
+
+    def write(self, address, data):
+        for offset, value in enumerate(data):
+            self.bytes[address + offset] = value
+
+    def dump(self, path):
+        beats = {}
+        for address, value in self.bytes.items():
+            data, strobe = beats.get(address & ~15, (0, 0))
+            lane = address & 15
+            beats[address & ~15] = (data | value << (8 * lane), strobe | 1 << lane)
+        with open(path, "w") as handle:
+            for address in sorted(beats):
+                data, strobe = beats[address]
+                handle.write("%08X %032X %04X\n" % (address, data, strobe))
+
+
+def encode_lists(scene, binned, memory, split_runs):
+    """Write table, chunks, records and draw states the way a block might."""
+    granules = (scene.pb_size - scene.table_bytes) // 64
+    pool = scene.pb_base + scene.table_bytes
+    top = granules
+    memory.write(scene.pb_base, bytes(scene.table_bytes))
+
+    for index, value in enumerate(binned.record_values):
+        memory.write(pool + 64 * index, value.to_bytes(64, "little"))
+
+    state_granule = {}
+    for tile in range(scene.tiles_x * scene.tiles_y):
+        entries = []
+        current = None
+        run = None
+        for record, state in binned.tile_lists.get(tile, []):
+            if state != current:
+                if state not in state_granule:
+                    top -= 1
+                    state_granule[state] = top
+                    memory.write(pool + 64 * top, state.to_bytes(32, "little"))
+                entries.append(1 << 30 | state_granule[state])
+                current = state
+                run = None
+            if (run is not None and record == run[0] + run[1] and run[1] < 64
+                    and not (split_runs and run[1] == 2)):
+                run[1] += 1
+                entries[-1] = (run[1] - 1) << 24 | run[0]
+            else:
+                run = [record, 1]
+                entries.append(record)
+        if not entries:
+            continue
+        chunks = []
+        for start in range(0, len(entries), 15):
+            top -= 1
+            chunks.append((top, entries[start:start + 15]))
+        for position, (granule, words) in enumerate(chunks):
+            link = 0
+            if position + 1 < len(chunks):
+                link = 1 << 31 | chunks[position + 1][0]
+            padded = words + [0] * (15 - len(words)) + [link]
+            memory.write(pool + 64 * granule,
+                         b"".join(word.to_bytes(4, "little") for word in padded))
+        entry = chunks[0][0] | 1 << 31 | chunks[-1][0] << 32 | len(chunks[-1][1]) << 56
+        memory.write(scene.pb_base + 8 * tile, entry.to_bytes(8, "little"))
+
+
+def fake_run(name, outdir, corrupt=None, split_runs=False):
+    scene = cases.load(name, 0)
+    scene.write(outdir, 0)
+    binned = binning.bin_scene(scene)
+    rendered = render.render(scene, binned)
+    memory = FakeMemory()
+    encode_lists(scene, binned, memory, split_runs)
+    for address, data in render.framebuffer_rows(scene, rendered.pixels):
+        memory.write(address, data)
+    if corrupt:
+        corrupt(scene, binned, memory)
+    memory.dump(os.path.join(outdir, "writes.hex"))
+    with open(os.path.join(outdir, "result.txt"), "w") as handle:
+        handle.write("STATUS 00000000\nINT_STATUS 00000001\nERROR %08X\n" % binned.errors)
+        handle.write("CNT_TRI_IN %08X\nCNT_CULLED %08X\nCNT_BINNED %08X\n"
+                     % (binned.triangles_in, binned.culled, len(binned.records)))
+        handle.write("CNT_PARTIAL 00000000\nCNT_STRAY 00000000\n")
+        handle.write("CNT_ISSUED 00000010\nCNT_RELEASED 00000010\ncycles 1234\n")
+    return check.run(name, outdir)
+
+
+def flip_pixel(scene, binned, memory):
+    address = scene.fb_base + 5 * scene.fb_pitch + 4 * 7
+    memory.bytes[address] ^= 1
+
+
+def stray_write(scene, binned, memory):
+    memory.bytes[scene.fb_base + scene.width * scene.bytes_per_pixel] = 0
+
+
+def drop_last_entry(scene, binned, memory):
+    tile = max(binned.tile_lists)
+    entry = int.from_bytes(bytes(memory.bytes[scene.pb_base + 8 * tile + i] for i in range(8)),
+                           "little")
+    used = entry >> 56 & 0xF
+    if used > 1:
+        entry = entry & ~(0xF << 56) | (used - 1) << 56
+    else:
+        entry = 0
+    memory.write(scene.pb_base + 8 * tile, entry.to_bytes(8, "little"))
+
+
+def flip_record(scene, binned, memory):
+    memory.bytes[scene.pb_base + scene.table_bytes + 40] ^= 0x10
+
+
+def test_checker():
+    with tempfile.TemporaryDirectory() as outdir:
+        for name in ("one_triangle", "tile_edges", "blend_modes", "big_triangle", "cull_and_drop"):
+            assert fake_run(name, outdir)
+            assert fake_run(name, outdir, split_runs=True)
+        assert not fake_run("tile_edges", outdir, flip_pixel)
+        assert not fake_run("tile_edges", outdir, stray_write)
+        assert not fake_run("tile_edges", outdir, drop_last_entry)
+        assert not fake_run("tile_edges", outdir, flip_record)
+
+
+if __name__ == "__main__":
+    test_checker()
+    print("ok test_checker")

@@ -1,0 +1,1 @@
+"""Tineo-TBR transaction-level reference model."""
