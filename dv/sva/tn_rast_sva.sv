@@ -1,0 +1,143 @@
+// Bound checker for tn_rast
+
+module tn_rast_sva (
+    input wire clk,
+    input wire rst_n,
+    input wire cfg_msaa,
+
+    input wire         wk_rs_valid,
+    input wire         rs_wk_ready,
+    input wire [  1:0] wk_rs_kind,
+    input wire [511:0] wk_rs_data,
+
+    input wire         rs_od_valid,
+    input wire         od_rs_ready,
+    input wire [  1:0] rs_od_kind,
+    input wire [ 11:0] rs_od_x,
+    input wire [ 11:0] rs_od_y,
+    input wire [ 15:0] rs_od_mask,
+    input wire [ 31:0] rs_od_handle,
+    input wire         rs_od_facing,
+    input wire         rs_od_late,
+    input wire [  1:0] rs_od_state_idx,
+    input wire [  2:0] rs_od_grad_idx,
+    input wire [ 57:0] rs_od_zq,
+    input wire [255:0] rs_od_state,
+    input wire [ 38:0] rs_od_gx,
+    input wire [ 38:0] rs_od_gy,
+    input wire [ 19:0] rs_od_tile,
+    input wire [  3:0] od_state_free,
+    input wire [  7:0] od_grad_free,
+
+    input wire       rs_sb_inc,
+    input wire [7:0] rs_sb_inc_pos,
+    input wire [7:0] rs_sb_query_pos,
+    input wire       od_sb_busy,
+    input wire       od_sb_any,
+
+    input wire        rs_zt_valid,
+    input wire        tl_zr_ready,
+    input wire        rs_zt_kind,
+    input wire [ 7:0] rs_zt_word,
+    input wire [ 3:0] rs_zt_mask,
+    input wire [95:0] rs_zt_depth,
+    input wire [85:0] rs_zt_zs,
+    input wire        rs_zt_facing,
+    input wire [19:0] rs_zt_tile,
+    input wire        tl_zr_valid,
+    input wire [ 3:0] tl_zr_pass
+);
+
+  localparam [1:0] RO_QUAD = 2'd0;
+  localparam [1:0] RO_STATE = 2'd1;
+  localparam [1:0] RO_GRAD = 2'd2;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // walker handshake
+  a_wk_hold :
+  assert property (wk_rs_valid && !rs_wk_ready |=> wk_rs_valid && $stable(
+      wk_rs_kind
+  ) && $stable(
+      wk_rs_data
+  ));
+
+  // order handshake
+  a_od_hold :
+  assert property (rs_od_valid && !od_rs_ready |=> rs_od_valid && $stable(
+      {rs_od_kind, rs_od_x, rs_od_y, rs_od_mask, rs_od_handle, rs_od_facing, rs_od_late,
+       rs_od_state_idx, rs_od_grad_idx, rs_od_zq, rs_od_tile}
+  ));
+  a_od_state_hold :
+  assert property (rs_od_valid && !od_rs_ready && rs_od_kind == RO_STATE |=> $stable(rs_od_state));
+  a_od_grad_hold :
+  assert property (rs_od_valid && !od_rs_ready && rs_od_kind == RO_GRAD |=> $stable(
+      {rs_od_gx, rs_od_gy}
+  ));
+
+  // quads are aligned and never empty
+  a_quad_mask :
+  assert property (rs_od_valid && rs_od_kind == RO_QUAD |-> rs_od_mask != 16'd0 &&
+                   (cfg_msaa || rs_od_mask[15:4] == 12'd0));
+  a_quad_even :
+  assert property (rs_od_valid && rs_od_kind == RO_QUAD |-> !rs_od_x[0] && !rs_od_y[0]);
+
+  // depth-port handshake
+  a_zt_hold :
+  assert property (rs_zt_valid && !tl_zr_ready |=> rs_zt_valid && $stable(
+      {rs_zt_kind, rs_zt_word, rs_zt_mask, rs_zt_depth, rs_zt_zs, rs_zt_facing, rs_zt_tile}
+  ));
+  a_zt_test_lanes :
+  assert property (rs_zt_valid && !rs_zt_kind |-> rs_zt_mask != 4'd0);
+
+  // the early decision honours the scoreboard
+  wire decide = u_issue.dc_go && u_issue.hd_quad && u_issue.hd_first && !u_issue.hd_drop;
+  a_early_not_busy :
+  assert property (decide && !rs_sb_inc |-> !od_sb_busy && u_issue.dc_early_ok);
+  a_inc_query :
+  assert property (rs_sb_inc |-> rs_sb_inc_pos == rs_sb_query_pos);
+  a_tile_idle :
+  assert property (u_issue.dc_tile |-> !od_sb_any);
+
+  // responses never outrun the tests that asked for them
+  wire [3:0] responses_owed = u_issue.rp_wr_q - u_issue.rp_rd_q;
+  a_resp_bound :
+  assert property (responses_owed <= 4'd8);
+  a_resp_pop :
+  assert property (u_issue.rp_pop |-> !u_issue.rp_empty);
+
+  // buffers
+  a_wait_overflow :
+  assert property (!(u_issue.wt_push && u_issue.wt_full));
+  a_wait_underflow :
+  assert property (!(u_issue.wt_pop && u_issue.wt_empty));
+  a_look_overflow :
+  assert property (!(u_issue.la_push && u_issue.la_valid_q[4]));
+  a_ring_bound :
+  assert property (u_start.ring_used_q <= 3'd4);
+
+  // slots
+  a_slot_alloc :
+  assert property (u_start.prim_go |-> !u_start.slot_busy_q[u_start.free_slot]);
+  a_slot_release :
+  assert property (u_issue.is_slot_release |-> u_start.slot_busy_q[u_issue.is_slot_release_idx]);
+
+  // table entries are free when loaded
+  a_state_free :
+  assert property (u_issue.send_state |-> od_state_free[u_issue.state_pick]);
+  a_grad_free :
+  assert property (u_issue.send_grad |-> od_grad_free[u_issue.grad_pick]);
+
+  // coverage
+  c_late :
+  cover property (rs_sb_inc);
+  c_early_test :
+  cover property (rs_zt_valid && tl_zr_ready && !rs_zt_kind);
+  c_drop :
+  cover property (u_issue.wt_pop && u_issue.wh_quad && u_issue.wh_last && !u_issue.quad_final);
+
+endmodule
+
+bind tn_rast tn_rast_sva u_sva (.*);

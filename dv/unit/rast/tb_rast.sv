@@ -1,0 +1,263 @@
+// tn_rast smoke testbench with stand-ins for the walker, order unit and depth port
+
+module tb_rast;
+
+  localparam integer MAX_ITEMS = 8192;
+  localparam integer PENDING = 256;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  reg cfg_msaa;
+  reg cfg_depth_fmt;
+  integer seed;
+  integer stall_pct;
+  integer zlat;
+
+  always #5 clk = ~clk;
+
+  // walker
+  reg          wk_rs_valid;
+  wire         rs_wk_ready;
+  reg  [  1:0] wk_rs_kind;
+  reg  [511:0] wk_rs_data;
+
+  // order side
+  wire         rs_od_valid;
+  reg          od_rs_ready;
+  wire [  1:0] rs_od_kind;
+  wire [ 11:0] rs_od_x;
+  wire [ 11:0] rs_od_y;
+  wire [ 15:0] rs_od_mask;
+  wire [ 31:0] rs_od_handle;
+  wire         rs_od_facing;
+  wire         rs_od_late;
+  wire [  1:0] rs_od_state_idx;
+  wire [  2:0] rs_od_grad_idx;
+  wire [ 57:0] rs_od_zq;
+  wire [255:0] rs_od_state;
+  wire [ 38:0] rs_od_gx;
+  wire [ 38:0] rs_od_gy;
+  wire [ 19:0] rs_od_tile;
+  wire [  3:0] od_state_free;
+  wire [  7:0] od_grad_free;
+  wire         rs_sb_inc;
+  wire [  7:0] rs_sb_inc_pos;
+  wire [  7:0] rs_sb_query_pos;
+  wire         od_sb_busy;
+  wire         od_sb_any;
+
+  // depth port
+  wire         rs_zt_valid;
+  reg          tl_zr_ready;
+  wire         rs_zt_kind;
+  wire [  7:0] rs_zt_word;
+  wire [  3:0] rs_zt_mask;
+  wire [ 95:0] rs_zt_depth;
+  wire [ 85:0] rs_zt_zs;
+  wire         rs_zt_facing;
+  wire [ 19:0] rs_zt_tile;
+  reg          tl_zr_valid;
+  reg  [  3:0] tl_zr_pass;
+
+  tn_rast dut (.*);
+
+  // stimulus
+  reg [519:0] items[0:MAX_ITEMS-1];
+  integer item_count;
+  integer item_next;
+  integer log_fd;
+  integer cycles;
+  integer idle_cycles;
+  string items_path;
+  string log_path;
+
+  initial begin
+    if (!$value$plusargs("items=%s", items_path)) items_path = "items.hex";
+    if (!$value$plusargs("log=%s", log_path)) log_path = "rast.log";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("msaa=%d", cfg_msaa)) cfg_msaa = 1'b0;
+    if (!$value$plusargs("d16=%d", cfg_depth_fmt)) cfg_depth_fmt = 1'b0;
+    if (!$value$plusargs("stall=%d", stall_pct)) stall_pct = 30;
+    if (!$value$plusargs("zlat=%d", zlat)) zlat = 4;
+    for (item_count = 0; item_count < MAX_ITEMS; item_count = item_count + 1)
+    items[item_count] = {520{1'b1}};
+    $readmemh(items_path, items);
+    item_count = 0;
+    while (item_count < MAX_ITEMS && items[item_count][519:512] != 8'hff)
+    item_count = item_count + 1;
+    log_fd = $fopen(log_path, "w");
+    void'($urandom(seed));
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+  end
+
+  // walker stand-in
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wk_rs_valid <= 1'b0;
+      wk_rs_kind  <= 2'd0;
+      wk_rs_data  <= 512'd0;
+      item_next   <= 0;
+    end else begin
+      if (wk_rs_valid && rs_wk_ready) wk_rs_valid <= 1'b0;
+      if ((!wk_rs_valid || rs_wk_ready) && item_next < item_count &&
+          ($urandom % 100) >= stall_pct / 3) begin
+        wk_rs_valid <= 1'b1;
+        wk_rs_kind  <= items[item_next][513:512];
+        wk_rs_data  <= items[item_next][511:0];
+        item_next   <= item_next + 1;
+      end
+    end
+  end
+
+  // order stand-in: tables, reference counts and a scoreboard
+  integer state_refs[0:3];
+  integer grad_refs[0:7];
+  integer sb_count[0:255];
+  integer sb_total;
+  integer pend_time[0:PENDING-1];
+  integer pend_state[0:PENDING-1];
+  integer pend_grad[0:PENDING-1];
+  integer pend_pos[0:PENDING-1];
+  integer pend_head;
+  integer pend_tail;
+  integer i;
+  reg [7:0] quad_pos;
+
+  genvar gi;
+  generate
+    for (gi = 0; gi < 4; gi = gi + 1) begin : g_sfree
+      assign od_state_free[gi] = state_refs[gi] == 0;
+    end
+    for (gi = 0; gi < 8; gi = gi + 1) begin : g_gfree
+      assign od_grad_free[gi] = grad_refs[gi] == 0;
+    end
+  endgenerate
+  assign od_sb_busy = sb_count[rs_sb_query_pos] != 0;
+  assign od_sb_any  = sb_total != 0;
+
+  always @(*) begin
+    if (cfg_msaa) quad_pos = {2'b00, rs_od_y[3:1], rs_od_x[3:1]};
+    else quad_pos = {rs_od_y[4:1], rs_od_x[4:1]};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      od_rs_ready <= 1'b0;
+      for (i = 0; i < 4; i = i + 1) state_refs[i] = 0;
+      for (i = 0; i < 8; i = i + 1) grad_refs[i] = 0;
+      for (i = 0; i < 256; i = i + 1) sb_count[i] = 0;
+      sb_total = 0;
+      pend_head = 0;
+      pend_tail = 0;
+      cycles = 0;
+      idle_cycles = 0;
+    end else begin
+      cycles = cycles + 1;
+      od_rs_ready <= ($urandom % 100) >= stall_pct;
+      if (rs_sb_inc) begin
+        sb_count[rs_sb_inc_pos] = sb_count[rs_sb_inc_pos] + 1;
+        sb_total = sb_total + 1;
+      end
+      if (rs_od_valid && od_rs_ready) begin
+        case (rs_od_kind)
+          2'd0: begin
+            $fwrite(log_fd, "Q %h %h %h %h %h %h %h %h\n", rs_od_x, rs_od_y, rs_od_mask,
+                    rs_od_late, rs_od_handle, rs_od_state_idx, rs_od_grad_idx, rs_od_zq);
+            state_refs[rs_od_state_idx] = state_refs[rs_od_state_idx] + 1;
+            if (rs_od_late) grad_refs[rs_od_grad_idx] = grad_refs[rs_od_grad_idx] + 1;
+            pend_time[pend_tail%PENDING] = cycles + 5 + ($urandom % 40);
+            pend_state[pend_tail%PENDING] = rs_od_state_idx;
+            pend_grad[pend_tail%PENDING] = rs_od_late ? rs_od_grad_idx : -1;
+            pend_pos[pend_tail%PENDING] = quad_pos;
+            pend_tail = pend_tail + 1;
+          end
+          2'd1: begin
+            if (state_refs[rs_od_state_idx] != 0) begin
+              $display("ERROR: STATE loads entry %0d while it is in use", rs_od_state_idx);
+            end
+            $fwrite(log_fd, "S %h %h\n", rs_od_state_idx, rs_od_state);
+          end
+          2'd2: begin
+            if (grad_refs[rs_od_grad_idx] != 0) begin
+              $display("ERROR: GRAD loads entry %0d while it is in use", rs_od_grad_idx);
+            end
+            $fwrite(log_fd, "G %h %h %h\n", rs_od_grad_idx, rs_od_gx, rs_od_gy);
+          end
+          default: $fwrite(log_fd, "T %h\n", rs_od_tile);
+        endcase
+      end
+      // in-order release
+      if (pend_head != pend_tail && pend_time[pend_head%PENDING] <= cycles) begin
+        state_refs[pend_state[pend_head%PENDING]] = state_refs[pend_state[pend_head%PENDING]] - 1;
+        if (pend_grad[pend_head%PENDING] >= 0) begin
+          grad_refs[pend_grad[pend_head%PENDING]] = grad_refs[pend_grad[pend_head%PENDING]] - 1;
+          sb_count[pend_pos[pend_head%PENDING]] = sb_count[pend_pos[pend_head%PENDING]] - 1;
+          sb_total = sb_total - 1;
+        end
+        pend_head = pend_head + 1;
+      end
+      if (!rs_od_valid && item_next > 0) idle_cycles = idle_cycles + 1;
+    end
+  end
+
+  // depth-port stand-in: LESS with write, cleared by every TILE request
+  reg [23:0] zbuf[0:255][0:3];
+  reg [3:0] zr_pass_line[0:15];
+  reg zr_valid_line[0:15];
+  reg [3:0] pass;
+  integer lane;
+  integer stage;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tl_zr_ready <= 1'b0;
+      tl_zr_valid <= 1'b0;
+      tl_zr_pass  <= 4'd0;
+      for (stage = 0; stage < 16; stage = stage + 1) zr_valid_line[stage] = 1'b0;
+    end else begin
+      tl_zr_ready <= ($urandom % 100) >= stall_pct / 2;
+      for (stage = 15; stage > 0; stage = stage - 1) begin
+        zr_valid_line[stage] = zr_valid_line[stage-1];
+        zr_pass_line[stage]  = zr_pass_line[stage-1];
+      end
+      zr_valid_line[0] = 1'b0;
+      if (rs_zt_valid && tl_zr_ready) begin
+        if (rs_zt_kind) begin
+          $fwrite(log_fd, "ZT %h\n", rs_zt_tile);
+          for (i = 0; i < 256; i = i + 1)
+          for (lane = 0; lane < 4; lane = lane + 1) zbuf[i][lane] = 24'hff_ffff;
+        end else begin
+          pass = 4'd0;
+          for (lane = 0; lane < 4; lane = lane + 1) begin
+            if (rs_zt_mask[lane] && rs_zt_depth[24*lane+:24] < zbuf[rs_zt_word][lane]) begin
+              zbuf[rs_zt_word][lane] = rs_zt_depth[24*lane+:24];
+              pass[lane] = 1'b1;
+            end
+          end
+          $fwrite(log_fd, "Z %h %h %h %h %h %h\n", rs_zt_word, rs_zt_mask, rs_zt_depth[23:0],
+                  rs_zt_depth[47:24], rs_zt_depth[71:48], rs_zt_depth[95:72]);
+          zr_valid_line[0] = 1'b1;
+          zr_pass_line[0]  = pass;
+        end
+      end
+      tl_zr_valid <= zr_valid_line[zlat-1];
+      tl_zr_pass  <= zr_pass_line[zlat-1];
+    end
+  end
+
+  // finish when the stream is consumed and everything has drained
+  integer quiet;
+  always @(posedge clk) begin
+    if (!rst_n) quiet <= 0;
+    else if (item_next == item_count && !wk_rs_valid && !rs_od_valid && !rs_zt_valid)
+      quiet <= quiet + 1;
+    else quiet <= 0;
+    if (quiet == 200 || cycles > 2000000) begin
+      $display("cycles %0d idle %0d", cycles, idle_cycles);
+      $fclose(log_fd);
+      $finish;
+    end
+  end
+
+endmodule

@@ -1,0 +1,277 @@
+// Rasterizer: start values, block traversal, quad coverage and depth, issue
+//
+// Walker items enter tn_rast_start, which keeps the primitive slot table and
+// the draw-state ring. Primitives then run through the block walk and the
+// quad stage at one quad per clock, and tn_rast_issue decides early or late
+// depth per quad and feeds the order unit and the depth port.
+
+module tn_rast (
+    input wire clk,
+    input wire rst_n,
+    input wire cfg_msaa,
+    input wire cfg_depth_fmt,
+
+    input  wire         wk_rs_valid,
+    output wire         rs_wk_ready,
+    input  wire [  1:0] wk_rs_kind,
+    input  wire [511:0] wk_rs_data,
+
+    output wire         rs_od_valid,
+    input  wire         od_rs_ready,
+    output wire [  1:0] rs_od_kind,
+    output wire [ 11:0] rs_od_x,
+    output wire [ 11:0] rs_od_y,
+    output wire [ 15:0] rs_od_mask,
+    output wire [ 31:0] rs_od_handle,
+    output wire         rs_od_facing,
+    output wire         rs_od_late,
+    output wire [  1:0] rs_od_state_idx,
+    output wire [  2:0] rs_od_grad_idx,
+    output wire [ 57:0] rs_od_zq,
+    output wire [255:0] rs_od_state,
+    output wire [ 38:0] rs_od_gx,
+    output wire [ 38:0] rs_od_gy,
+    output wire [ 19:0] rs_od_tile,
+    input  wire [  3:0] od_state_free,
+    input  wire [  7:0] od_grad_free,
+
+    output wire       rs_sb_inc,
+    output wire [7:0] rs_sb_inc_pos,
+    output wire [7:0] rs_sb_query_pos,
+    input  wire       od_sb_busy,
+    input  wire       od_sb_any,
+
+    output wire        rs_zt_valid,
+    input  wire        tl_zr_ready,
+    output wire        rs_zt_kind,
+    output wire [ 7:0] rs_zt_word,
+    output wire [ 3:0] rs_zt_mask,
+    output wire [95:0] rs_zt_depth,
+    output wire [85:0] rs_zt_zs,
+    output wire        rs_zt_facing,
+    output wire [19:0] rs_zt_tile,
+    input  wire        tl_zr_valid,
+    input  wire [ 3:0] tl_zr_pass
+);
+
+  // start to block walk
+  wire             st_bk_valid;
+  wire             bk_st_ready;
+  wire [      2:0] st_bk_kind;
+  wire [      1:0] st_bk_slot;
+  wire [     19:0] st_bk_tile;
+
+  // block walk to quad stage
+  wire             bk_qd_valid;
+  wire             qd_bk_ready;
+  wire [      2:0] bk_qd_kind;
+  wire [      1:0] bk_qd_slot;
+  wire [     10:0] bk_qd_qx;
+  wire [     10:0] bk_qd_qy;
+  wire [      1:0] bk_qd_quad;
+  wire [      1:0] bk_qd_sample;
+  wire             bk_qd_last;
+  wire [     86:0] bk_qd_edge;
+  wire [     57:0] bk_qd_z;
+  wire [     19:0] bk_qd_tile;
+
+  // quad stage to issue
+  wire             qd_is_valid;
+  wire             is_qd_ready;
+  wire [      2:0] qd_is_kind;
+  wire [      1:0] qd_is_slot;
+  wire [     10:0] qd_is_qx;
+  wire [     10:0] qd_is_qy;
+  wire [      1:0] qd_is_sample;
+  wire             qd_is_last;
+  wire [      3:0] qd_is_cover;
+  wire [     95:0] qd_is_depth;
+  wire [     57:0] qd_is_zq;
+  wire [     19:0] qd_is_tile;
+
+  // slot and draw-state release
+  wire             is_slot_release;
+  wire [      1:0] is_slot_release_idx;
+  wire             is_state_release;
+
+  // slot table
+  wire [ 4*48-1:0] slot_box;
+  wire [ 4*96-1:0] slot_e32;
+  wire [ 4*66-1:0] slot_a;
+  wire [ 4*66-1:0] slot_b;
+  wire [ 4*72-1:0] slot_a3;
+  wire [ 4*58-1:0] slot_zt;
+  wire [ 4*39-1:0] slot_gx;
+  wire [ 4*39-1:0] slot_gy;
+  wire [ 4*41-1:0] slot_gx3;
+  wire [4*176-1:0] slot_zoff;
+  wire [ 4*32-1:0] slot_handle;
+  wire [      3:0] slot_facing;
+  wire [      3:0] slot_empty;
+  wire [4*256-1:0] state_ring;
+
+  tn_rast_start u_start (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg_msaa           (cfg_msaa),
+      .wk_rs_valid        (wk_rs_valid),
+      .rs_wk_ready        (rs_wk_ready),
+      .wk_rs_kind         (wk_rs_kind),
+      .wk_rs_data         (wk_rs_data),
+      .st_bk_valid        (st_bk_valid),
+      .bk_st_ready        (bk_st_ready),
+      .st_bk_kind         (st_bk_kind),
+      .st_bk_slot         (st_bk_slot),
+      .st_bk_tile         (st_bk_tile),
+      .is_slot_release    (is_slot_release),
+      .is_slot_release_idx(is_slot_release_idx),
+      .is_state_release   (is_state_release),
+      .slot_box           (slot_box),
+      .slot_e32           (slot_e32),
+      .slot_a             (slot_a),
+      .slot_b             (slot_b),
+      .slot_a3            (slot_a3),
+      .slot_zt            (slot_zt),
+      .slot_gx            (slot_gx),
+      .slot_gy            (slot_gy),
+      .slot_gx3           (slot_gx3),
+      .slot_zoff          (slot_zoff),
+      .slot_handle        (slot_handle),
+      .slot_facing        (slot_facing),
+      .slot_empty         (slot_empty),
+      .state_ring         (state_ring)
+  );
+
+  tn_rast_block u_block (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_msaa    (cfg_msaa),
+      .st_bk_valid (st_bk_valid),
+      .bk_st_ready (bk_st_ready),
+      .st_bk_kind  (st_bk_kind),
+      .st_bk_slot  (st_bk_slot),
+      .st_bk_tile  (st_bk_tile),
+      .slot_box    (slot_box),
+      .slot_e32    (slot_e32),
+      .slot_a      (slot_a),
+      .slot_b      (slot_b),
+      .slot_a3     (slot_a3),
+      .slot_zt     (slot_zt),
+      .slot_gy     (slot_gy),
+      .slot_gx3    (slot_gx3),
+      .slot_gx     (slot_gx),
+      .slot_empty  (slot_empty),
+      .bk_qd_valid (bk_qd_valid),
+      .qd_bk_ready (qd_bk_ready),
+      .bk_qd_kind  (bk_qd_kind),
+      .bk_qd_slot  (bk_qd_slot),
+      .bk_qd_qx    (bk_qd_qx),
+      .bk_qd_qy    (bk_qd_qy),
+      .bk_qd_quad  (bk_qd_quad),
+      .bk_qd_sample(bk_qd_sample),
+      .bk_qd_last  (bk_qd_last),
+      .bk_qd_edge  (bk_qd_edge),
+      .bk_qd_z     (bk_qd_z),
+      .bk_qd_tile  (bk_qd_tile)
+  );
+
+  tn_rast_quad u_quad (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_msaa     (cfg_msaa),
+      .cfg_depth_fmt(cfg_depth_fmt),
+      .bk_qd_valid  (bk_qd_valid),
+      .qd_bk_ready  (qd_bk_ready),
+      .bk_qd_kind   (bk_qd_kind),
+      .bk_qd_slot   (bk_qd_slot),
+      .bk_qd_qx     (bk_qd_qx),
+      .bk_qd_qy     (bk_qd_qy),
+      .bk_qd_quad   (bk_qd_quad),
+      .bk_qd_sample (bk_qd_sample),
+      .bk_qd_last   (bk_qd_last),
+      .bk_qd_edge   (bk_qd_edge),
+      .bk_qd_z      (bk_qd_z),
+      .bk_qd_tile   (bk_qd_tile),
+      .slot_box     (slot_box),
+      .slot_a       (slot_a),
+      .slot_b       (slot_b),
+      .slot_a3      (slot_a3),
+      .slot_gx      (slot_gx),
+      .slot_gy      (slot_gy),
+      .slot_gx3     (slot_gx3),
+      .slot_zoff    (slot_zoff),
+      .qd_is_valid  (qd_is_valid),
+      .is_qd_ready  (is_qd_ready),
+      .qd_is_kind   (qd_is_kind),
+      .qd_is_slot   (qd_is_slot),
+      .qd_is_qx     (qd_is_qx),
+      .qd_is_qy     (qd_is_qy),
+      .qd_is_sample (qd_is_sample),
+      .qd_is_last   (qd_is_last),
+      .qd_is_cover  (qd_is_cover),
+      .qd_is_depth  (qd_is_depth),
+      .qd_is_zq     (qd_is_zq),
+      .qd_is_tile   (qd_is_tile)
+  );
+
+  tn_rast_issue u_issue (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg_msaa           (cfg_msaa),
+      .qd_is_valid        (qd_is_valid),
+      .is_qd_ready        (is_qd_ready),
+      .qd_is_kind         (qd_is_kind),
+      .qd_is_slot         (qd_is_slot),
+      .qd_is_qx           (qd_is_qx),
+      .qd_is_qy           (qd_is_qy),
+      .qd_is_sample       (qd_is_sample),
+      .qd_is_last         (qd_is_last),
+      .qd_is_cover        (qd_is_cover),
+      .qd_is_depth        (qd_is_depth),
+      .qd_is_zq           (qd_is_zq),
+      .qd_is_tile         (qd_is_tile),
+      .slot_handle        (slot_handle),
+      .slot_facing        (slot_facing),
+      .slot_gx            (slot_gx),
+      .slot_gy            (slot_gy),
+      .state_ring         (state_ring),
+      .is_slot_release    (is_slot_release),
+      .is_slot_release_idx(is_slot_release_idx),
+      .is_state_release   (is_state_release),
+      .rs_od_valid        (rs_od_valid),
+      .od_rs_ready        (od_rs_ready),
+      .rs_od_kind         (rs_od_kind),
+      .rs_od_x            (rs_od_x),
+      .rs_od_y            (rs_od_y),
+      .rs_od_mask         (rs_od_mask),
+      .rs_od_handle       (rs_od_handle),
+      .rs_od_facing       (rs_od_facing),
+      .rs_od_late         (rs_od_late),
+      .rs_od_state_idx    (rs_od_state_idx),
+      .rs_od_grad_idx     (rs_od_grad_idx),
+      .rs_od_zq           (rs_od_zq),
+      .rs_od_state        (rs_od_state),
+      .rs_od_gx           (rs_od_gx),
+      .rs_od_gy           (rs_od_gy),
+      .rs_od_tile         (rs_od_tile),
+      .od_state_free      (od_state_free),
+      .od_grad_free       (od_grad_free),
+      .rs_sb_inc          (rs_sb_inc),
+      .rs_sb_inc_pos      (rs_sb_inc_pos),
+      .rs_sb_query_pos    (rs_sb_query_pos),
+      .od_sb_busy         (od_sb_busy),
+      .od_sb_any          (od_sb_any),
+      .rs_zt_valid        (rs_zt_valid),
+      .tl_zr_ready        (tl_zr_ready),
+      .rs_zt_kind         (rs_zt_kind),
+      .rs_zt_word         (rs_zt_word),
+      .rs_zt_mask         (rs_zt_mask),
+      .rs_zt_depth        (rs_zt_depth),
+      .rs_zt_zs           (rs_zt_zs),
+      .rs_zt_facing       (rs_zt_facing),
+      .rs_zt_tile         (rs_zt_tile),
+      .tl_zr_valid        (tl_zr_valid),
+      .tl_zr_pass         (tl_zr_pass)
+  );
+
+endmodule

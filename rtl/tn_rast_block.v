@@ -1,0 +1,411 @@
+// Rasterizer traversal: segments of the box, conservative quad mask, quad list
+//
+// A segment is one quad row of an 8x8 block, four quads wide. We walk the
+// segments of the primitive's box row by row, stepping the edge and depth
+// values by one quad row per row. Each segment gets a conservative mask from
+// the largest corner value of each quad, and the surviving quads leave one
+// per clock (four clocks per quad at 4x, one per sample index).
+
+module tn_rast_block (
+    input wire clk,
+    input wire rst_n,
+    input wire cfg_msaa,
+
+    input  wire        st_bk_valid,
+    output wire        bk_st_ready,
+    input  wire [ 2:0] st_bk_kind,
+    input  wire [ 1:0] st_bk_slot,
+    input  wire [19:0] st_bk_tile,
+
+    input wire [4*48-1:0] slot_box,
+    input wire [4*96-1:0] slot_e32,
+    input wire [4*66-1:0] slot_a,
+    input wire [4*66-1:0] slot_b,
+    input wire [4*72-1:0] slot_a3,
+    input wire [4*58-1:0] slot_zt,
+    input wire [4*39-1:0] slot_gy,
+    input wire [4*41-1:0] slot_gx3,
+    input wire [4*39-1:0] slot_gx,
+    input wire [     3:0] slot_empty,
+
+    output wire        bk_qd_valid,
+    input  wire        qd_bk_ready,
+    output wire [ 2:0] bk_qd_kind,
+    output wire [ 1:0] bk_qd_slot,
+    output wire [10:0] bk_qd_qx,
+    output wire [10:0] bk_qd_qy,
+    output wire [ 1:0] bk_qd_quad,
+    output wire [ 1:0] bk_qd_sample,
+    output wire        bk_qd_last,
+    output wire [86:0] bk_qd_edge,
+    output wire [57:0] bk_qd_z,
+    output wire [19:0] bk_qd_tile
+);
+
+  // The shared include holds every unit's constants, most of them unused here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "tn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [2:0] IK_QUAD = 3'd0;
+  localparam [2:0] IK_PEND = 3'd4;
+
+  localparam integer RW = 33;
+  localparam integer SW = 29;
+  localparam integer ZW = TN_ZP_W;
+  localparam integer ZL = 29;
+
+  integer k;
+
+  // traversal
+  reg tr_busy_q;
+  reg tr_pend_q;
+  reg [1:0] tr_slot_q;
+  reg [10:0] tr_qy_q;
+  reg [10:0] tr_qy_end_q;
+  reg [8:0] tr_sx_q;
+  reg [8:0] tr_sx0_q;
+  reg [8:0] tr_sx1_q;
+  reg [RW-1:0] tr_erow_q[0:2];
+  reg [ZW-ZL-1:0] tr_zhi_q;
+  reg [ZL-1:0] tr_zlo_q;
+  reg tr_zcy_q;
+
+  // traversal output register
+  reg sg_in_valid_q;
+  reg [2:0] sg_in_kind_q;
+  reg [1:0] sg_in_slot_q;
+  reg [10:0] sg_in_qy_q;
+  reg [8:0] sg_in_sx_q;
+  reg [1:0] sg_in_dsx_q;
+  reg [RW-1:0] sg_in_erow_q[0:2];
+  reg [ZW-ZL-1:0] sg_in_zhi_q;
+  reg [ZL-1:0] sg_in_zlo_q;
+  reg sg_in_zcy_q;
+  reg [19:0] sg_in_tile_q;
+
+  // segment values
+  reg cm_in_valid_q;
+  reg [2:0] cm_in_kind_q;
+  reg [1:0] cm_in_slot_q;
+  reg [10:0] cm_in_qy_q;
+  reg [8:0] cm_in_sx_q;
+  reg [1:0] cm_in_dsx_q;
+  reg [3:0] cm_in_cols_q;
+  reg [SW-1:0] cm_in_eseg_q[0:2];
+  reg [ZW-ZL-1:0] cm_in_zhi_q;
+  reg [ZL-1:0] cm_in_zlo_q;
+  reg [1:0] cm_in_zcy_q;
+  reg [19:0] cm_in_tile_q;
+
+  // held segment, emitted quad by quad
+  reg en_valid_q;
+  reg [2:0] en_kind_q;
+  reg [1:0] en_slot_q;
+  reg [10:0] en_qy_q;
+  reg [8:0] en_sx_q;
+  reg [3:0] en_mask_q;
+  reg [1:0] en_sample_q;
+  reg [SW-1:0] en_eseg_q[0:2];
+  reg [ZW-1:0] en_z_q;
+  reg [19:0] en_tile_q;
+
+  // slot views
+  wire [8:0] tr_sx0 = slot_box[48*st_bk_slot+3+:9];
+  wire [8:0] tr_sx1 = slot_box[48*st_bk_slot+15+:9];
+  wire [10:0] tr_qy0 = slot_box[48*st_bk_slot+25+:11];
+  wire [10:0] tr_qy1 = slot_box[48*st_bk_slot+37+:11];
+  wire [10:0] sg_qx0 = slot_box[48*sg_in_slot_q+1+:11];
+  wire [10:0] sg_qx1 = slot_box[48*sg_in_slot_q+13+:11];
+  wire [65:0] tr_b = slot_b[66*tr_slot_q+:66];
+  wire [38:0] tr_gy = slot_gy[39*tr_slot_q+:39];
+  wire [65:0] sg_a = slot_a[66*sg_in_slot_q+:66];
+  wire [71:0] sg_a3 = slot_a3[72*sg_in_slot_q+:72];
+  wire [38:0] sg_gx = slot_gx[39*sg_in_slot_q+:39];
+  wire [40:0] sg_gx3 = slot_gx3[41*sg_in_slot_q+:41];
+  wire [65:0] cm_a = slot_a[66*cm_in_slot_q+:66];
+  wire [65:0] cm_b = slot_b[66*cm_in_slot_q+:66];
+  wire [71:0] cm_a3 = slot_a3[72*cm_in_slot_q+:72];
+  wire [38:0] cm_gx = slot_gx[39*cm_in_slot_q+:39];
+  wire [40:0] cm_gx3 = slot_gx3[41*cm_in_slot_q+:41];
+
+  // small multiples of a coefficient, sign-extended to 25 bits
+  function [24:0] times_small;
+    input [21:0] coef;
+    input [23:0] coef3;
+    input [2:0] n;
+    begin
+      case (n)
+        3'd0: times_small = 25'd0;
+        3'd1: times_small = {{3{coef[21]}}, coef};
+        3'd2: times_small = {{2{coef[21]}}, coef, 1'b0};
+        3'd3: times_small = {coef3[23], coef3};
+        default: times_small = {coef[21], coef, 2'b00};
+      endcase
+    end
+  endfunction
+
+  // gradient times 0..3, sign-extended to the plane width
+  function [ZW-1:0] grad_times;
+    input [38:0] grad;
+    input [40:0] grad3;
+    input [1:0] n;
+    begin
+      case (n)
+        2'd0: grad_times = {ZW{1'b0}};
+        2'd1: grad_times = {{(ZW - 39) {grad[38]}}, grad};
+        2'd2: grad_times = {{(ZW - 40) {grad[38]}}, grad, 1'b0};
+        default: grad_times = {{(ZW - 41) {grad3[40]}}, grad3};
+      endcase
+    end
+  endfunction
+
+  // pipeline handshakes
+  wire en_out_valid;
+  wire en_last_out;
+  wire en_free = !en_valid_q || (en_last_out && qd_bk_ready);
+  wire [3:0] cm_mask;
+  wire cm_drop = cm_in_kind_q == IK_QUAD && cm_mask == 4'd0;
+  wire cm_advance = !cm_in_valid_q || en_free || cm_drop;
+  wire sg_advance = !sg_in_valid_q || cm_advance;
+  wire tr_idle = !tr_busy_q && !tr_pend_q;
+  assign bk_st_ready = tr_idle && sg_advance;
+  wire st_take = st_bk_valid && bk_st_ready;
+
+  // traversal
+  wire tr_row_end = tr_sx_q == tr_sx1_q;
+  wire tr_last = tr_row_end && (tr_qy_q == tr_qy_end_q);
+  wire [RW-1:0] tr_brow[0:2];
+  genvar gi;
+  generate
+    for (gi = 0; gi < 3; gi = gi + 1) begin : g_row_step
+      wire [21:0] coef = tr_b[22*gi+:22];
+      assign tr_brow[gi] = {{(RW - 26) {coef[21]}}, coef, 4'd0};
+    end
+  endgenerate
+  wire [ZW-1:0] tr_gyrow = {{(ZW - 43) {tr_gy[38]}}, tr_gy, 4'd0};
+  wire [  ZL:0] tr_zlo_next = {1'b0, tr_zlo_q} + {1'b0, tr_gyrow[ZL-1:0]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tr_busy_q     <= 1'b0;
+      tr_pend_q     <= 1'b0;
+      tr_slot_q     <= 2'd0;
+      sg_in_valid_q <= 1'b0;
+      sg_in_kind_q  <= IK_QUAD;
+      sg_in_slot_q  <= 2'd0;
+    end else if (sg_advance) begin
+      sg_in_valid_q <= 1'b0;
+      if (st_take) begin
+        if (st_bk_kind == IK_QUAD) begin
+          tr_slot_q <= st_bk_slot;
+          tr_busy_q <= !slot_empty[st_bk_slot];
+          tr_pend_q <= slot_empty[st_bk_slot];
+        end else begin
+          sg_in_valid_q <= 1'b1;
+          sg_in_kind_q  <= st_bk_kind;
+          sg_in_slot_q  <= st_bk_slot;
+        end
+      end else if (tr_busy_q) begin
+        sg_in_valid_q <= 1'b1;
+        sg_in_kind_q  <= IK_QUAD;
+        sg_in_slot_q  <= tr_slot_q;
+        if (tr_last) begin
+          tr_busy_q <= 1'b0;
+          tr_pend_q <= 1'b1;
+        end
+      end else if (tr_pend_q) begin
+        sg_in_valid_q <= 1'b1;
+        sg_in_kind_q  <= IK_PEND;
+        sg_in_slot_q  <= tr_slot_q;
+        tr_pend_q     <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sg_advance) begin
+      if (st_take) begin
+        sg_in_tile_q <= st_bk_tile;
+        tr_qy_q <= tr_qy0;
+        tr_qy_end_q <= tr_qy1;
+        tr_sx_q <= tr_sx0;
+        tr_sx0_q <= tr_sx0;
+        tr_sx1_q <= tr_sx1;
+        for (k = 0; k < 3; k = k + 1) begin
+          tr_erow_q[k] <= {slot_e32[96*st_bk_slot+32*k+31], slot_e32[96*st_bk_slot+32*k+:32]};
+        end
+        {tr_zhi_q, tr_zlo_q} <= slot_zt[58*st_bk_slot+:58];
+        tr_zcy_q <= 1'b0;
+      end else if (tr_busy_q) begin
+        sg_in_qy_q  <= tr_qy_q;
+        sg_in_sx_q  <= tr_sx_q;
+        sg_in_dsx_q <= tr_sx_q[1:0] - tr_sx0_q[1:0];
+        for (k = 0; k < 3; k = k + 1) sg_in_erow_q[k] <= tr_erow_q[k];
+        sg_in_zhi_q <= tr_zhi_q;
+        sg_in_zlo_q <= tr_zlo_q;
+        sg_in_zcy_q <= tr_zcy_q;
+        if (tr_row_end) begin
+          tr_sx_q <= tr_sx0_q;
+          tr_qy_q <= tr_qy_q + 11'd1;
+          for (k = 0; k < 3; k = k + 1) tr_erow_q[k] <= tr_erow_q[k] + tr_brow[k];
+          tr_zlo_q <= tr_zlo_next[ZL-1:0];
+          tr_zhi_q <= tr_zhi_q + tr_gyrow[ZW-1:ZL] + {{(ZW - ZL - 1) {1'b0}}, tr_zcy_q};
+          tr_zcy_q <= tr_zlo_next[ZL];
+        end else begin
+          tr_sx_q <= tr_sx_q + 9'd1;
+        end
+      end
+    end
+  end
+
+  // segment values: edge in one step, depth low half
+  // The depth step is formed in both stages and each keeps its own half.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ZW-1:0] sg_gseg = grad_times(sg_gx, sg_gx3, sg_in_dsx_q) << 6;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ZL:0] sg_zlo_sum = {1'b0, sg_in_zlo_q} + {1'b0, sg_gseg[ZL-1:0]};
+  wire [SW-1:0] sg_eseg[0:2];
+  generate
+    for (gi = 0; gi < 3; gi = gi + 1) begin : g_seg
+      wire [24:0] step = times_small(sg_a[22*gi+:22], sg_a3[24*gi+:24], {1'b0, sg_in_dsx_q});
+      wire [RW:0] sum = {sg_in_erow_q[gi][RW-1], sg_in_erow_q[gi]} +
+          {{(RW - 30) {step[24]}}, step, 6'd0};
+      assign sg_eseg[gi] = saturate(sum);
+    end
+  endgenerate
+
+  function [SW-1:0] saturate;
+    input [RW:0] value;
+    begin
+      if (!value[RW] && value[RW-1:SW-1] != {(RW - SW + 1) {1'b0}})
+        saturate = {1'b0, {(SW - 1) {1'b1}}};
+      else if (value[RW] && value[RW-1:SW-1] != {(RW - SW + 1) {1'b1}})
+        saturate = {1'b1, {(SW - 1) {1'b0}}};
+      else saturate = value[SW-1:0];
+    end
+  endfunction
+
+  wire [3:0] sg_cols;
+  generate
+    for (gi = 0; gi < 4; gi = gi + 1) begin : g_cols
+      wire [10:0] qx = {sg_in_sx_q, gi[1:0]};
+      assign sg_cols[gi] = (qx >= sg_qx0) && (qx <= sg_qx1);
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cm_in_valid_q <= 1'b0;
+      cm_in_kind_q  <= IK_QUAD;
+      cm_in_slot_q  <= 2'd0;
+    end else if (cm_advance) begin
+      cm_in_valid_q <= sg_in_valid_q;
+      cm_in_kind_q  <= sg_in_kind_q;
+      cm_in_slot_q  <= sg_in_slot_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cm_advance) begin
+      cm_in_qy_q   <= sg_in_qy_q;
+      cm_in_sx_q   <= sg_in_sx_q;
+      cm_in_dsx_q  <= sg_in_dsx_q;
+      cm_in_cols_q <= sg_cols;
+      for (k = 0; k < 3; k = k + 1) cm_in_eseg_q[k] <= sg_eseg[k];
+      cm_in_zhi_q  <= sg_in_zhi_q;
+      cm_in_zlo_q  <= sg_zlo_sum[ZL-1:0];
+      cm_in_zcy_q  <= {1'b0, sg_zlo_sum[ZL]} + {1'b0, sg_in_zcy_q};
+      cm_in_tile_q <= sg_in_tile_q;
+    end
+  end
+
+  // Conservative mask. The largest value over a quad's closed square is at
+  // the corner picked by the signs of A and B. Quad corners are multiples of
+  // 16 eighths, so the segment value is compared at that scale.
+  wire [3:0] cm_edge_ok[0:2];
+  generate
+    for (gi = 0; gi < 3; gi = gi + 1) begin : g_cons
+      wire [21:0] coef_a = cm_a[22*gi+:22];
+      wire [21:0] coef_b = cm_b[22*gi+:22];
+      wire corner_a = !coef_a[21] && (coef_a != 22'd0);
+      wire corner_b = !coef_b[21] && (coef_b != 22'd0);
+      wire [26:0] base = {{2{cm_in_eseg_q[gi][SW-1]}}, cm_in_eseg_q[gi][SW-1:4]} +
+          (corner_b ? {{5{coef_b[21]}}, coef_b} : 27'd0);
+      genvar qi;
+      for (qi = 0; qi < 4; qi = qi + 1) begin : g_quad
+        wire [24:0] step = times_small(coef_a, cm_a3[24*gi+:24], qi[2:0] + {2'b00, corner_a});
+        // only the sign of the corner value is used
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [26:0] value = base + {{2{step[24]}}, step};
+        /* verilator lint_on UNUSEDSIGNAL */
+        assign cm_edge_ok[gi][qi] = !value[26];
+      end
+    end
+  endgenerate
+  assign cm_mask = cm_in_cols_q & cm_edge_ok[0] & cm_edge_ok[1] & cm_edge_ok[2];
+
+  // depth high half
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ZW-1:0] cm_gseg = grad_times(cm_gx, cm_gx3, cm_in_dsx_q) << 6;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ZW-ZL-1:0] cm_zhi = cm_in_zhi_q + cm_gseg[ZW-1:ZL] + {{(ZW - ZL - 2) {1'b0}}, cm_in_zcy_q};
+
+  // quad emission
+  reg [1:0] en_quad;
+  always @(*) begin
+    en_quad = 2'd0;
+    for (k = 3; k >= 0; k = k - 1) begin
+      if (en_mask_q[k]) en_quad = k[1:0];
+    end
+  end
+  wire [3:0] en_quad_bit = 4'd1 << en_quad;
+  wire en_sample_done = !cfg_msaa || (en_sample_q == 2'd3);
+  wire en_is_quad = en_kind_q == IK_QUAD;
+  assign en_last_out  = !en_is_quad || (en_sample_done && ((en_mask_q & ~en_quad_bit) == 4'd0));
+  assign en_out_valid = en_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      en_valid_q  <= 1'b0;
+      en_kind_q   <= IK_QUAD;
+      en_slot_q   <= 2'd0;
+      en_mask_q   <= 4'd0;
+      en_sample_q <= 2'd0;
+    end else begin
+      if (en_free) begin
+        en_valid_q  <= cm_in_valid_q && !cm_drop;
+        en_kind_q   <= cm_in_kind_q;
+        en_slot_q   <= cm_in_slot_q;
+        en_mask_q   <= cm_mask;
+        en_sample_q <= 2'd0;
+      end else if (qd_bk_ready) begin
+        en_sample_q <= en_sample_done ? 2'd0 : en_sample_q + 2'd1;
+        if (en_sample_done) en_mask_q <= en_mask_q & ~en_quad_bit;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (en_free) begin
+      en_qy_q <= cm_in_qy_q;
+      en_sx_q <= cm_in_sx_q;
+      for (k = 0; k < 3; k = k + 1) en_eseg_q[k] <= cm_in_eseg_q[k];
+      en_z_q    <= {cm_zhi, cm_in_zlo_q};
+      en_tile_q <= cm_in_tile_q;
+    end
+  end
+
+  assign bk_qd_valid  = en_out_valid;
+  assign bk_qd_kind   = en_kind_q;
+  assign bk_qd_slot   = en_slot_q;
+  assign bk_qd_qx     = {en_sx_q, en_quad};
+  assign bk_qd_qy     = en_qy_q;
+  assign bk_qd_quad   = en_quad;
+  assign bk_qd_sample = en_sample_q;
+  assign bk_qd_last   = en_sample_done;
+  assign bk_qd_edge   = {en_eseg_q[2], en_eseg_q[1], en_eseg_q[0]};
+  assign bk_qd_z      = en_z_q;
+  assign bk_qd_tile   = en_tile_q;
+
+endmodule

@@ -1,0 +1,449 @@
+// Rasterizer issue: early or late decision, depth-port requests, quad output
+//
+// The decision stage takes one quad (one sample index at 4x) per clock from a
+// short look-ahead buffer, marks it early or late, sends early tests to the
+// depth port and parks everything in an in-order wait buffer. The output
+// stage pairs early quads with their pass masks, inserts STATE and GRAD items
+// where the order unit first needs them and forwards TILE items.
+
+module tn_rast_issue (
+    input wire clk,
+    input wire rst_n,
+    input wire cfg_msaa,
+
+    input  wire        qd_is_valid,
+    output wire        is_qd_ready,
+    input  wire [ 2:0] qd_is_kind,
+    input  wire [ 1:0] qd_is_slot,
+    input  wire [10:0] qd_is_qx,
+    input  wire [10:0] qd_is_qy,
+    input  wire [ 1:0] qd_is_sample,
+    input  wire        qd_is_last,
+    input  wire [ 3:0] qd_is_cover,
+    input  wire [95:0] qd_is_depth,
+    input  wire [57:0] qd_is_zq,
+    input  wire [19:0] qd_is_tile,
+
+    input wire [ 4*32-1:0] slot_handle,
+    input wire [      3:0] slot_facing,
+    input wire [ 4*39-1:0] slot_gx,
+    input wire [ 4*39-1:0] slot_gy,
+    input wire [4*256-1:0] state_ring,
+
+    output wire       is_slot_release,
+    output wire [1:0] is_slot_release_idx,
+    output wire       is_state_release,
+
+    output reg          rs_od_valid,
+    input  wire         od_rs_ready,
+    output reg  [  1:0] rs_od_kind,
+    output reg  [ 11:0] rs_od_x,
+    output reg  [ 11:0] rs_od_y,
+    output reg  [ 15:0] rs_od_mask,
+    output reg  [ 31:0] rs_od_handle,
+    output reg          rs_od_facing,
+    output reg          rs_od_late,
+    output reg  [  1:0] rs_od_state_idx,
+    output reg  [  2:0] rs_od_grad_idx,
+    output reg  [ 57:0] rs_od_zq,
+    output reg  [255:0] rs_od_state,
+    output reg  [ 38:0] rs_od_gx,
+    output reg  [ 38:0] rs_od_gy,
+    output reg  [ 19:0] rs_od_tile,
+    input  wire [  3:0] od_state_free,
+    input  wire [  7:0] od_grad_free,
+
+    output wire       rs_sb_inc,
+    output wire [7:0] rs_sb_inc_pos,
+    output wire [7:0] rs_sb_query_pos,
+    input  wire       od_sb_busy,
+    input  wire       od_sb_any,
+
+    output reg         rs_zt_valid,
+    input  wire        tl_zr_ready,
+    output reg         rs_zt_kind,
+    output reg  [ 7:0] rs_zt_word,
+    output reg  [ 3:0] rs_zt_mask,
+    output reg  [95:0] rs_zt_depth,
+    output reg  [85:0] rs_zt_zs,
+    output reg         rs_zt_facing,
+    output reg  [19:0] rs_zt_tile,
+    input  wire        tl_zr_valid,
+    input  wire [ 3:0] tl_zr_pass
+);
+
+  // The shared include holds every unit's constants, most of them unused here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "tn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [2:0] IK_QUAD = 3'd0;
+  localparam [2:0] IK_STATE = 3'd1;
+  localparam [2:0] IK_TBEGIN = 3'd2;
+  localparam [2:0] IK_TEND = 3'd3;
+  localparam [2:0] IK_PEND = 3'd4;
+
+  localparam integer LOOK_DEPTH = 5;
+  localparam integer WAIT_DEPTH = 8;
+  localparam integer WAIT_PTR_W = 3;
+
+  localparam [0:0] ZT_TEST = 1'b0;
+  localparam [0:0] ZT_TILE = 1'b1;
+
+  integer k;
+
+  // ---------------------------------------------------------------------
+  // look-ahead buffer, shifts toward entry 0
+  reg [LOOK_DEPTH-1:0] la_valid_q;
+  reg [2:0] la_kind_q[0:LOOK_DEPTH-1];
+  reg [1:0] la_slot_q[0:LOOK_DEPTH-1];
+  reg [10:0] la_qx_q[0:LOOK_DEPTH-1];
+  reg [10:0] la_qy_q[0:LOOK_DEPTH-1];
+  reg [1:0] la_sample_q[0:LOOK_DEPTH-1];
+  reg la_last_q[0:LOOK_DEPTH-1];
+  reg [3:0] la_cover_q[0:LOOK_DEPTH-1];
+  reg [95:0] la_depth_q[0:LOOK_DEPTH-1];
+  reg [57:0] la_zq_q[0:LOOK_DEPTH-1];
+
+  assign is_qd_ready = !la_valid_q[LOOK_DEPTH-1];
+  wire la_push = qd_is_valid && is_qd_ready;
+  wire la_pop;
+
+  // first free position after an optional pop
+  reg [2:0] la_fill;
+  always @(*) begin
+    la_fill = 3'd0;
+    for (k = 0; k < LOOK_DEPTH; k = k + 1) begin
+      if (la_valid_q[k]) la_fill = k[2:0] + 3'd1;
+    end
+  end
+  wire [2:0] la_slot_in = la_fill - {2'd0, la_pop};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      la_valid_q <= {LOOK_DEPTH{1'b0}};
+    end else begin
+      if (la_pop) la_valid_q <= {1'b0, la_valid_q[LOOK_DEPTH-1:1]};
+      if (la_push) la_valid_q[la_slot_in] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (k = 0; k < LOOK_DEPTH; k = k + 1) begin
+      if (la_push && la_slot_in == k[2:0]) begin
+        la_kind_q[k]   <= qd_is_kind;
+        la_slot_q[k]   <= qd_is_slot;
+        la_qx_q[k]     <= qd_is_qx;
+        la_qy_q[k]     <= qd_is_qy;
+        la_sample_q[k] <= qd_is_sample;
+        la_last_q[k]   <= qd_is_last;
+        la_cover_q[k]  <= qd_is_cover;
+        la_depth_q[k]  <= qd_is_depth;
+        la_zq_q[k]     <= (qd_is_kind == IK_QUAD) ? qd_is_zq : {38'd0, qd_is_tile};
+      end else if (la_pop && k < LOOK_DEPTH - 1) begin
+        la_kind_q[k]   <= la_kind_q[k+1];
+        la_slot_q[k]   <= la_slot_q[k+1];
+        la_qx_q[k]     <= la_qx_q[k+1];
+        la_qy_q[k]     <= la_qy_q[k+1];
+        la_sample_q[k] <= la_sample_q[k+1];
+        la_last_q[k]   <= la_last_q[k+1];
+        la_cover_q[k]  <= la_cover_q[k+1];
+        la_depth_q[k]  <= la_depth_q[k+1];
+        la_zq_q[k]     <= la_zq_q[k+1];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // wait buffer between the decision and the output
+  reg [WAIT_PTR_W:0] wt_wr_q;
+  reg [WAIT_PTR_W:0] wt_rd_q;
+  reg [2:0] wt_kind_q[0:WAIT_DEPTH-1];
+  reg [1:0] wt_slot_q[0:WAIT_DEPTH-1];
+  reg [10:0] wt_qx_q[0:WAIT_DEPTH-1];
+  reg [10:0] wt_qy_q[0:WAIT_DEPTH-1];
+  reg [1:0] wt_sample_q[0:WAIT_DEPTH-1];
+  reg wt_last_q[0:WAIT_DEPTH-1];
+  reg [3:0] wt_cover_q[0:WAIT_DEPTH-1];
+  reg wt_late_q[0:WAIT_DEPTH-1];
+  reg wt_test_q[0:WAIT_DEPTH-1];
+  reg [57:0] wt_zq_q[0:WAIT_DEPTH-1];
+
+  wire [WAIT_PTR_W:0] wt_count = wt_wr_q - wt_rd_q;
+  wire wt_full = wt_count[WAIT_PTR_W];
+  wire wt_empty = wt_count == {(WAIT_PTR_W + 1) {1'b0}};
+  wire [WAIT_PTR_W-1:0] wt_head = wt_rd_q[WAIT_PTR_W-1:0];
+  wire wt_push;
+  wire wt_pop;
+
+  // pass masks, one per test, in request order
+  reg [WAIT_PTR_W:0] rp_wr_q;
+  reg [WAIT_PTR_W:0] rp_rd_q;
+  reg [3:0] rp_pass_q[0:WAIT_DEPTH-1];
+  wire rp_empty = rp_wr_q == rp_rd_q;
+
+  // ---------------------------------------------------------------------
+  // decision stage
+  reg [1:0] dc_state_q;
+  reg dc_has_state_q;
+  reg dc_early_q;
+  reg dc_drop_q;
+  reg [19:0] dc_tile_q;
+  reg dc_late_hit_q;
+  reg [7:0] dc_late_pos_q;
+
+  wire [255:0] dc_state = state_ring[256*dc_state_q+:256];
+  wire dc_early_ok = dc_has_state_q && dc_state[TN_DS_EARLY_OK];
+  wire dc_needs_test = dc_state[TN_DS_DEPTH_EN] || dc_state[TN_DS_STEN_EN];
+
+  wire [2:0] hd_kind = la_kind_q[0];
+  wire hd_valid = la_valid_q[0];
+  wire hd_quad = hd_kind == IK_QUAD;
+  wire hd_first = la_sample_q[0] == 2'd0;
+  wire [7:0] hd_pos = cfg_msaa ? {2'b00, la_qy_q[0][2:0], la_qx_q[0][2:0]} :
+      {la_qy_q[0][3:0], la_qx_q[0][3:0]};
+  wire [7:0] hd_word = cfg_msaa ? {la_sample_q[0], la_qy_q[0][2:0], la_qx_q[0][2:0]} : hd_pos;
+
+  // At 4x the whole quad must be in the buffer before it is decided, so an
+  // empty quad never bumps the scoreboard.
+  wire hd_complete = !cfg_msaa || (&la_valid_q[3:0]);
+  wire [3:0] hd_any_cover = cfg_msaa ?
+      (la_cover_q[0] | la_cover_q[1] | la_cover_q[2] | la_cover_q[3]) : la_cover_q[0];
+  wire hd_empty = hd_any_cover == 4'd0;
+
+  // Bypass the scoreboard for a late decision of the previous clock, in case
+  // its count is not yet visible.
+  wire hd_sb_busy = od_sb_busy || (dc_late_hit_q && dc_late_pos_q == hd_pos);
+  wire new_early = dc_early_ok && !hd_sb_busy;
+  wire hd_early = hd_first ? new_early : dc_early_q;
+  wire hd_drop = hd_first ? hd_empty : dc_drop_q;
+  wire hd_test = hd_early && dc_needs_test && (la_cover_q[0] != 4'd0);
+
+  wire zt_free = !rs_zt_valid || tl_zr_ready;
+
+  reg dc_go;
+  always @(*) begin
+    dc_go = 1'b0;
+    if (hd_valid) begin
+      case (hd_kind)
+        IK_QUAD: begin
+          if (hd_first && !hd_complete) dc_go = 1'b0;
+          else if (hd_drop) dc_go = 1'b1;
+          else dc_go = !wt_full && (!hd_test || zt_free);
+        end
+        IK_TBEGIN: dc_go = !od_sb_any && zt_free;
+        default:   dc_go = !wt_full;
+      endcase
+    end
+  end
+
+  assign la_pop  = dc_go;
+  assign wt_push = dc_go && !(hd_quad && hd_drop) && hd_kind != IK_TBEGIN;
+  wire dc_test = dc_go && hd_quad && !hd_drop && hd_test;
+  wire dc_tile = dc_go && hd_kind == IK_TBEGIN;
+
+  assign rs_sb_query_pos = hd_pos;
+  assign rs_sb_inc = dc_go && hd_quad && hd_first && !hd_drop && !new_early;
+  assign rs_sb_inc_pos = hd_pos;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_state_q     <= 2'd0;
+      dc_has_state_q <= 1'b0;
+      dc_early_q     <= 1'b0;
+      dc_drop_q      <= 1'b0;
+      dc_tile_q      <= {TN_TD_W{1'b0}};
+      dc_late_hit_q  <= 1'b0;
+      dc_late_pos_q  <= 8'd0;
+      rs_zt_valid    <= 1'b0;
+      rs_zt_kind     <= ZT_TEST;
+    end else begin
+      dc_late_hit_q <= rs_sb_inc;
+      dc_late_pos_q <= hd_pos;
+      if (rs_zt_valid && tl_zr_ready) rs_zt_valid <= 1'b0;
+      if (dc_go && hd_quad && hd_first) begin
+        dc_early_q <= new_early;
+        dc_drop_q  <= hd_empty;
+      end
+      if (dc_go && hd_kind == IK_STATE) begin
+        dc_state_q     <= dc_has_state_q ? dc_state_q + 2'd1 : dc_state_q;
+        dc_has_state_q <= 1'b1;
+      end
+      if (dc_tile) dc_tile_q <= la_zq_q[0][TN_TD_W-1:0];
+      if (dc_test || dc_tile) begin
+        rs_zt_valid <= 1'b1;
+        rs_zt_kind  <= dc_tile ? ZT_TILE : ZT_TEST;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dc_test || dc_tile) begin
+      rs_zt_word   <= hd_word;
+      rs_zt_mask   <= dc_tile ? 4'd0 : la_cover_q[0];
+      rs_zt_depth  <= la_depth_q[0];
+      rs_zt_zs     <= dc_state[TN_ZS_LSB+:TN_ZS_W];
+      rs_zt_facing <= slot_facing[la_slot_q[0]];
+      rs_zt_tile   <= dc_tile ? la_zq_q[0][TN_TD_W-1:0] : dc_tile_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wt_push) begin
+      wt_kind_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= hd_kind;
+      wt_slot_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= la_slot_q[0];
+      wt_qx_q[wt_wr_q[WAIT_PTR_W-1:0]]     <= la_qx_q[0];
+      wt_qy_q[wt_wr_q[WAIT_PTR_W-1:0]]     <= la_qy_q[0];
+      wt_sample_q[wt_wr_q[WAIT_PTR_W-1:0]] <= la_sample_q[0];
+      wt_last_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= la_last_q[0];
+      wt_cover_q[wt_wr_q[WAIT_PTR_W-1:0]]  <= la_cover_q[0];
+      wt_late_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= !hd_early;
+      wt_test_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= hd_quad && hd_test;
+      wt_zq_q[wt_wr_q[WAIT_PTR_W-1:0]]     <= la_zq_q[0];
+    end
+    if (tl_zr_valid) rp_pass_q[rp_wr_q[WAIT_PTR_W-1:0]] <= tl_zr_pass;
+  end
+
+  // ---------------------------------------------------------------------
+  // output stage
+  reg [1:0] ot_state_q;
+  reg ot_has_state_q;
+  reg ot_state_sent_q;
+  reg ot_grad_sent_q;
+  reg [1:0] ot_state_idx_q;
+  reg ot_state_idx_valid_q;
+  reg [2:0] ot_grad_idx_q;
+  reg ot_grad_idx_valid_q;
+  reg [15:0] ot_mask_q;
+
+  wire [2:0] wh_kind = wt_kind_q[wt_head];
+  wire [1:0] wh_slot = wt_slot_q[wt_head];
+  wire [1:0] wh_sample = wt_sample_q[wt_head];
+  wire wh_late = wt_late_q[wt_head];
+  wire wh_test = wt_test_q[wt_head];
+  wire wh_last = wt_last_q[wt_head];
+  wire [3:0] wh_pass = wh_test ? rp_pass_q[rp_rd_q[WAIT_PTR_W-1:0]] : 4'hf;
+  wire [3:0] wh_cover = wt_cover_q[wt_head] & wh_pass;
+  wire wh_quad = wh_kind == IK_QUAD;
+  wire wh_ready = !wt_empty && !(wh_quad && wh_test && rp_empty);
+
+  // the sample's lanes go to mask bits 4*pixel + sample at 4x
+  reg [15:0] wh_spread;
+  always @(*) begin
+    wh_spread = 16'd0;
+    for (k = 0; k < 4; k = k + 1) wh_spread[4*k+{30'd0, wh_sample}] = wh_cover[k];
+  end
+  wire [15:0] wh_mask = cfg_msaa ? (ot_mask_q | wh_spread) : {12'd0, wh_cover};
+
+  wire out_free = !rs_od_valid || od_rs_ready;
+
+  // free table entries other than the one in use
+  wire [3:0] state_pick_set = od_state_free &
+      ~(ot_state_idx_valid_q ? (4'd1 << ot_state_idx_q) : 4'd0);
+  wire [7:0] grad_pick_set = od_grad_free & ~(ot_grad_idx_valid_q ? (8'd1 << ot_grad_idx_q) : 8'd0);
+  reg [1:0] state_pick;
+  reg [2:0] grad_pick;
+  always @(*) begin
+    state_pick = 2'd0;
+    grad_pick  = 3'd0;
+    for (k = 3; k >= 0; k = k - 1) begin
+      if (state_pick_set[k]) state_pick = k[1:0];
+    end
+    for (k = 7; k >= 0; k = k - 1) begin
+      if (grad_pick_set[k]) grad_pick = k[2:0];
+    end
+  end
+
+  wire quad_final = wh_quad && wh_last && wh_mask != 16'd0;
+  wire send_state = wh_ready && quad_final && !ot_state_sent_q && out_free && state_pick_set != 4'd0;
+  wire send_grad = wh_ready && quad_final && ot_state_sent_q && wh_late && !ot_grad_sent_q &&
+      out_free && grad_pick_set != 8'd0;
+  wire send_quad = wh_ready && quad_final && ot_state_sent_q && (!wh_late || ot_grad_sent_q) &&
+      out_free;
+  wire send_tile = wh_ready && wh_kind == IK_TEND && out_free;
+  wire pass_quad = wh_ready && wh_quad && !quad_final;
+  wire pass_other = wh_ready && (wh_kind == IK_STATE || wh_kind == IK_PEND);
+
+  assign wt_pop = send_quad || send_tile || pass_quad || pass_other;
+  wire rp_pop = wt_pop && wh_quad && wh_test;
+
+  assign is_slot_release = wt_pop && wh_kind == IK_PEND;
+  assign is_slot_release_idx = wh_slot;
+  assign is_state_release = wt_pop && wh_kind == IK_STATE && ot_has_state_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wt_wr_q <= {(WAIT_PTR_W + 1) {1'b0}};
+      wt_rd_q <= {(WAIT_PTR_W + 1) {1'b0}};
+      rp_wr_q <= {(WAIT_PTR_W + 1) {1'b0}};
+      rp_rd_q <= {(WAIT_PTR_W + 1) {1'b0}};
+      ot_state_q <= 2'd0;
+      ot_has_state_q <= 1'b0;
+      ot_state_sent_q <= 1'b0;
+      ot_grad_sent_q <= 1'b0;
+      ot_state_idx_q <= 2'd0;
+      ot_state_idx_valid_q <= 1'b0;
+      ot_grad_idx_q <= 3'd0;
+      ot_grad_idx_valid_q <= 1'b0;
+      ot_mask_q <= 16'd0;
+      rs_od_valid <= 1'b0;
+      rs_od_kind <= TN_RO_QUAD;
+    end else begin
+      if (wt_push) wt_wr_q <= wt_wr_q + 1'b1;
+      if (wt_pop) wt_rd_q <= wt_rd_q + 1'b1;
+      if (tl_zr_valid) rp_wr_q <= rp_wr_q + 1'b1;
+      if (rp_pop) rp_rd_q <= rp_rd_q + 1'b1;
+
+      if (rs_od_valid && od_rs_ready) rs_od_valid <= 1'b0;
+
+      if (pass_quad) ot_mask_q <= wh_last ? 16'd0 : wh_mask;
+      if (send_quad) ot_mask_q <= 16'd0;
+
+      if (wt_pop && wh_kind == IK_STATE) begin
+        ot_state_q      <= ot_has_state_q ? ot_state_q + 2'd1 : ot_state_q;
+        ot_has_state_q  <= 1'b1;
+        ot_state_sent_q <= 1'b0;
+      end
+      if (wt_pop && wh_kind == IK_PEND) ot_grad_sent_q <= 1'b0;
+
+      if (send_state) begin
+        rs_od_valid <= 1'b1;
+        rs_od_kind <= TN_RO_STATE;
+        ot_state_sent_q <= 1'b1;
+        ot_state_idx_q <= state_pick;
+        ot_state_idx_valid_q <= 1'b1;
+      end else if (send_grad) begin
+        rs_od_valid <= 1'b1;
+        rs_od_kind <= TN_RO_GRAD;
+        ot_grad_sent_q <= 1'b1;
+        ot_grad_idx_q <= grad_pick;
+        ot_grad_idx_valid_q <= 1'b1;
+      end else if (send_quad) begin
+        rs_od_valid <= 1'b1;
+        rs_od_kind  <= TN_RO_QUAD;
+      end else if (send_tile) begin
+        rs_od_valid <= 1'b1;
+        rs_od_kind  <= TN_RO_TILE;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (send_state || send_grad || send_quad || send_tile) begin
+      rs_od_x         <= {wt_qx_q[wt_head], 1'b0};
+      rs_od_y         <= {wt_qy_q[wt_head], 1'b0};
+      rs_od_mask      <= wh_mask;
+      rs_od_handle    <= slot_handle[32*wh_slot+:32];
+      rs_od_facing    <= slot_facing[wh_slot];
+      rs_od_late      <= wh_late;
+      rs_od_state_idx <= send_state ? state_pick : ot_state_idx_q;
+      rs_od_grad_idx  <= send_grad ? grad_pick : ot_grad_idx_q;
+      rs_od_zq        <= wt_zq_q[wt_head];
+      rs_od_state     <= state_ring[256*ot_state_q+:256];
+      rs_od_gx        <= slot_gx[39*wh_slot+:39];
+      rs_od_gy        <= slot_gy[39*wh_slot+:39];
+      rs_od_tile      <= wt_zq_q[wt_head][TN_TD_W-1:0];
+    end
+  end
+
+endmodule
