@@ -78,7 +78,6 @@ module tn_top (
     output wire irq_overflow
 );
 
-  `include "tn_defs.vh"
 
   // reset
   wire         rst_sync_n;

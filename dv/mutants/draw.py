@@ -1,0 +1,98 @@
+#!/usr/bin/env python3
+"""Draw the mutant table: 30 one-line faults across the units, half in control logic.
+
+The lines are drawn once with shuf on a fixed random source; each line takes the
+first operator of OPERATORS that changes it. Later draws only append rows.
+"""
+import pathlib
+import re
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv/mutants/mutants.tsv"
+UNITS = ["setup", "bin", "list", "walk", "rast", "order", "tile", "axi"]
+TESTS = {"setup": "unit_setup", "order": "unit_order"}
+PER_CLASS = 15
+
+# (name, pattern, replacement), applied to the code part of the line
+OPERATORS = [
+    ("eq_to_ne", r"==", "!="),
+    ("ne_to_eq", r"!=", "=="),
+    ("and_to_or", r"&&", "||"),
+    ("or_to_and", r"\|\|", "&&"),
+    ("ge_to_gt", r">=", ">"),
+    ("lt_to_le", r"(?<![<])<(?![<=])", "<="),
+    ("drop_not", r"!(?!=)", ""),
+    ("plus_to_minus", r"(?<![+])\+(?![+:])", "-"),
+    ("minus_to_plus", r"(?<![-])-(?![-:>])", "+"),
+    ("one_to_zero", r"1'b1", "1'b0"),
+    ("zero_to_one", r"1'b0", "1'b1"),
+    ("bit_and_to_or", r"(?<![&])&(?![&])", "|"),
+    ("xor_to_or", r"\^", "|"),
+]
+
+CONTROL = re.compile(r"\b(if|case|valid|ready|state|busy|full|empty|last|done|grant|pending|count)\b")
+DECL = re.compile(r"^\s*(input|output|wire|reg|localparam|parameter|module|endmodule|genvar|integer|`include|//)")
+
+
+def candidates(unit):
+    rows = []
+    for path in sorted((ROOT / "rtl").glob(f"tn_{unit}*.v")):
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            code = text.split("//")[0]
+            if not code.strip() or DECL.match(text) or "assert" in code:
+                continue
+            for name, pattern, replacement in OPERATORS:
+                new_code, hits = re.subn(pattern, replacement, code, count=1)
+                if hits and new_code != code:
+                    new = new_code + (text[len(code):] if "//" in text else "")
+                    kind = "control" if CONTROL.search(code) else "data"
+                    rows.append((unit, path.relative_to(ROOT), number, kind, name, text, new))
+                    break
+    return rows
+
+
+def shuffled(lines, seed):
+    source = subprocess.run(["bash", "-c", f"yes {seed} | head -c 65536"], capture_output=True).stdout
+    source_file = ROOT / "build/mutants/random_source"
+    source_file.parent.mkdir(parents=True, exist_ok=True)
+    source_file.write_bytes(source)
+    out = subprocess.run(["shuf", f"--random-source={source_file}"],
+                         input="\n".join(lines), capture_output=True, text=True, check=True)
+    return out.stdout.splitlines()
+
+
+def main():
+    if TABLE.exists() and "--append" not in sys.argv:
+        sys.exit("mutants.tsv exists; rows are only appended (--append)")
+    pool = [row for unit in UNITS for row in candidates(unit)]
+    keyed = {f"{i:05d}": row for i, row in enumerate(pool)}
+    chosen = []
+    for kind in ("control", "data"):
+        keys = [k for k, row in keyed.items() if row[3] == kind]
+        picked, units_seen = [], {}
+        for key in shuffled(keys, 20261220 if kind == "control" else 20261221):
+            unit = keyed[key][0]
+            # spread the draw so that no unit takes more than a quarter
+            if units_seen.get(unit, 0) >= PER_CLASS // 4 + 1:
+                continue
+            units_seen[unit] = units_seen.get(unit, 0) + 1
+            picked.append(keyed[key])
+            if len(picked) == PER_CLASS:
+                break
+        chosen += picked
+    start = 1
+    if TABLE.exists():
+        start += sum(1 for line in TABLE.read_text().splitlines()[1:] if line.strip())
+    with TABLE.open("a") as table:
+        if start == 1:
+            table.write("id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest\n")
+        for offset, (unit, path, number, kind, name, old, new) in enumerate(chosen):
+            test = TESTS.get(unit, "top")
+            table.write(f"M{start + offset:02d}\t{unit}\t{path}\t{number}\t{kind}\t{name}\t"
+                        f"{old.strip()}\t{new.strip()}\t{test}\n")
+
+
+if __name__ == "__main__":
+    main()

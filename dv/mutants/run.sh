@@ -1,0 +1,50 @@
+#!/usr/bin/env bash
+# Runs one mutant from mutants.tsv on a copy of the tree: killed, survived or no-build
+# Usage: run.sh ID BUILD_DIR
+set -uo pipefail
+id=$1
+build=$2
+root=$(cd "$(dirname "$0")/../.." && pwd)
+row=$(awk -F'\t' -v id="$id" '$1 == id' "$root/dv/mutants/mutants.tsv")
+[ -n "$row" ] || { echo "$id: not in table"; exit 2; }
+IFS=$'\t' read -r _ unit file line _ _ old new test <<<"$row"
+
+work="$build/$id"
+rm -rf "$work"
+mkdir -p "$work"
+(cd "$root" && git ls-files -z rtl dv syn Makefile | xargs -0 cp --parents -t "$work")
+
+current=$(sed -n "${line}p" "$work/$file")
+if [ "$(echo "$current" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')" != "$old" ]; then
+  echo "$id: line $line of $file no longer reads as the table says"
+  exit 3
+fi
+indent=$(echo "$current" | sed 's/[^[:space:]].*//')
+python3 - "$work/$file" "$line" "$indent$new" <<'PY'
+import sys
+path, number, text = sys.argv[1], int(sys.argv[2]), sys.argv[3]
+lines = open(path).read().split("\n")
+lines[number - 1] = text
+open(path, "w").write("\n".join(lines))
+PY
+
+case $test in
+  unit_*)
+    target=${test#unit_}
+    make -s -C "$work/dv/unit/$target" BUILD="$work/build" build >"$work/build.log" 2>&1 \
+      || { echo "$id: no-build"; exit 4; }
+    make -s -C "$work/dv/unit/$target" BUILD="$work/build" run >"$work/test.log" 2>&1
+    ;;
+  top)
+    (cd "$work" && PYTHONPATH="$work/dv/model" python3 dv/run_tests.py --build "$work/build" \
+      --jobs 1 --build-only) >"$work/build.log" 2>&1 || { echo "$id: no-build"; exit 4; }
+    (cd "$work" && PYTHONPATH="$work/dv/model" python3 dv/run_tests.py --build "$work/build" \
+      --jobs 1 --mutant-set) >"$work/test.log" 2>&1
+    ;;
+esac
+if [ $? -ne 0 ]; then
+  echo "$id: killed"
+  exit 0
+fi
+echo "$id: survived"
+exit 1
