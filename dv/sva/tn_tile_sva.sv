@@ -1,0 +1,246 @@
+// Bound checkers of tn_tile and its depth pipeline and writeback
+
+module tn_tile_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         rs_zt_valid,
+    input logic         tl_zr_ready,
+    input logic         rs_zt_kind,
+    input logic [  7:0] rs_zt_word,
+    input logic [  3:0] rs_zt_mask,
+    input logic [ 95:0] rs_zt_depth,
+    input logic [ 85:0] rs_zt_zs,
+    input logic         rs_zt_facing,
+    input logic [ 19:0] rs_zt_tile,
+    input logic         tl_zr_valid,
+    input logic         od_zt_valid,
+    input logic         tl_zo_ready,
+    input logic         od_zt_kind,
+    input logic [  7:0] od_zt_word,
+    input logic [  3:0] od_zt_mask,
+    input logic [ 95:0] od_zt_depth,
+    input logic [ 85:0] od_zt_zs,
+    input logic         od_zt_facing,
+    input logic [ 19:0] od_zt_tile,
+    input logic         tl_zo_valid,
+    input logic         od_ct_rd_valid,
+    input logic         tl_ct_rd_valid,
+    input logic         od_tok_valid,
+    input logic         tl_tok_ready,
+    input logic [ 19:0] od_tok_tile,
+    input logic         tl_ar_valid,
+    input logic         tl_r_ready,
+    input logic         tl_aw_valid,
+    input logic         ax_tl_aw_ready,
+    input logic [ 31:0] tl_aw_addr,
+    input logic [  7:0] tl_aw_len,
+    input logic         tl_w_valid,
+    input logic         ax_tl_w_ready,
+    input logic [127:0] tl_w_data,
+    input logic [ 15:0] tl_w_strb,
+    input logic         tl_w_last,
+    input logic         ax_tl_b_valid,
+    input logic         tl_b_ready,
+    input logic         tl_render_done
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  // closed ports in reset
+  a_reset_quiet :
+  assert property (!rst_n |-> !tl_zr_ready && !tl_zo_ready && !tl_tok_ready &&
+                                   !tl_aw_valid && !tl_w_valid && !tl_b_ready && !tl_r_ready &&
+                                   !tl_ar_valid);
+
+  default disable iff (!rst_n);
+
+  // requesters hold their requests
+  a_od_zt_hold :
+  assert property (od_zt_valid && !tl_zo_ready |=> od_zt_valid && $stable(
+      {od_zt_kind, od_zt_word, od_zt_mask, od_zt_depth, od_zt_zs, od_zt_facing, od_zt_tile}
+  ));
+  a_rs_zt_hold :
+  assert property (rs_zt_valid && !tl_zr_ready |=> rs_zt_valid && $stable(
+      {rs_zt_kind, rs_zt_word, rs_zt_mask, rs_zt_depth, rs_zt_zs, rs_zt_facing, rs_zt_tile}
+  ));
+  a_tok_hold :
+  assert property (od_tok_valid && !tl_tok_ready |=> od_tok_valid && $stable(od_tok_tile));
+
+  // release has priority at the depth port
+  a_order_first :
+  assert property (od_zt_valid |-> !tl_zr_ready);
+
+  // one response per test request, at most four in flight
+  logic [2:0] zo_pending;
+  logic [2:0] zr_pending;
+  wire        zo_take = od_zt_valid && tl_zo_ready && !od_zt_kind;
+  wire        zr_take = rs_zt_valid && tl_zr_ready && !rs_zt_kind;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zo_pending <= '0;
+      zr_pending <= '0;
+    end else begin
+      zo_pending <= zo_pending + 3'(zo_take) - 3'(tl_zo_valid);
+      zr_pending <= zr_pending + 3'(zr_take) - 3'(tl_zr_valid);
+    end
+  end
+
+  a_zo_response :
+  assert property (tl_zo_valid |-> zo_pending != 0);
+  a_zr_response :
+  assert property (tl_zr_valid |-> zr_pending != 0);
+  a_zo_bound :
+  assert property (zo_pending + zr_pending <= 3'd4);
+  a_zo_progress :
+  assert property (zo_pending != 0 && !tl_zo_valid |-> ##[1:8] tl_zo_valid);
+  a_zr_progress :
+  assert property (zr_pending != 0 && !tl_zr_valid |-> ##[1:8] tl_zr_valid);
+
+  // color reads answer two clocks later
+  a_color_read :
+  assert property (od_ct_rd_valid |-> ##2 tl_ct_rd_valid);
+  a_color_data :
+  assert property (tl_ct_rd_valid |-> $past(od_ct_rd_valid, 2));
+
+  // write channel handshakes and burst rules
+  a_aw_hold :
+  assert property (tl_aw_valid && !ax_tl_aw_ready |=> tl_aw_valid && $stable(
+      {tl_aw_addr, tl_aw_len}
+  ));
+  a_w_hold :
+  assert property (tl_w_valid && !ax_tl_w_ready |=> tl_w_valid && $stable(
+      {tl_w_data, tl_w_strb, tl_w_last}
+  ));
+  a_aw_len :
+  assert property (tl_aw_valid |-> tl_aw_len <= 8'd15);
+  a_aw_align :
+  assert property (tl_aw_valid |-> tl_aw_addr[3:0] == 4'd0);
+  a_aw_4k :
+  assert property (tl_aw_valid |->
+      ({1'b0, tl_aw_addr[11:0]} + ({5'd0, tl_aw_len} + 13'd1) * 13'd16) <= 13'h1000);
+  a_w_strobe :
+  assert property (tl_w_valid |-> tl_w_strb != 16'd0);
+
+  // beats follow the address order, wlast closes each burst
+  int unsigned burst_len[$];
+  int unsigned beat_count;
+  int unsigned bursts_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_len.delete();
+      beat_count  <= 0;
+      bursts_open <= 0;
+    end else begin
+      if (tl_aw_valid && ax_tl_aw_ready) begin
+        burst_len.push_back(tl_aw_len);
+      end
+      if (tl_w_valid && ax_tl_w_ready) begin
+        a_w_has_address : assert (burst_len.size() != 0);
+        if (burst_len.size() != 0) begin
+          a_wlast : assert (tl_w_last == (beat_count == burst_len[0]));
+          if (beat_count == burst_len[0]) begin
+            void'(burst_len.pop_front());
+            beat_count <= 0;
+          end else begin
+            beat_count <= beat_count + 1;
+          end
+        end
+      end
+      bursts_open <= bursts_open + (tl_aw_valid && ax_tl_aw_ready) - (ax_tl_b_valid && tl_b_ready);
+    end
+  end
+
+  a_b_expected :
+  assert property (ax_tl_b_valid && tl_b_ready |-> bursts_open != 0);
+
+  // render done is a pulse after every response
+  a_done_pulse :
+  assert property (tl_render_done |=> !tl_render_done);
+  a_done_drained :
+  assert property (tl_render_done |-> bursts_open == 0 && burst_len.size() == 0);
+
+endmodule
+
+module tn_tile_depth_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         zt_valid_s1,
+    input logic         zt_kind_s1,
+    input logic         zt_valid_s2,
+    input logic         zt_kind_s2,
+    input logic         zt_valid_s3,
+    input logic         zt_kind_s3,
+    input logic [  7:0] word_s1,
+    input logic [  7:0] word_s2,
+    input logic [  7:0] word_s3,
+    input logic         hold_s1,
+    input logic         tl_zo_ready,
+    input logic         tile_commit,
+    input logic         tile_new,
+    input logic [255:0] zt_clear_q
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // the test stage never has to forward its own result
+  a_no_adjacent :
+  assert property (zt_valid_s2 && zt_valid_s3 && !zt_kind_s2 && !zt_kind_s3 |-> word_s2 != word_s3);
+
+  // a held request keeps its place
+  a_hold :
+  assert property (hold_s1 |=> zt_valid_s1 && $stable(word_s1));
+
+  // nothing passes a handover
+  a_tile_drain :
+  assert property ((zt_valid_s1 && zt_kind_s1) || (zt_valid_s2 && zt_kind_s2) ||
+      (zt_valid_s3 && zt_kind_s3) |-> !tl_zo_ready);
+
+  // a handover to a new tile clears every word
+  a_tile_clear :
+  assert property (tile_commit && tile_new |=> &zt_clear_q);
+
+endmodule
+
+module tn_tile_wb_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [2:0] fifo_count_q,
+    input logic [2:0] blen_count_q,
+    input logic       push,
+    input logic       w_take,
+    input logic       tok_take,
+    input logic       job_active,
+    input logic       rd_go,
+    input logic       tl_w_valid
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // beat FIFO and burst queue stay in range
+  a_fifo_bound :
+  assert property (fifo_count_q <= 3'd4);
+  a_fifo_push :
+  assert property (push |-> fifo_count_q != 3'd4 || w_take);
+  a_blen_bound :
+  assert property (blen_count_q <= 3'd4);
+  a_w_after_aw :
+  assert property (tl_w_valid |-> blen_count_q != 3'd0);
+
+  // buffers swap only between jobs
+  a_swap_idle :
+  assert property (tok_take |-> !job_active);
+  a_read_in_job :
+  assert property (rd_go |-> job_active);
+
+endmodule
+
+bind tn_tile tn_tile_sva u_sva (.*);
+bind tn_tile_depth tn_tile_depth_sva u_depth_sva (.*);
+bind tn_tile_wb tn_tile_wb_sva u_wb_sva (.*);

@@ -1,0 +1,661 @@
+// Unit testbench of tn_tile against a behavioral model of the tile buffers
+
+`timescale 1ns / 1ps
+
+module tb_tile;
+
+  localparam int NWORD = 256;
+
+  logic         clk = 1'b0;
+  logic         rst_n = 1'b0;
+  logic         cfg_msaa = 1'b0;
+  logic [  1:0] cfg_color_fmt = 2'd0;
+  logic         cfg_depth_fmt = 1'b0;
+  logic [ 11:0] cfg_width_m1 = 12'd255;
+  logic [ 11:0] cfg_height_m1 = 12'd255;
+  logic [  7:0] cfg_tiles_x_m1 = 8'd7;
+  logic [ 31:0] cfg_fb_base = 32'h1000_0000;
+  logic [ 31:0] cfg_fb_pitch = 32'd1024;
+  logic [ 31:0] cfg_save_base = 32'h2000_0000;
+  logic [ 31:0] cfg_clear_color = 32'h11223344;
+  logic [ 31:0] cfg_clear_depth = 32'h5A_FFFFFF;
+  logic         cfg_depth_store = 1'b0;
+  logic         ax_render_start = 1'b0;
+
+  logic         rs_zt_valid = 1'b0;
+  logic         tl_zr_ready;
+  logic         rs_zt_kind = 1'b0;
+  logic [  7:0] rs_zt_word = '0;
+  logic [  3:0] rs_zt_mask = '0;
+  logic [ 95:0] rs_zt_depth = '0;
+  logic [ 85:0] rs_zt_zs = '0;
+  logic         rs_zt_facing = 1'b0;
+  logic [ 19:0] rs_zt_tile = '0;
+  logic         tl_zr_valid;
+  logic [  3:0] tl_zr_pass;
+  logic         od_zt_valid = 1'b0;
+  logic         tl_zo_ready;
+  logic         od_zt_kind = 1'b0;
+  logic [  7:0] od_zt_word = '0;
+  logic [  3:0] od_zt_mask = '0;
+  logic [ 95:0] od_zt_depth = '0;
+  logic [ 85:0] od_zt_zs = '0;
+  logic         od_zt_facing = 1'b0;
+  logic [ 19:0] od_zt_tile = '0;
+  logic         tl_zo_valid;
+  logic [  3:0] tl_zo_pass;
+
+  logic         od_ct_rd_valid = 1'b0;
+  logic [  7:0] od_ct_rd_word = '0;
+  logic         tl_ct_rd_valid;
+  logic [127:0] tl_ct_rd_data;
+  logic         od_ct_wr_valid = 1'b0;
+  logic [  7:0] od_ct_wr_word = '0;
+  logic [127:0] od_ct_wr_data = '0;
+  logic [  3:0] od_ct_wr_lanes = '0;
+  logic         od_tok_valid = 1'b0;
+  logic         tl_tok_ready;
+  logic [ 19:0] od_tok_tile = '0;
+
+  logic         tl_ar_valid;
+  logic         ax_tl_ar_ready = 1'b0;
+  logic [ 31:0] tl_ar_addr;
+  logic [  7:0] tl_ar_len;
+  logic         ax_tl_r_valid = 1'b0;
+  logic         tl_r_ready;
+  logic [127:0] ax_tl_r_data = '0;
+  logic [  1:0] ax_tl_r_resp = '0;
+  logic         ax_tl_r_last = 1'b0;
+  logic         tl_aw_valid;
+  logic         ax_tl_aw_ready = 1'b0;
+  logic [ 31:0] tl_aw_addr;
+  logic [  7:0] tl_aw_len;
+  logic         tl_w_valid;
+  logic         ax_tl_w_ready = 1'b0;
+  logic [127:0] tl_w_data;
+  logic [ 15:0] tl_w_strb;
+  logic         tl_w_last;
+  logic         ax_tl_b_valid = 1'b0;
+  logic         tl_b_ready;
+  logic [  1:0] ax_tl_b_resp = 2'b00;
+  logic         tl_render_done;
+
+  tn_tile dut (.*);
+
+  always #1 clk = ~clk;
+
+  int errors = 0;
+  int checks = 0;
+
+  task automatic fail(input string msg);
+    errors++;
+    if (errors < 20) $display("%0t ERROR %s", $time, msg);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // depth model
+
+  logic [31:0] zmodel     [NWORD] [4];
+  bit          zclear     [NWORD];
+  bit          zown_valid;
+  logic [15:0] zown_tile;
+  logic [ 3:0] exp_zo     [    $];
+  logic [ 3:0] exp_zr     [    $];
+
+  function automatic bit cmp_fn(input logic [2:0] fn, input logic [23:0] a, input logic [23:0] b);
+    case (fn)
+      0: return 0;
+      1: return a < b;
+      2: return a == b;
+      3: return a <= b;
+      4: return a > b;
+      5: return a != b;
+      6: return a >= b;
+      default: return 1;
+    endcase
+  endfunction
+
+  function automatic logic [7:0] apply_op(input logic [2:0] op, input logic [7:0] s,
+                                          input logic [7:0] ref_value, input logic [7:0] wmask);
+    logic [7:0] r;
+    case (op)
+      0: r = s;
+      1: r = 0;
+      2: r = ref_value;
+      3: r = (s == 255) ? 8'd255 : s + 1;
+      4: r = (s == 0) ? 8'd0 : s - 1;
+      5: r = ~s;
+      6: r = s + 1;
+      default: r = s - 1;
+    endcase
+    return (s & ~wmask) | (r & wmask);
+  endfunction
+
+  // one sample through steps 1 to 3 of the per-sample operations
+  function automatic bit sample_ops(input bit d16, inout logic [31:0] slot, input logic [23:0] z,
+                                    input logic [85:0] zs, input bit facing);
+    bit den = zs[0], dwr = zs[1], sen = zs[5];
+    logic [ 2:0] dfn = zs[4:2];
+    logic [35:0] face = facing ? zs[49:14] : zs[85:50];
+    logic [7:0] ref_value = face[19:12], rmask = face[27:20], wmask = face[35:28];
+    logic [ 7:0] s = slot[31:24];
+    logic [23:0] stored_z = d16 ? {8'd0, slot[15:0]} : slot[23:0];
+    logic [23:0] zv = d16 ? {8'd0, z[23:8]} : z;
+    if (d16) sen = 0;
+    if (sen && !cmp_fn(face[2:0], {16'd0, ref_value & rmask}, {16'd0, s & rmask})) begin
+      slot[31:24] = apply_op(face[5:3], s, ref_value, wmask);
+      return 0;
+    end
+    if (den && !cmp_fn(dfn, zv, stored_z)) begin
+      if (sen) slot[31:24] = apply_op(face[8:6], s, ref_value, wmask);
+      return 0;
+    end
+    if (sen) slot[31:24] = apply_op(face[11:9], s, ref_value, wmask);
+    if (den && dwr) begin
+      if (d16) slot[15:0] = z[23:8];
+      else slot[23:0] = z;
+    end
+    return 1;
+  endfunction
+
+  function automatic logic [31:0] depth_clear_lane();
+    return cfg_depth_fmt ? {16'd0, cfg_clear_depth[23:8]} : cfg_clear_depth;
+  endfunction
+
+  task automatic model_depth(input bit kind, input logic [7:0] word, input logic [3:0] mask,
+                             input logic [95:0] depth, input logic [85:0] zs, input bit facing,
+                             input logic [19:0] tile, output logic [3:0] pass);
+    pass = 0;
+    if (kind) begin
+      if (!zown_valid || zown_tile != tile[15:0]) begin
+        for (int w = 0; w < NWORD; w++) zclear[w] = 1;
+      end
+      zown_valid = 1;
+      zown_tile  = tile[15:0];
+      return;
+    end
+    if (zclear[word]) begin
+      for (int l = 0; l < 4; l++) zmodel[word][l] = depth_clear_lane();
+      zclear[word] = 0;
+    end
+    for (int l = 0; l < 4; l++) begin
+      if (mask[l]) begin
+        logic [31:0] slot = zmodel[word][l];
+        pass[l] = sample_ops(cfg_depth_fmt, slot, depth[24*l+:24], zs, facing);
+        zmodel[word][l] = slot;
+      end
+    end
+  endtask
+
+  // accepted requests update the model in acceptance order
+  always @(posedge clk) begin
+    logic [3:0] pass;
+    logic [3:0] e;
+    if (rst_n) begin
+      if (od_zt_valid && tl_zo_ready) begin
+        model_depth(od_zt_kind, od_zt_word, od_zt_mask, od_zt_depth, od_zt_zs, od_zt_facing,
+                    od_zt_tile, pass);
+        if (!od_zt_kind) exp_zo.push_back(pass);
+      end else if (rs_zt_valid && tl_zr_ready) begin
+        model_depth(rs_zt_kind, rs_zt_word, rs_zt_mask, rs_zt_depth, rs_zt_zs, rs_zt_facing,
+                    rs_zt_tile, pass);
+        if (!rs_zt_kind) exp_zr.push_back(pass);
+      end
+      if (tl_zo_valid) begin
+        checks++;
+        if (exp_zo.size() == 0) fail("release response with nothing pending");
+        else begin
+          e = exp_zo.pop_front();
+          if (e !== tl_zo_pass) fail($sformatf("release pass %h expected %h", tl_zo_pass, e));
+        end
+      end
+      if (tl_zr_valid) begin
+        checks++;
+        if (exp_zr.size() == 0) fail("rasterizer response with nothing pending");
+        else begin
+          e = exp_zr.pop_front();
+          if (e !== tl_zr_pass) fail($sformatf("rasterizer pass %h expected %h", tl_zr_pass, e));
+        end
+      end
+    end
+  end
+
+  function automatic logic [85:0] random_zs(input bit simple);
+    logic [85:0] zs = {$urandom, $urandom, $urandom};
+    if (simple) begin
+      zs[0]   = 1;
+      zs[1]   = 1;
+      zs[4:2] = 3'd1;
+      zs[5]   = 0;
+    end
+    return zs;
+  endfunction
+
+  function automatic logic [95:0] random_depth();
+    logic [95:0] d;
+    for (int l = 0; l < 4; l++) begin
+      // few distinct values so that equal compares happen
+      d[24*l+:24] = {$urandom_range(0, 3), 14'h0, 8'($urandom_range(0, 3))} | 24'h3F0000;
+      if ($urandom_range(0, 3) == 0) d[24*l+:24] = 24'($urandom);
+    end
+    return d;
+  endfunction
+
+  int depth_cycles_left = 0;
+  int depth_word_span = 4;
+  int depth_tile_rate = 0;
+  bit depth_simple = 0;
+  logic [15:0] depth_tile_pos = 0;
+
+  // request generator: a new request only after the previous one was taken
+  always @(negedge clk) begin
+    if (depth_cycles_left > 0) begin
+      depth_cycles_left--;
+      if (!od_zt_valid && $urandom_range(0, 2) != 0) begin
+        od_zt_valid  = 1;
+        od_zt_kind   = 0;
+        od_zt_word   = 8'($urandom_range(0, depth_word_span - 1));
+        od_zt_mask   = 4'($urandom);
+        od_zt_depth  = random_depth();
+        od_zt_zs     = random_zs(depth_simple);
+        od_zt_facing = 1'($urandom);
+        od_zt_tile   = {4'd0, depth_tile_pos};
+        if (depth_tile_rate != 0 && $urandom_range(0, depth_tile_rate) == 0) begin
+          od_zt_kind = 1;
+          if ($urandom_range(0, 1)) depth_tile_pos = 16'($urandom);
+          od_zt_tile = {4'd0, depth_tile_pos};
+        end
+      end
+      if (!rs_zt_valid && $urandom_range(0, 1) != 0) begin
+        rs_zt_valid  = 1;
+        rs_zt_kind   = 0;
+        rs_zt_word   = 8'($urandom_range(0, depth_word_span - 1));
+        rs_zt_mask   = 4'($urandom);
+        rs_zt_depth  = random_depth();
+        rs_zt_zs     = random_zs(depth_simple);
+        rs_zt_facing = 1'($urandom);
+        rs_zt_tile   = {4'd0, depth_tile_pos};
+        if (depth_tile_rate != 0 && $urandom_range(0, depth_tile_rate) == 0) begin
+          rs_zt_kind = 1;
+          if ($urandom_range(0, 1)) depth_tile_pos = 16'($urandom);
+          rs_zt_tile = {4'd0, depth_tile_pos};
+        end
+      end
+    end
+  end
+
+  // drop a request once the clock edge took it
+  always @(posedge clk) begin
+    if (od_zt_valid && tl_zo_ready) od_zt_valid <= 0;
+    if (rs_zt_valid && tl_zr_ready) rs_zt_valid <= 0;
+  end
+
+  task automatic run_depth(input int cycles, input int span, input int tile_rate, input bit simple);
+    depth_word_span = span;
+    depth_tile_rate = tile_rate;
+    depth_simple = simple;
+    depth_cycles_left = cycles;
+    wait (depth_cycles_left == 0);
+    wait (!od_zt_valid && !rs_zt_valid);
+    repeat (10) @(posedge clk);
+    if (exp_zo.size() != 0 || exp_zr.size() != 0) fail("depth responses missing");
+  endtask
+
+  // ---------------------------------------------------------------------
+  // color model
+
+  logic [127:0] cmodel   [2] [NWORD];
+  bit           cclear   [2] [NWORD];
+  int           ccur = 0;
+  logic [127:0] exp_rd   [$];
+  int           rd_pipe  [$];
+
+  function automatic logic [127:0] color_word(input int b, input int w);
+    return cclear[b][w] ? {4{cfg_clear_color}} : cmodel[b][w];
+  endfunction
+
+  always @(posedge clk) begin
+    logic [127:0] e;
+    logic [127:0] old;
+    if (rst_n) begin
+      if (tl_ct_rd_valid) begin
+        checks++;
+        if (exp_rd.size() == 0) fail("color read data with nothing pending");
+        else begin
+          e = exp_rd.pop_front();
+          if (e !== tl_ct_rd_data) fail($sformatf("color read %h expected %h", tl_ct_rd_data, e));
+        end
+      end
+      if (od_ct_rd_valid) exp_rd.push_back(color_word(ccur, od_ct_rd_word));
+      if (od_ct_wr_valid) begin
+        old = color_word(ccur, od_ct_wr_word);
+        for (int l = 0; l < 4; l++) begin
+          if (od_ct_wr_lanes[l]) old[32*l+:32] = od_ct_wr_data[32*l+:32];
+        end
+        cmodel[ccur][od_ct_wr_word] = old;
+        cclear[ccur][od_ct_wr_word] = 0;
+      end
+      // the ended tile is written back and its buffer comes back cleared
+      if (od_tok_valid && tl_tok_ready) begin
+        expect_tile(ccur, od_tok_tile);
+        for (int w = 0; w < NWORD; w++) cclear[ccur][w] = 1;
+        ccur = 1 - ccur;
+      end
+    end
+  end
+
+  task automatic color_traffic(input int cycles, input int span, input int write_all);
+    for (int n = 0; n < cycles; n++) begin
+      @(negedge clk);
+      od_ct_rd_valid = 1'($urandom_range(0, 2) == 0);
+      od_ct_rd_word  = 8'($urandom_range(0, span - 1));
+      od_ct_wr_valid = 1'($urandom_range(0, 1));
+      od_ct_wr_word  = write_all ? 8'(n) : 8'($urandom_range(0, span - 1));
+      od_ct_wr_data  = {$urandom, $urandom, $urandom, $urandom};
+      od_ct_wr_lanes = 4'($urandom);
+      if (write_all && n < NWORD && $urandom_range(0, 7) != 0) od_ct_wr_valid = 1;
+    end
+    @(negedge clk);
+    od_ct_rd_valid = 0;
+    od_ct_wr_valid = 0;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // memory model for the write channels
+
+  logic [ 7:0] mem               [longint];
+  logic [ 7:0] expect_mem        [longint];
+  logic [31:0] aw_addr_q         [$];
+  int          aw_len_q          [$];
+  int          b_delay_q         [$];
+  int          w_beat = 0;
+  int          aw_ready_pct = 70;
+  int          w_ready_pct = 80;
+  int          bursts = 0;
+
+  always @(negedge clk) begin
+    ax_tl_aw_ready = rst_n && ($urandom_range(0, 99) < aw_ready_pct);
+    ax_tl_w_ready  = rst_n && (aw_addr_q.size() != 0) && ($urandom_range(0, 99) < w_ready_pct);
+  end
+
+  always @(posedge clk) begin
+    logic [31:0] base;
+    if (rst_n) begin
+      if (tl_aw_valid && ax_tl_aw_ready) begin
+        if (tl_aw_len > 15) fail("burst longer than 16 beats");
+        if (tl_aw_addr[3:0] != 0) fail("unaligned burst");
+        if ((tl_aw_addr & 32'hFFF) + (tl_aw_len + 1) * 16 > 4096) fail("burst crosses 4 KiB");
+        aw_addr_q.push_back(tl_aw_addr);
+        aw_len_q.push_back(tl_aw_len);
+        bursts++;
+      end
+      if (tl_w_valid && ax_tl_w_ready) begin
+        base = aw_addr_q[0] + 16 * w_beat;
+        for (int b = 0; b < 16; b++) begin
+          if (tl_w_strb[b]) mem[longint'(base)+b] = tl_w_data[8*b+:8];
+        end
+        if (tl_w_last != (w_beat == aw_len_q[0])) fail("wlast misplaced");
+        if (w_beat == aw_len_q[0]) begin
+          void'(aw_addr_q.pop_front());
+          void'(aw_len_q.pop_front());
+          b_delay_q.push_back($urandom_range(1, 20));
+          w_beat = 0;
+        end else begin
+          w_beat++;
+        end
+      end
+    end
+  end
+
+  int b_timer = 0;
+  always @(negedge clk) begin
+    if (ax_tl_b_valid && tl_b_ready) ax_tl_b_valid = 0;
+    if (!ax_tl_b_valid && b_delay_q.size() != 0) begin
+      if (b_timer >= b_delay_q[0]) begin
+        void'(b_delay_q.pop_front());
+        ax_tl_b_valid = 1;
+        b_timer = 0;
+      end else begin
+        b_timer++;
+      end
+    end
+  end
+
+  int done_pulses = 0;
+  always @(posedge clk) if (rst_n && tl_render_done) done_pulses++;
+
+  // expected framebuffer bytes of one tile, from the tile buffer layout
+  function automatic logic [9:0] chan_of(input logic [1:0] fmt, input logic [31:0] v, input int c);
+    case (fmt)
+      1: return (c == 3) ? 10'(v[31:30]) : 10'((v >> (10 * c)) & 32'h3FF);
+      2: return (c == 0) ? 10'(v[15:11]) : (c == 1) ? 10'(v[10:5]) : (c == 2) ? 10'(v[4:0]) : 10'd0;
+      default: return 10'((v >> (8 * c)) & 32'hFF);
+    endcase
+  endfunction
+
+  function automatic logic [31:0] pixel_of(input logic [1:0] fmt, input logic [9:0] ch[4]);
+    case (fmt)
+      1: return {ch[3][1:0], ch[2], ch[1], ch[0]};
+      2: return {16'd0, ch[0][4:0], ch[1][5:0], ch[2][4:0]};
+      default: return {ch[3][7:0], ch[2][7:0], ch[1][7:0], ch[0][7:0]};
+    endcase
+  endfunction
+
+  task automatic expect_tile(input int b, input logic [19:0] desc);
+    int tx = desc[7:0], ty = desc[15:8];
+    int size = cfg_msaa ? 16 : 32;
+    int bpp = (cfg_color_fmt == 2) ? 2 : 4;
+    if (desc[18]) begin
+      longint base = longint'(cfg_save_base) + 8192 * (ty * (cfg_tiles_x_m1 + 1) + tx);
+      for (int w = 0; w < NWORD; w++) begin
+        logic [127:0] v = color_word(b, w);
+        for (int k = 0; k < 16; k++) expect_mem[base+16*w+k] = v[8*k+:8];
+      end
+      return;
+    end
+    for (int y = 0; y < size; y++) begin
+      for (int x = 0; x < size; x++) begin
+        int px = tx * size + x, py = ty * size + y;
+        logic [31:0] value;
+        longint addr;
+        if (px > cfg_width_m1 || py > cfg_height_m1) continue;
+        if (!cfg_msaa) begin
+          logic [127:0] w = color_word(b, 16 * (y / 2) + x / 2);
+          value = w[32*((x%2)+2*(y%2))+:32];
+        end else begin
+          logic [9:0] ch[4];
+          for (int c = 0; c < 4; c++) begin
+            int sum = 2;
+            for (int s = 0; s < 4; s++) begin
+              logic [127:0] w = color_word(b, 64 * s + 8 * (y / 2) + x / 2);
+              sum += chan_of(cfg_color_fmt, w[32*((x%2)+2*(y%2))+:32], c);
+            end
+            ch[c] = 10'(sum >> 2);
+          end
+          value = pixel_of(cfg_color_fmt, ch);
+        end
+        addr = longint'(cfg_fb_base) + longint'(py) * cfg_fb_pitch + px * bpp;
+        for (int k = 0; k < bpp; k++) expect_mem[addr+k] = value[8*k+:8];
+      end
+    end
+  endtask
+
+  task automatic send_token(input logic [19:0] desc);
+    @(negedge clk);
+    od_tok_valid = 1;
+    od_tok_tile  = desc;
+    @(posedge clk);
+    while (!tl_tok_ready) @(posedge clk);
+    @(negedge clk);
+    od_tok_valid = 0;
+  endtask
+
+  task automatic compare_memory(input string name);
+    int bad = 0;
+    foreach (expect_mem[a]) begin
+      checks++;
+      if (!mem.exists(a)) begin
+        if (bad++ < 5) fail($sformatf("%s: byte %h not written", name, a));
+      end else if (mem[a] !== expect_mem[a]) begin
+        if (bad++ < 5)
+          fail($sformatf("%s: byte %h = %h expected %h", name, a, mem[a], expect_mem[a]));
+      end
+    end
+    foreach (mem[a]) begin
+      if (!expect_mem.exists(a)) begin
+        if (bad++ < 5) fail($sformatf("%s: stray byte written at %h", name, a));
+      end
+    end
+    $display("%s: %0d bytes, %0d bursts, %0d mismatches", name, expect_mem.size(), bursts, bad);
+    mem.delete();
+    expect_mem.delete();
+    bursts = 0;
+  endtask
+
+  task automatic render_start();
+    @(negedge clk);
+    ax_render_start = 1;
+    @(negedge clk);
+    ax_render_start = 0;
+    for (int b = 0; b < 2; b++) for (int w = 0; w < NWORD; w++) cclear[b][w] = 1;
+    for (int w = 0; w < NWORD; w++) zclear[w] = 1;
+    zown_valid = 0;
+  endtask
+
+  // two tiles in ping-pong; the second is filled while the first drains
+  task automatic writeback_case(input string name, input bit msaa, input logic [1:0] fmt,
+                                input int width, input int height, input logic [31:0] fb_base,
+                                input logic [31:0] pitch, input logic [19:0] tile0,
+                                input logic [19:0] tile1);
+    int start;
+    int cycles;
+    cfg_msaa = msaa;
+    cfg_color_fmt = fmt;
+    cfg_width_m1 = 12'(width - 1);
+    cfg_height_m1 = 12'(height - 1);
+    cfg_fb_base = fb_base;
+    cfg_fb_pitch = pitch;
+    cfg_clear_color = $urandom;
+    render_start();
+    color_traffic(300, NWORD, 1);
+    send_token(tile0);
+    start = $time;
+    color_traffic(300, NWORD, 1);
+    send_token(tile1 | (20'd1 << 16));
+    cycles = ($time - start) / 2;
+    wait (done_pulses != 0);
+    done_pulses = 0;
+    repeat (5) @(posedge clk);
+    compare_memory($sformatf("%s (first tile to second token %0d clocks)", name, cycles));
+  endtask
+
+  // ---------------------------------------------------------------------
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    for (int w = 0; w < NWORD; w++) zclear[w] = 1;
+    for (int b = 0; b < 2; b++) for (int w = 0; w < NWORD; w++) cclear[b][w] = 1;
+
+    // ready stays low in reset
+    repeat (4) @(posedge clk);
+    if (tl_zr_ready || tl_zo_ready || tl_tok_ready || tl_aw_valid || tl_w_valid || tl_b_ready)
+      fail("port open during reset");
+    @(negedge clk);
+    rst_n = 1;
+    repeat (2) @(posedge clk);
+
+    // depth port
+    run_depth(3000, 2, 0, 1);
+    run_depth(3000, 4, 0, 0);
+    run_depth(3000, 16, 0, 0);
+    run_depth(3000, 4, 40, 0);
+    cfg_depth_fmt   = 1;
+    cfg_clear_depth = 32'h00_80_1234;
+    render_start();
+    run_depth(3000, 3, 60, 0);
+    cfg_depth_fmt = 0;
+    render_start();
+    run_depth(2000, 256, 100, 0);
+    $display("depth port: %0d responses checked", checks);
+
+    // color port
+    color_traffic(2000, 6, 0);
+    color_traffic(2000, 256, 0);
+    repeat (4) @(posedge clk);
+
+    // writeback and save
+    writeback_case("1x RGBA8", 0, 0, 256, 256, 32'h1000_0000, 1024, 20'h0_0102, 20'h0_0103);
+    writeback_case("1x RGB565 clipped", 0, 2, 100, 70, 32'h1000_0F80, 208, 20'h0_0203, 20'h0_0202);
+    writeback_case("4x RGBA8", 1, 0, 64, 64, 32'h1000_0FF0, 4096, 20'h0_0101, 20'h0_0000);
+    writeback_case("4x RGB10A2 clipped", 1, 1, 45, 37, 32'h1000_0040, 304, 20'h0_0202, 20'h0_0102);
+    writeback_case("4x RGB565", 1, 2, 48, 48, 32'h1000_0010, 96, 20'h0_0001, 20'h0_0100);
+    writeback_case("1x RGBA8 raw save", 0, 0, 256, 256, 32'h1000_0000, 1024, 20'h4_0305,
+                   20'h4_0100);
+    cfg_save_base = 32'h2000_0FC0;
+    writeback_case("4x raw save unaligned", 1, 1, 256, 256, 32'h1000_0000, 1024, 20'h4_0001,
+                   20'h0_0000);
+
+    // reset in the middle of depth and color traffic, then traffic at once
+    fork
+      run_depth(600, 4, 50, 0);
+      color_traffic(600, 8, 0);
+      begin
+        repeat (300) @(posedge clk);
+        @(negedge clk);
+        rst_n = 0;
+        exp_zo.delete();
+        exp_zr.delete();
+        exp_rd.delete();
+        for (int w = 0; w < NWORD; w++) zclear[w] = 1;
+        for (int b = 0; b < 2; b++) for (int w = 0; w < NWORD; w++) cclear[b][w] = 1;
+        zown_valid = 0;
+        ccur = 0;
+        repeat (3) @(negedge clk);
+        checks++;
+        if (tl_zr_ready || tl_zo_ready || tl_tok_ready || tl_ct_rd_valid || tl_zo_valid)
+          fail("port open during reset");
+        rst_n = 1;
+      end
+    join
+    $display("reset under traffic: done");
+
+    // writeback rate with the memory always ready
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    cfg_save_base = 32'h2000_0000;
+    beat_first = 0;
+    beat_total = 0;
+    writeback_case("1x RGBA8 full rate", 0, 0, 256, 256, 32'h1000_0000, 1024, 20'h0_0000,
+                   20'h0_0001);
+    // the first tile's 256 beats, while the second tile fills
+    $display("writeback: 256 beats in %0d clocks", (beat_last - beat_first) / 2 + 1);
+    checks++;
+    if (256 * 100 < 90 * ((beat_last - beat_first) / 2 + 1))
+      fail("writeback below 0.9 beats per clock");
+
+    $display("%0d passed, %0d failed", checks - errors, errors);
+    $finish;
+  end
+
+  // beat rate
+  longint beat_first = 0;
+  longint beat_last = 0;
+  int beat_total = 0;
+  always @(posedge clk) begin
+    if (tl_w_valid && ax_tl_w_ready) begin
+      if (beat_total == 0) beat_first = $time;
+      if (beat_total < 256) beat_last = $time;
+      beat_total++;
+    end
+  end
+
+  initial begin
+    #4000000;
+    fail("timeout");
+    $display("%0d passed, %0d failed", checks - errors, errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,185 @@
+// Tile unit: depth buffer, color ping-pong and writeback
+
+module tn_tile (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         cfg_msaa,
+    input  wire [  1:0] cfg_color_fmt,
+    input  wire         cfg_depth_fmt,
+    input  wire [ 11:0] cfg_width_m1,
+    input  wire [ 11:0] cfg_height_m1,
+    input  wire [  7:0] cfg_tiles_x_m1,
+    input  wire [ 31:0] cfg_fb_base,
+    input  wire [ 31:0] cfg_fb_pitch,
+    input  wire [ 31:0] cfg_save_base,
+    input  wire [ 31:0] cfg_clear_color,
+    input  wire [ 31:0] cfg_clear_depth,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Depth save at frame end is not built yet, so these inputs have no load.
+    input  wire         cfg_depth_store,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire         ax_render_start,
+    input  wire         rs_zt_valid,
+    output wire         tl_zr_ready,
+    input  wire         rs_zt_kind,
+    input  wire [  7:0] rs_zt_word,
+    input  wire [  3:0] rs_zt_mask,
+    input  wire [ 95:0] rs_zt_depth,
+    input  wire [ 85:0] rs_zt_zs,
+    input  wire         rs_zt_facing,
+    input  wire [ 19:0] rs_zt_tile,
+    output wire         tl_zr_valid,
+    output wire [  3:0] tl_zr_pass,
+    input  wire         od_zt_valid,
+    output wire         tl_zo_ready,
+    input  wire         od_zt_kind,
+    input  wire [  7:0] od_zt_word,
+    input  wire [  3:0] od_zt_mask,
+    input  wire [ 95:0] od_zt_depth,
+    input  wire [ 85:0] od_zt_zs,
+    input  wire         od_zt_facing,
+    input  wire [ 19:0] od_zt_tile,
+    output wire         tl_zo_valid,
+    output wire [  3:0] tl_zo_pass,
+    input  wire         od_ct_rd_valid,
+    input  wire [  7:0] od_ct_rd_word,
+    output wire         tl_ct_rd_valid,
+    output wire [127:0] tl_ct_rd_data,
+    input  wire         od_ct_wr_valid,
+    input  wire [  7:0] od_ct_wr_word,
+    input  wire [127:0] od_ct_wr_data,
+    input  wire [  3:0] od_ct_wr_lanes,
+    input  wire         od_tok_valid,
+    output wire         tl_tok_ready,
+    input  wire [ 19:0] od_tok_tile,
+    output wire         tl_ar_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Reload reads are not built yet; read responses are taken and dropped.
+    input  wire         ax_tl_ar_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [ 31:0] tl_ar_addr,
+    output wire [  7:0] tl_ar_len,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire         ax_tl_r_valid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire         tl_r_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [127:0] ax_tl_r_data,
+    input  wire [  1:0] ax_tl_r_resp,
+    input  wire         ax_tl_r_last,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire         tl_aw_valid,
+    input  wire         ax_tl_aw_ready,
+    output wire [ 31:0] tl_aw_addr,
+    output wire [  7:0] tl_aw_len,
+    output wire         tl_w_valid,
+    input  wire         ax_tl_w_ready,
+    output wire [127:0] tl_w_data,
+    output wire [ 15:0] tl_w_strb,
+    output wire         tl_w_last,
+    input  wire         ax_tl_b_valid,
+    output wire         tl_b_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // tn_axi flags write errors itself.
+    input  wire [  1:0] ax_tl_b_resp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire         tl_render_done
+);
+
+  // buffer handover between writeback and the color buffers
+  wire         swap;
+  wire         spare_clear;
+  wire         wb_rd_en;
+  wire [  6:0] wb_rd_pair;
+  wire [255:0] wb_rd_data;
+
+  // no reload traffic
+  assign tl_ar_valid = 1'b0;
+  assign tl_ar_addr  = 32'd0;
+  assign tl_ar_len   = 8'd0;
+  assign tl_r_ready  = tl_b_ready;
+
+  tn_tile_depth u_depth (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_depth_fmt  (cfg_depth_fmt),
+      .cfg_clear_depth(cfg_clear_depth),
+      .ax_render_start(ax_render_start),
+      .rs_zt_valid    (rs_zt_valid),
+      .tl_zr_ready    (tl_zr_ready),
+      .rs_zt_kind     (rs_zt_kind),
+      .rs_zt_word     (rs_zt_word),
+      .rs_zt_mask     (rs_zt_mask),
+      .rs_zt_depth    (rs_zt_depth),
+      .rs_zt_zs       (rs_zt_zs),
+      .rs_zt_facing   (rs_zt_facing),
+      .rs_zt_tile     (rs_zt_tile),
+      .tl_zr_valid    (tl_zr_valid),
+      .tl_zr_pass     (tl_zr_pass),
+      .od_zt_valid    (od_zt_valid),
+      .tl_zo_ready    (tl_zo_ready),
+      .od_zt_kind     (od_zt_kind),
+      .od_zt_word     (od_zt_word),
+      .od_zt_mask     (od_zt_mask),
+      .od_zt_depth    (od_zt_depth),
+      .od_zt_zs       (od_zt_zs),
+      .od_zt_facing   (od_zt_facing),
+      .od_zt_tile     (od_zt_tile),
+      .tl_zo_valid    (tl_zo_valid),
+      .tl_zo_pass     (tl_zo_pass)
+  );
+
+  tn_tile_color u_color (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_clear_color(cfg_clear_color),
+      .ax_render_start(ax_render_start),
+      .swap           (swap),
+      .spare_clear    (spare_clear),
+      .od_ct_rd_valid (od_ct_rd_valid),
+      .od_ct_rd_word  (od_ct_rd_word),
+      .tl_ct_rd_valid (tl_ct_rd_valid),
+      .tl_ct_rd_data  (tl_ct_rd_data),
+      .od_ct_wr_valid (od_ct_wr_valid),
+      .od_ct_wr_word  (od_ct_wr_word),
+      .od_ct_wr_data  (od_ct_wr_data),
+      .od_ct_wr_lanes (od_ct_wr_lanes),
+      .wb_rd_en       (wb_rd_en),
+      .wb_rd_pair     (wb_rd_pair),
+      .wb_rd_data     (wb_rd_data)
+  );
+
+  tn_tile_wb u_wb (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_msaa      (cfg_msaa),
+      .cfg_color_fmt (cfg_color_fmt),
+      .cfg_width_m1  (cfg_width_m1),
+      .cfg_height_m1 (cfg_height_m1),
+      .cfg_tiles_x_m1(cfg_tiles_x_m1),
+      .cfg_fb_base   (cfg_fb_base),
+      .cfg_fb_pitch  (cfg_fb_pitch),
+      .cfg_save_base (cfg_save_base),
+      .od_tok_valid  (od_tok_valid),
+      .tl_tok_ready  (tl_tok_ready),
+      .od_tok_tile   (od_tok_tile),
+      .swap          (swap),
+      .spare_clear   (spare_clear),
+      .wb_rd_en      (wb_rd_en),
+      .wb_rd_pair    (wb_rd_pair),
+      .wb_rd_data    (wb_rd_data),
+      .tl_aw_valid   (tl_aw_valid),
+      .ax_tl_aw_ready(ax_tl_aw_ready),
+      .tl_aw_addr    (tl_aw_addr),
+      .tl_aw_len     (tl_aw_len),
+      .tl_w_valid    (tl_w_valid),
+      .ax_tl_w_ready (ax_tl_w_ready),
+      .tl_w_data     (tl_w_data),
+      .tl_w_strb     (tl_w_strb),
+      .tl_w_last     (tl_w_last),
+      .ax_tl_b_valid (ax_tl_b_valid),
+      .tl_b_ready    (tl_b_ready),
+      .tl_render_done(tl_render_done)
+  );
+
+endmodule
