@@ -153,7 +153,11 @@ words are saved when it is a partial render or depth store, and every word is
 then cleared or reloaded. Per-word pending bits let the new tile's accesses
 go ahead and stall only on words not yet ready. tn_rast sends ``TILE`` at
 ``TILE_BEGIN``, after its last ``TEST`` of the old tile, once ``od_sb_any``
-is low.
+is low. A ``TILE`` request gets no response, and one for the tile that
+already owns the buffer changes nothing, so tn_rast and tn_order may both send
+one per tile change. ``TEST`` responses come four clocks after acceptance. In
+D16 mode the requester still sends 24-bit depths and tn_tile compares and
+stores ``z >> 8``.
 
 Color port and tile token
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -171,7 +175,9 @@ writeback or save and has been cleared or reloaded for the next tile. The
 buffers then swap: the ended tile's buffer is written back (or saved raw) and
 tn_order's next color accesses go to the other buffer. When the token of the
 ``LAST`` tile has been written back and its write responses have arrived,
-``tl_render_done`` pulses.
+``tl_render_done`` pulses. Color accesses in the clock of the token handshake
+still reach the ended tile's buffer; the swap takes effect from the next
+clock.
 
 Frame sequencer
 ---------------

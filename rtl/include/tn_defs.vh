@@ -215,3 +215,7 @@ localparam [3:0] TN_ID_WALK_LIST   = 4'd1;
 localparam [3:0] TN_ID_WALK_REC    = 4'd2;
 localparam [3:0] TN_ID_TILE        = 4'd3;
 localparam [1:0] TN_RESP_OKAY      = 2'b00;
+
+// Depth-port request kinds
+localparam [0:0] TN_ZT_TEST        = 1'b0;
+localparam [0:0] TN_ZT_TILE        = 1'b1;
