@@ -22,7 +22,7 @@ all: lint elab test
 # Lint: Verilator -Wall and slang on the behavioral and the ASAP7 build
 lint:
 	$(VERILATOR) --lint-only -Wall $(INC) rtl/tn_lint.vlt -f $(RTL_F) --top-module $(TOP)
-	$(VERILATOR) --lint-only -Wall $(INC) -DTN_ASAP7 -f $(RTL_F) -f $(ASAP7_F) --top-module $(TOP)
+	$(VERILATOR) --lint-only -Wall $(INC) rtl/tn_lint.vlt -DTN_ASAP7 -f $(RTL_F) -f $(ASAP7_F) --top-module $(TOP)
 	$(SLANG) -q $(INC) -f $(RTL_F) --top $(TOP)
 	$(SLANG) -q $(INC) -DTN_ASAP7 -f $(RTL_F) -f $(ASAP7_F) --top $(TOP)
 	@echo "lint: clean"

@@ -22,6 +22,8 @@ regs.hex        APB writes in order, one ``ADDR DATA`` pair of hex words per
                 line; the last line writes START
 packets.hex     one 256-bit packet per line, 64 hex digits, most significant
                 digit first
+plusargs.txt    the testbench plusargs that the scene asks for, on one line
+                (an empty file when it asks for none)
 ==============  ===========================================================
 
 The testbench writes ``writes.hex``, one line per 16-byte beat that the block
@@ -48,6 +50,18 @@ check come from the model package::
 
 ``gen`` also writes ``case.txt`` (scene name and seed), so ``check`` rebuilds
 the same scene without being told the seed again.
+
+A scene that needs a particular testbench mode says so with a module-level
+string of plusargs, for example::
+
+  PLUSARGS = "+bp=1 +mem_lat=100"
+
+``gen`` copies it to ``plusargs.txt``, and the test runner adds those words
+to the simulator's command line after its own. ``python3 -m tnref.gen
+--list`` prints every scene name followed by its plusargs, one scene per
+line. A scene without ``PLUSARGS`` runs with the testbench defaults (shader
+latency mean 20, memory latency mean 20, no backpressure). The memory model
+starts from random contents in every run, so no scene has to ask for that.
 
 Shader cluster model
 --------------------
@@ -143,24 +157,29 @@ A scene that expects an overflow is therefore checked on registers and the
 framebuffer alone, and any other scene fails when ``CNT_PARTIAL`` is not
 zero.
 
-Scenes
-------
+Test plan
+---------
 
-Every scene below is 1x, RGBA8 and D24S8, and every draw allows early depth.
-Handles keep bit 31 clear, so the shader model discards nothing.
+Scenes are grouped by what they aim at. Unless the table says otherwise a
+scene is 1x, RGBA8 and D24S8 and allows early depth, and its handles keep bit
+31 clear, so the shader model discards nothing. Handles with bit 31 set
+discard one pixel in four. Every scene is checked on every group of the
+Checks table. The measurement scenes carry the workloads of the performance
+targets, and their figures come from the cycle counts that the testbench
+reports.
+
+Basic path and coverage:
 
 ================  ===========  ===================================================
 scene             target       what it checks
 ================  ===========  ===================================================
 one_triangle      64x64        one triangle across four tiles, the basic path
-depth_overlap     128x128      interpenetrating planes under LESS with depth
-                               writes, then GEQUAL without writes
+full_screen       128x128      two triangles that cover the target exactly once
 tile_edges        128x128      edges on tile boundaries, a diagonal through tile
                                corners, a fan around a pixel centre, horizontal
                                and vertical shared edges through pixel centres
                                and a sliver along ``y = 64``. Additive blend over
                                black, so a sample covered twice shows
-full_screen       128x128      two triangles that cover the target exactly once
 big_triangle      99x70        triangles far larger than a target that ends
                                inside a tile and inside a beat, vertices up to
                                8191, one blended
@@ -171,16 +190,130 @@ mesh_256x128      256x128      1,024 triangles in strips of 8-pixel cells with
                                Additive blend, so every pixel is covered once
 mesh_640x480      640x480      2,400 strip triangles of 16-pixel cells, the large
                                case
-blend_alpha       128x64       source-over blending of overlapping triangles
-blend_modes       128x128      every blend factor as source and destination,
-                               every operation code including the three unused
-                               ones, constant color and five write masks
 cull_and_drop     64x64        a triangle before any draw state, an unknown
                                packet type, back and front culling, zero area,
                                triangles off the target and a coordinate at
                                8192.0. Expects ``ERROR.PACKET`` and
                                ``ERROR.COORD``
+cull_modes        64x64        cull modes 0 to 3, each with both facing bits and
+                               both windings. Four triangles are culled, and the
+                               winding never decides
 ================  ===========  ===================================================
+
+Modes and per-sample operations:
+
+=====================  ===========  ==============================================
+scene                  target       what it checks
+=====================  ===========  ==============================================
+msaa_4x_depth          128x96, 4x   16x16 tiles, rotated-grid samples and box
+                                    resolve. Interpenetrating planes, edges on
+                                    tile boundaries, slivers that cover only some
+                                    samples of a pixel, 60 random triangles
+depth_overlap          128x128      interpenetrating planes under LESS with depth
+                                    writes, then GEQUAL without writes
+depth_functions        128x128      each of the 8 depth functions with and without
+                                    depth write, against a flat stored plane, with
+                                    a flat triangle at exactly the stored depth.
+                                    An EQUAL pass afterwards shows where the plane
+                                    survived
+depth_d16              96x64, D16   compare on ``z >> 8``, clear depth from
+                                    ``CLEAR_DEPTH[23:8]``, depths equal only in
+                                    their upper 16 bits, and stencil state (NEVER)
+                                    that must change nothing
+stencil_ops            128x128      every stencil operation in the stencil-fail,
+                                    depth-fail and depth-pass slots, for both
+                                    faces chosen by the facing bit, all 8
+                                    functions, read and write masks, saturation
+                                    and wrap. The other face inverts, so a wrong
+                                    face shows. Eight additive passes make every
+                                    stencil bit visible in color. Odd rows run
+                                    late
+blend_alpha            128x64       source-over blending of overlapping triangles
+blend_modes            128x128      every blend factor as source and destination,
+                                    every operation code including the three
+                                    unused ones, constant color and five write
+                                    masks
+blend_rgb10a2          128x128,     the blend set of ``blend_modes`` and more
+                       RGB10A2      operation pairs over a partly opaque
+                                    underlayer, so the 2-bit destination alpha
+                                    varies
+blend_rgb565           128x136,     the same set on RGB565, where destination
+                       RGB565       alpha reads as one, with a depth test
+discard_late           96x96        discards in draws without early depth, so
+                                    discarded pixels keep depth, stencil and
+                                    color. Each discard draw is followed by an
+                                    early-depth probe on the same pixels
+discard_early          96x96        the same geometry with early depth allowed,
+                                    so discarded pixels keep their depth and
+                                    stencil updates
+=====================  ===========  ==============================================
+
+Ordering cases of the design review:
+
+============================  =========  ================  ======================
+scene                         target     plusargs          what it checks
+============================  =========  ================  ======================
+late_then_early_backpressure  64x64      ``+bp=1``         12 rounds of a late
+                                                           discard draw followed
+                                                           by an early-depth draw
+                                                           on the same pixels,
+                                                           just behind it, so an
+                                                           early test that
+                                                           overtakes a pending
+                                                           late one shows
+last_quad_late_blend          128x96                       every tile ends with
+                                                           late, blending,
+                                                           depth-writing quads at
+                                                           its first and last
+                                                           quad positions, over
+                                                           an early floor
+random_memory_frame           200x136                      a normal frame with the
+                                                           parameter buffer, the
+                                                           framebuffer and the
+                                                           save area at odd
+                                                           addresses in memory
+                                                           that starts random, so
+                                                           a stale tile-table
+                                                           entry shows
+tail_refill_race              1024x256   ``+mem_lat=100``  four sweeps over all
+                                                           256 tiles (raster,
+                                                           column order, shuffled,
+                                                           reversed) and one long
+                                                           triangle per tile row,
+                                                           so tails are evicted
+                                                           from the 32-line cache
+                                                           and appended again
+============================  =========  ================  ======================
+
+Measurement scenes. Each is also checked bit for bit:
+
+==================  ==========  ========================  ==========================
+scene               target      plusargs                  what it measures
+==================  ==========  ========================  ==========================
+bin_rate_mesh       1920x1080   ``+mem_lat=100``,         binning rate on 2,400
+                                ``+max_cycles=4000000``   strip-mesh triangles of
+                                                          16-pixel cells (a row
+                                                          crosses 60 tiles) and 480
+                                                          triangles four tiles wide
+                                                          and one high
+bin_rate_scattered  1920x1080   as bin_rate_mesh          binning rate on 2,880
+                                                          triangles of 6 to 24
+                                                          pixels at random places
+quad_rate           128x128     ``+sh_lat=20``,           released quads per clock
+                                ``+mem_lat=100``          on 1,536 overlapping
+                                                          triangles with 8 to
+                                                          16-pixel boxes under LESS,
+                                                          in bursts of eight per
+                                                          tile
+quad_rate_small     128x128     as quad_rate              the same with 2,048
+                                                          triangles of 2 to 6 pixels
+tile_change         128x128     ``+mem_lat=100``          idle rasterizer clocks per
+                                                          tile change, with four
+                                                          full layers per tile
+                                                          (about 1,000 quads, more
+                                                          than a 256-beat
+                                                          writeback)
+==================  ==========  ========================  ==========================
 
 Depth accuracy
 --------------
@@ -212,8 +345,26 @@ rounding of the blend product for every width, and stencil and depth
 sequences. The vectorized render is compared with a per-sample loop in both
 sample modes, all color formats and both depth formats, and the checker is
 run on a behavioral stand-in of the block's writes with and without
-injected faults. The tests run under pytest or as plain scripts::
+injected faults.
+
+``test_scenes.py`` builds every scene, checks its docstring and plusargs and
+the files that ``gen`` writes, and passes every scene up to 640x480 through
+the checker and the stand-in. The two 1920x1080 scenes pass as well, but take
+about 20 seconds each in the stand-in, so the self-test leaves them out. It
+then checks that each new scene does what its row in the test plan says, by
+tracing the serial render: every depth function passes and fails somewhere,
+every stencil operation changes a value in every slot on both faces, discards
+happen in late and early draws, early quads follow pending late ones at the
+same pixels, the last primitive of every tile is late and blends, a 32-line
+LRU tail cache would refill more than 600 tails in ``tail_refill_race``, the
+bin-rate triangles are small and touch at most four tiles, and every tile of
+``tile_change`` has more than 256 quads. The stand-in writes exactly what the
+model expects, so it exercises neither shader reordering, backpressure nor
+random initial memory. Those need the top-level testbench.
+
+The tests run under pytest or as plain scripts::
 
   python3 dv/model/tests/test_arith.py
   python3 dv/model/tests/test_render.py
   python3 dv/model/tests/test_check.py
+  python3 dv/model/tests/test_scenes.py

@@ -11,11 +11,30 @@ def names():
                   if entry.endswith(".py") and not entry.startswith("_"))
 
 
-def load(name, seed=0):
+def module(name):
     path = os.path.join(CASE_DIR, name + ".py")
     if not os.path.isfile(path):
         raise SystemExit("no scene %s in %s" % (name, CASE_DIR))
     spec = importlib.util.spec_from_file_location("tncase_" + name, path)
-    module = importlib.util.module_from_spec(spec)
-    spec.loader.exec_module(module)
-    return module.build(seed)
+    loaded = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(loaded)
+    return loaded
+
+
+def load(name, seed=0):
+    return module(name).build(seed)
+
+
+def plusargs(name):
+    """Testbench plusargs that a scene asks for, as one line ("" when none)."""
+    words = str(getattr(module(name), "PLUSARGS", "")).split()
+    for word in words:
+        if not word.startswith("+"):
+            raise SystemExit("scene %s: plusarg %r does not start with +" % (name, word))
+    return " ".join(words)
+
+
+def summary(name):
+    """First line of a scene's docstring."""
+    text = (module(name).__doc__ or "").strip()
+    return text.splitlines()[0] if text else ""

@@ -1,0 +1,337 @@
+"""Every scene builds, declares its plusargs, and exercises what its docstring claims."""
+
+import os
+import subprocess
+import sys
+import tempfile
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), ".."))
+sys.path.insert(0, os.path.dirname(__file__))
+
+from tnref import arith, binning, cases, render  # noqa: E402
+from tnref.scene import Scene  # noqa: E402
+from test_check import fake_run  # noqa: E402
+from test_render import compare  # noqa: E402
+
+MODEL_DIR = os.path.normpath(os.path.join(os.path.dirname(__file__), ".."))
+
+# The stand-in memory keeps one dictionary entry per byte, which takes minutes
+# and gigabytes at 1920x1080, so the two bin-rate scenes are left out.
+STAND_IN_LIMIT = 640 * 480
+
+PLANNED = [
+    "msaa_4x_depth", "blend_rgb10a2", "blend_rgb565", "depth_d16", "depth_functions",
+    "stencil_ops", "cull_modes", "discard_late", "discard_early",
+    "late_then_early_backpressure", "last_quad_late_blend", "random_memory_frame",
+    "tail_refill_race", "bin_rate_mesh", "bin_rate_scattered", "quad_rate",
+    "quad_rate_small", "tile_change",
+]
+
+
+class Trace:
+    """Per-sample outcomes of a serial render, for checking a scene's intent."""
+
+    def __init__(self):
+        self.depth = {}         # depth function -> [passed samples, failed samples]
+        self.stencil = set()    # (facing, slot, op) applied with a visible change
+        self.stencil_funcs = set()
+        self.discarded = {0: 0, 1: 0}   # early flag -> discarded covered samples
+        self.partial_pixels = 0
+        self.late_then_early = 0
+        self.d16_low_bits_equal = 0
+        self.quads = {}         # tile -> covered quads over all primitives
+
+
+def trace(scene):
+    binned = binning.bin_scene(scene)
+    offsets = arith.sample_offsets(scene.msaa)
+    shape = (len(offsets), scene.height, scene.width)
+    depth = np.full(shape, render.clear_depth_value(scene), dtype=np.int64)
+    stencil = np.full(shape, scene.clear_stencil & 0xFF, dtype=np.int64)
+    late_pending = np.zeros(shape[1:], dtype=bool)
+    d16 = scene.depth_format == arith.ZFMT_D16
+    result = Trace()
+
+    for rec, packet in zip(binned.records, binned.states):
+        state = arith.decode_draw_state(packet)
+        face = state["front"] if rec["facing"] else state["back"]
+        x0, x1, y0, y1 = rec["xmin"], rec["xmax"] + 1, rec["ymin"], rec["ymax"] + 1
+        py, px = np.mgrid[y0:y1, x0:x1].astype(np.int64)
+        _, discard = arith.shader_color_array(rec["handle"], px, py)
+        covered_pixels = np.zeros(px.shape, dtype=np.int64)
+
+        for sample, (ox, oy) in enumerate(offsets):
+            sx, sy = 256 * px + ox, 256 * py + oy
+            inside = np.ones(px.shape, dtype=bool)
+            for k in range(3):
+                inside &= arith.edge_value(rec, k, sx, sy, scene.msaa) >= 0
+            covered_pixels += inside
+            if not inside.any():
+                continue
+            z24 = np.clip((arith.plane_value(rec, sx, sy, scene.msaa) + (1 << 17)) >> 18,
+                          0, arith.Z_MAX)
+            z = z24 >> 8 if d16 else z24
+            zbuf = depth[sample, y0:y1, x0:x1]
+            sbuf = stencil[sample, y0:y1, x0:x1]
+            tested = inside if state["early"] else inside & ~discard
+            result.discarded[state["early"]] += int((inside & discard).sum())
+
+            if state["depth_test"]:
+                outcome = arith.compare(state["depth_func"], z, zbuf)
+                counts = result.depth.setdefault(state["depth_func"], [0, 0])
+                counts[0] += int((tested & outcome).sum())
+                counts[1] += int((tested & ~outcome).sum())
+                if d16 and state["depth_func"] == arith.CMP_EQUAL:
+                    result.d16_low_bits_equal += int((tested & outcome & (z24 & 0xFF != 0)).sum())
+
+            if state["stencil_test"] and not d16:
+                result.stencil_funcs.add(face["func"])
+                ref = face["ref"] & face["rmask"]
+                stencil_pass = arith.compare(face["func"], ref, sbuf & face["rmask"])
+                depth_pass = (arith.compare(state["depth_func"], z, zbuf)
+                              if state["depth_test"] else stencil_pass | True)
+                for slot, where in (("sfail", ~stencil_pass),
+                                    ("zfail", stencil_pass & ~depth_pass),
+                                    ("zpass", stencil_pass & depth_pass)):
+                    changed = arith.stencil_update(sbuf, face[slot], face) != sbuf
+                    if (tested & where & (changed | (face[slot] == arith.SOP_KEEP))).any():
+                        result.stencil.add((rec["facing"], slot, face[slot]))
+
+            passed, new_z, new_s = arith.depth_stencil(state, rec["facing"], z, zbuf, sbuf)
+            zbuf[...] = np.where(tested, new_z, zbuf)
+            if not d16:
+                sbuf[...] = np.where(tested, new_s, sbuf)
+
+        hit = covered_pixels > 0
+        if state["early"]:
+            result.late_then_early += int((hit & late_pending[y0:y1, x0:x1]).sum())
+            late_pending[y0:y1, x0:x1] &= ~hit
+        else:
+            late_pending[y0:y1, x0:x1] |= hit
+        result.partial_pixels += int(((covered_pixels > 0)
+                                      & (covered_pixels < len(offsets))).sum())
+
+        quad_hit = np.zeros(((y1 + 1) // 2 - y0 // 2, (x1 + 1) // 2 - x0 // 2), dtype=bool)
+        ys, xs = np.nonzero(hit)
+        quad_hit[(ys + y0) // 2 - y0 // 2, (xs + x0) // 2 - x0 // 2] = True
+        qys, qxs = np.nonzero(quad_hit)
+        for qy, qx in zip(qys + y0 // 2, qxs + x0 // 2):
+            tile = (2 * qy // scene.tile) * scene.tiles_x + 2 * qx // scene.tile
+            result.quads[tile] = result.quads.get(tile, 0) + 1
+    return result
+
+
+def load(name):
+    return cases.load(name, 0)
+
+
+# Scene files
+
+def test_every_scene_builds_with_docstring_and_plusargs():
+    names = cases.names()
+    assert set(PLANNED) <= set(names), set(PLANNED) - set(names)
+    for name in names:
+        module = cases.module(name)
+        doc = (module.__doc__ or "").strip()
+        assert doc, name
+        if name in PLANNED:
+            assert "\n" not in doc, name
+        scene = module.build(0)
+        assert isinstance(scene, Scene) and scene.name == name, name
+        assert scene.packets[-1] & 0xF == arith.PKT_END_FRAME, name
+        assert scene.width <= 4096 and scene.height <= 4096, name
+        line = cases.plusargs(name)
+        assert all(word.startswith("+") and "=" in word for word in line.split()), name
+
+
+def test_gen_writes_plusargs_and_lists_scenes():
+    env = dict(os.environ, PYTHONPATH=MODEL_DIR)
+    listing = subprocess.run([sys.executable, "-m", "tnref.gen", "--list"], env=env,
+                             capture_output=True, text=True, check=True).stdout
+    listed = {line.split()[0]: line.split()[1:] for line in listing.splitlines()}
+    assert sorted(listed) == cases.names()
+    assert listed["late_then_early_backpressure"] == ["+bp=1"]
+    assert listed["one_triangle"] == []
+    with tempfile.TemporaryDirectory() as outdir:
+        for name, words in (("quad_rate", ["+sh_lat=20", "+mem_lat=100"]), ("one_triangle", [])):
+            subprocess.run([sys.executable, "-m", "tnref.gen", name, outdir], env=env,
+                           capture_output=True, check=True)
+            with open(os.path.join(outdir, "plusargs.txt")) as handle:
+                text = handle.read()
+            assert text.split() == words and text.count("\n") == (1 if words else 0)
+
+
+def test_stand_in_passes_every_scene():
+    skipped = []
+    with tempfile.TemporaryDirectory() as outdir:
+        for name in cases.names():
+            scene = load(name)
+            if scene.width * scene.height > STAND_IN_LIMIT:
+                skipped.append(name)
+                continue
+            assert fake_run(name, outdir), name
+    assert skipped == ["bin_rate_mesh", "bin_rate_scattered"], skipped
+
+
+def test_small_mode_scenes_match_loop_render():
+    for name in ("depth_d16", "cull_modes", "msaa_4x_depth", "discard_late", "discard_early",
+                 "blend_rgb565"):
+        compare(load(name))
+
+
+# What each scene claims
+
+def test_depth_functions_pass_and_fail():
+    depth = trace(load("depth_functions")).depth
+    for func in range(8):
+        passed, failed = depth[func]
+        if func == arith.CMP_NEVER:
+            assert passed == 0 and failed > 0
+        elif func == arith.CMP_ALWAYS:
+            assert passed > 0 and failed == 0
+        else:
+            assert passed > 0 and failed > 0, func
+
+
+def test_stencil_every_op_slot_and_face():
+    seen = trace(load("stencil_ops"))
+    for facing in (0, 1):
+        for slot in ("sfail", "zfail", "zpass"):
+            for op in range(8):
+                assert (facing, slot, op) in seen.stencil, (facing, slot, op)
+    assert seen.stencil_funcs == set(range(8))
+
+
+def test_d16_compares_high_bits():
+    assert trace(load("depth_d16")).d16_low_bits_equal > 0
+
+
+def test_discards_late_and_early():
+    late = trace(load("discard_late"))
+    early = trace(load("discard_early"))
+    assert late.discarded[0] > 100 and late.discarded[1] == 0
+    assert early.discarded[1] > 100 and early.discarded[0] == 0
+    assert late.late_then_early > 0
+    pictures = []
+    for name in ("discard_late", "discard_early"):
+        scene = load(name)
+        pictures.append(render.render(scene, binning.bin_scene(scene)).pixels)
+    assert (pictures[0] != pictures[1]).any()
+
+
+def test_late_then_early_overlap():
+    seen = trace(load("late_then_early_backpressure"))
+    assert seen.discarded[0] > 0 and seen.late_then_early > 1000
+
+
+def test_msaa_partial_coverage():
+    seen = trace(load("msaa_4x_depth"))
+    assert seen.partial_pixels > 100
+
+
+def test_cull_modes_counts():
+    binned = binning.bin_scene(load("cull_modes"))
+    reasons = sorted(reason for _, reason in binned.reasons)
+    assert reasons == ["cull_back"] * 2 + ["cull_front"] * 2
+
+
+def test_blend_scenes_cover_every_code():
+    for name in ("blend_rgb10a2", "blend_rgb565"):
+        states = [arith.decode_draw_state(p) for p in load(name).packets
+                  if p & 0xF == arith.PKT_DRAW_STATE]
+        blended = [s for s in states if s["blend"]]
+        for key in ("rgb_src", "rgb_dst", "a_src", "a_dst"):
+            assert {s[key] for s in blended} == set(range(16)), (name, key)
+        for key in ("rgb_op", "a_op"):
+            assert {s[key] for s in blended} == set(range(8)), (name, key)
+        assert len({s["write_mask"] for s in blended}) >= 5
+
+
+def test_last_quad_of_every_tile_is_late_blend():
+    scene = load("last_quad_late_blend")
+    binned = binning.bin_scene(scene)
+    seen = trace(scene)
+    for tile in range(scene.tiles_x * scene.tiles_y):
+        record, packet = binned.tile_lists[tile][-1]
+        state = arith.decode_draw_state(packet)
+        assert not state["early"] and state["blend"], tile
+        rec = binned.records[record]
+        tx, ty = tile % scene.tiles_x, tile // scene.tiles_x
+        assert rec["xmin"] // scene.tile == tx and rec["ymin"] // scene.tile == ty, tile
+    assert len(seen.quads) == scene.tiles_x * scene.tiles_y
+
+
+def tail_cache_misses(scene, lines=32):
+    """Appends that find their tile's tail evicted from an LRU cache of the given size."""
+    binned = binning.bin_scene(scene)
+    order = []
+    for index, rec in enumerate(binned.records):
+        tx0, ty0, tx1, ty1 = arith.tile_range(rec, scene.msaa)
+        for ty in range(ty0, ty1 + 1):
+            for tx in range(tx0, tx1 + 1):
+                if arith.tile_overlap(rec, tx, ty, scene.msaa):
+                    order.append(ty * scene.tiles_x + tx)
+    cache = []
+    refills = 0
+    seen = set()
+    for tile in order:
+        if tile in cache:
+            cache.remove(tile)
+        elif tile in seen:
+            refills += 1
+        cache.append(tile)
+        seen.add(tile)
+        del cache[:-lines]
+    return refills
+
+
+def test_tail_refill_race_evicts_and_revisits():
+    scene = load("tail_refill_race")
+    assert scene.tiles_x * scene.tiles_y == 256
+    assert tail_cache_misses(scene) > 600
+
+
+def small_class(rec, msaa):
+    ax, ay = arith.record_anchor(rec, msaa)
+    return (256 * (rec["xmax"] + 1) - ax <= 128 * 256
+            and 256 * (rec["ymax"] + 1) - ay <= 128 * 256)
+
+
+def test_bin_rate_scenes():
+    for name in ("bin_rate_mesh", "bin_rate_scattered"):
+        scene = load(name)
+        binned = binning.bin_scene(scene)
+        assert (scene.width, scene.height) == (1920, 1080)
+        assert binned.triangles_in == 2880, name
+        assert all(small_class(rec, scene.msaa) for rec in binned.records), name
+        spans = [arith.tile_range(rec, scene.msaa) for rec in binned.records]
+        assert max((x1 - x0 + 1) * (y1 - y0 + 1) for x0, y0, x1, y1 in spans) <= 4, name
+        if name == "bin_rate_mesh":
+            assert sum(1 for x0, y0, x1, y1 in spans if x1 - x0 == 3 and y0 == y1) >= 400
+        assert tail_cache_misses(scene) > 0, name
+
+
+def test_quad_rate_boxes():
+    for name, low, high in (("quad_rate", 8, 16), ("quad_rate_small", 2, 6)):
+        scene = load(name)
+        binned = binning.bin_scene(scene)
+        for rec in binned.records:
+            width = rec["xmax"] - rec["xmin"] + 1
+            height = rec["ymax"] - rec["ymin"] + 1
+            assert low <= max(width, height) <= high + 1, (name, width, height)
+        seen = trace(scene)
+        assert sum(seen.quads.values()) / len(seen.quads) > 100, name
+
+
+def test_tile_change_tiles_outlast_writeback():
+    seen = trace(load("tile_change"))
+    assert len(seen.quads) == 16 and min(seen.quads.values()) > 256
+
+
+if __name__ == "__main__":
+    for test_name, function in sorted(globals().items()):
+        if test_name.startswith("test_") and callable(function):
+            function()
+            print("ok " + test_name)

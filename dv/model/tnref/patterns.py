@@ -1,0 +1,109 @@
+"""Geometry and state patterns shared by several scenes."""
+
+from . import arith
+from .scene import face
+
+BLEND_CONST = (0x155, 0x2AA, 0x3FF, 0x1C0)
+WRITE_MASKS = (0x1, 0x6, 0x8, 0x0, 0xB)
+
+
+def blend_draws():
+    """One blend setup per cell: every factor on both sides, every op code, write masks."""
+    draws = []
+    for factor in range(16):
+        draws.append(dict(rgb_src=factor, rgb_dst=arith.BF_INV_SRC_ALPHA,
+                          a_src=factor, a_dst=arith.BF_ONE))
+        draws.append(dict(rgb_src=arith.BF_SRC_ALPHA, rgb_dst=factor,
+                          a_src=arith.BF_INV_DST_ALPHA, a_dst=factor))
+    for op in range(8):
+        draws.append(dict(rgb_src=arith.BF_ONE, rgb_dst=arith.BF_ONE, rgb_op=op,
+                          a_src=arith.BF_SRC_ALPHA, a_dst=arith.BF_DST_ALPHA, a_op=op))
+        draws.append(dict(rgb_src=arith.BF_DST_COLOR, rgb_dst=arith.BF_CONST_COLOR,
+                          rgb_op=op, a_src=arith.BF_CONST_ALPHA,
+                          a_dst=arith.BF_INV_CONST_ALPHA, a_op=(op + 3) % 8))
+    for mask in WRITE_MASKS:
+        draws.append(dict(rgb_src=arith.BF_CONST_COLOR, rgb_dst=arith.BF_INV_CONST_ALPHA,
+                          a_src=arith.BF_SRC_ALPHA_SAT, a_dst=arith.BF_ZERO,
+                          write_mask=mask))
+    return draws
+
+
+def blend_matrix(scene, handle=0x800, cell=16, depth_test=0):
+    """Blend cells over a partly opaque underlayer, so destination alpha varies.
+
+    The underlayer is written without blending over the lower-left half of each
+    cell. Two overlapping blended triangles follow, the second one over the
+    result of the first.
+    """
+    columns = scene.width // cell
+    for index, draw in enumerate(blend_draws()):
+        x = cell * (index % columns)
+        y = cell * (index // columns)
+        scene.state(blend=0, depth_test=depth_test, depth_write=depth_test,
+                    depth_func=arith.CMP_LEQUAL)
+        scene.tri([(x, y, 0x400000), (x + cell, y + cell, 0x400000), (x, y + cell, 0x400000)],
+                  handle + 3 * index)
+        scene.state(blend=1, const=BLEND_CONST, depth_test=depth_test,
+                    depth_func=arith.CMP_LEQUAL, **draw)
+        scene.tri([(x, y, 0x300000), (x + cell, y, 0x300000), (x, y + cell, 0x300000)],
+                  handle + 3 * index + 1)
+        scene.tri([(x + cell, y + cell, 0x200000), (x + 1, y + 3, 0x200000),
+                   (x + cell, y, 0x200000)], handle + 3 * index + 2)
+    return len(blend_draws())
+
+
+def discard_layers(scene, early, rounds=6, handle=0x1000):
+    """Overlapping discard draws under LESS, each followed by an early-depth probe.
+
+    The probe is flat at the layer's depth under LEQUAL, so it passes where a
+    discarded pixel left an older, farther depth. Odd layers also count in the
+    front-face stencil, which the readout at the end makes visible.
+    """
+    size = min(scene.width, scene.height)
+    count = face(func=arith.CMP_ALWAYS, zpass=arith.SOP_INCR_WRAP, zfail=arith.SOP_INVERT,
+                 wmask=0x7F)
+    for layer in range(rounds):
+        z = 0xC00000 - 0x100000 * layer
+        inset = 2 * layer
+        scene.state(depth_test=1, depth_write=1, depth_func=arith.CMP_LESS, early=early,
+                    stencil_test=layer & 1, front=count, blend=layer & 1,
+                    rgb_src=arith.BF_SRC_ALPHA, rgb_dst=arith.BF_INV_SRC_ALPHA)
+        scene.tri([(inset, inset, z), (size - 1, inset + 3, z + 0x40000),
+                   (inset + 5, size - 1, z - 0x40000)], 0x80000000 | (handle + 4 * layer), 1)
+        scene.tri([(size, size, z - 0x20000), (inset + 3, size - 2, z),
+                   (size - 4, inset + 1, z)], 0x80000000 | (handle + 4 * layer + 1), 0)
+
+        scene.state(depth_test=1, depth_write=0, depth_func=arith.CMP_LEQUAL, early=1)
+        scene.tri([(0, 0, z), (size, 0, z), (0, size, z)], handle + 4 * layer + 2)
+
+    readout_stencil(scene, handle + 0x100)
+
+
+def readout_stencil(scene, handle):
+    """Make every stored stencil bit visible in color, one additive pass per bit."""
+    width, height = scene.width, scene.height
+    for bit in range(8):
+        probe = face(func=arith.CMP_EQUAL, ref=1 << bit, rmask=1 << bit, wmask=0)
+        scene.state(stencil_test=1, front=probe, back=probe, blend=1,
+                    rgb_src=arith.BF_CONST_COLOR, rgb_dst=arith.BF_ONE,
+                    a_src=arith.BF_CONST_ALPHA, a_dst=arith.BF_ONE,
+                    const=(0x07F, 0x07F, 0x07F, 0x07F))
+        scene.tri([(0, 0, 0), (2 * width, 0, 0), (0, 2 * height, 0)], handle + bit)
+
+
+def small_triangle(rng, cx, cy, box, z_range=(0x080000, 0xF80000)):
+    """Raw vertices of a random triangle with a bounding box of about box pixels.
+
+    (cx, cy) is the box's top-left pixel. Two vertices sit on opposite corners
+    of the box and the third lies inside it.
+    """
+    span = box * 256 - 1
+    x0, y0 = cx * 256 + rng.randint(0, 63), cy * 256 + rng.randint(0, 63)
+    corners = [(x0, y0), (x0 + span, y0 + span)]
+    if rng.getrandbits(1):
+        corners = [(x0 + span, y0), (x0, y0 + span)]
+    third = (x0 + rng.randint(0, span), y0 + rng.randint(0, span))
+    vertices = [corners[0], third, corners[1]]
+    if rng.getrandbits(1):
+        vertices.reverse()
+    return [(max(0, x), max(0, y), rng.randint(*z_range)) for x, y in vertices]
