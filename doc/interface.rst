@@ -116,7 +116,11 @@ offset  name            access  contents
 0x68    CNT_STRAY       RO      stray shader returns
 ======  ==============  ======  ===========================================
 
-Every register resets to zero except ``ID``. The counters are cleared when a
+Every register resets to zero except ``ID``. An address with bits 1:0 not
+zero is unmapped. A write of CONTROL with START set while BUSY is set
+ignores START, sets ``ERROR.REG_BUSY`` and still writes ZSTORE. The interrupt
+outputs are registered and follow ``INT_STATUS`` and ``INT_ENABLE`` one clock
+later. The counters are cleared when a
 frame starts. While ``STATUS.BUSY`` is set, a write to any register from
 ``TARGET`` to ``CLEAR_DEPTH``, or a write of START, is ignored and sets
 ``ERROR.REG_BUSY``. ``INT_STATUS``, ``INT_ENABLE``, ``ERROR`` and
@@ -148,7 +152,8 @@ of a frame reloads each tile from the save area first. The framebuffer
 contents equal those of a frame rendered in one pass.
 
 The frame-start check requires ``PB_SIZE`` to hold the tile table, the reserve
-(see Parameter buffer) and one triangle's worst case. A frame that fails the
+of 64 granules (see Parameter buffer) and one triangle's worst case of 6
+granules (a record, a chunk and one draw-state record per draw-state slot). A frame that fails the
 check sets ``ERROR.POOL_SMALL`` and ends at once with frame-done, without
 accepting a packet or writing memory.
 
@@ -463,5 +468,8 @@ ERROR bit   name    cause and effect
 10          ENTRY   an invalid list entry type; the list ends.
 ==========  ======  ============================================================
 
-Each error bit is set by the cause and cleared by writing one. No error stops
+An AXI response is an error when ``resp[1]`` is set (SLVERR or DECERR). An
+error on a tile-table read gives every tile in that beat an empty list, and an
+error on a draw-state record read drops that state. Each error bit is set by
+the cause and cleared by writing one. No error stops
 a frame: frame-done always follows.
