@@ -82,8 +82,6 @@ module tn_axi_regs (
   localparam integer CNT_REL = 5;
   localparam integer CNT_STR = 6;
   localparam integer NINT = 2;
-
-  reg                ax_pready_q;
   reg [        31:0] ax_prdata_q;
   reg                ax_pslverr_q;
   reg                ax_zstore_q;
@@ -147,18 +145,16 @@ module tn_axi_regs (
   // APB response
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ax_pready_q  <= 1'b0;
       ax_prdata_q  <= 32'd0;
       ax_pslverr_q <= 1'b0;
     end else begin
-      ax_pready_q  <= 1'b1;
       ax_prdata_q  <= (psel && !pwrite) ? ax_read_mux : 32'd0;
       ax_pslverr_q <= psel && !ax_mapped;
     end
   end
 
   // write strobes
-  wire ax_write = psel && penable && pwrite && ax_pready_q && ax_mapped;
+  wire ax_write = psel && penable && pwrite && ax_mapped;
   wire ax_frame_reg = (paddr >= TN_REG_TARGET) && (paddr <= TN_REG_CLEAR_DEPTH);
   wire ax_wr_control = ax_write && (paddr == TN_REG_CONTROL);
   wire ax_wr_start = ax_wr_control && pwdata[TN_CTRL_START];
@@ -291,7 +287,9 @@ module tn_axi_regs (
     end
   end
 
-  assign pready          = ax_pready_q;
+  // Ready follows the synchronized reset itself, so an access in the first
+  // clock after reset completes without a wait state.
+  assign pready          = rst_n;
   assign prdata          = ax_prdata_q;
   assign pslverr         = ax_pslverr_q;
   assign cfg_width_m1    = ax_target_q[11:0];

@@ -19,7 +19,7 @@ module tn_axi_skid #(
   reg  [WIDTH-1:0] ax_skid_data_q;
   reg              ax_in_ready_q;
 
-  wire             ax_in_fire = in_valid && ax_in_ready_q;
+  wire             ax_in_fire = in_valid && in_ready;
   wire             ax_out_free = out_ready || !ax_out_valid_q;
 
   wire             ax_skid_valid_next = ax_out_free ? 1'b0 : (ax_skid_valid_q || ax_in_fire);
@@ -29,7 +29,7 @@ module tn_axi_skid #(
     if (!rst_n) begin
       ax_out_valid_q  <= 1'b0;
       ax_skid_valid_q <= 1'b0;
-      ax_in_ready_q   <= 1'b0;
+      ax_in_ready_q   <= 1'b1;
     end else begin
       if (ax_out_free) begin
         ax_out_valid_q <= ax_skid_valid_q || ax_in_fire;
@@ -49,7 +49,9 @@ module tn_axi_skid #(
     end
   end
 
-  assign in_ready  = ax_in_ready_q;
+  // The ready flop resets high and is gated by the synchronized reset, so the
+  // buffer takes a beat in the first clock after reset and none during it.
+  assign in_ready  = ax_in_ready_q && rst_n;
   assign out_valid = ax_out_valid_q;
   assign out_data  = ax_out_data_q;
 

@@ -1,0 +1,132 @@
+#!/usr/bin/env python3
+"""Build the top-level simulation once, then run every scene through it and the reference checker."""
+
+import argparse
+import os
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TB_FILES = ["tb_pkg.sv", "tb_apb_driver.sv", "tb_packet_driver.sv", "tb_shader_model.sv",
+            "tb_axi_memory.sv", "tb_watchdog.sv", "tb_top.sv"]
+
+
+def run(cmd, log, env=None, timeout=None):
+    with open(log, "w") as out:
+        try:
+            return subprocess.run(cmd, stdout=out, stderr=subprocess.STDOUT, env=env,
+                                  timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            out.write(f"\ntimed out after {timeout} s\n")
+            return -1
+
+
+def build(build_dir, rtl_files, sva_files, jobs):
+    cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+           "--x-assign", "unique", "--x-initial", "unique",
+           f"-I{ROOT / 'rtl' / 'include'}", "--top-module", "tb_top",
+           "-Mdir", str(build_dir / "obj"), "-o", "tb_sim", "-j", str(jobs), "-CFLAGS", "-O2"]
+    cmd += [str(ROOT / "dv" / "tb" / name) for name in TB_FILES]
+    cmd += [str(f) for f in rtl_files] + [str(f) for f in sva_files]
+    log = build_dir / "build.log"
+    if run(cmd, log) != 0:
+        print(f"build failed, see {log}")
+        return None
+    return build_dir / "obj" / "tb_sim"
+
+
+def read_known_failures():
+    known = {}
+    path = ROOT / "dv" / "tests" / "known_failures.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.split("#", 1)[0].strip()
+            if line:
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def run_scene(scene, sim, build_dir, env, args):
+    case_dir = build_dir / "runs" / scene
+    case_dir.mkdir(parents=True, exist_ok=True)
+    for stale in ("writes.hex", "result.txt"):
+        (case_dir / stale).unlink(missing_ok=True)
+
+    gen = [sys.executable, "-m", "tnref.gen", scene, str(case_dir), "--seed", str(args.seed)]
+    if run(gen, case_dir / "gen.log", env=env) != 0:
+        return scene, "gen"
+
+    # A scene can ask for its own test modes (for example +reset_at=N) in plusargs.txt.
+    plusargs = []
+    if (case_dir / "plusargs.txt").exists():
+        plusargs = (case_dir / "plusargs.txt").read_text().split()
+    sim_cmd = [str(sim), f"+case_dir={case_dir}", f"+out_dir={case_dir}", f"+seed={args.seed}",
+               f"+verilator+seed+{args.seed}", "+verilator+rand+reset+2"]
+    sim_cmd += plusargs + args.plusargs
+    if run(sim_cmd, case_dir / "sim.log", timeout=args.timeout) != 0:
+        return scene, "sim"
+
+    check = [sys.executable, "-m", "tnref.check", scene, str(case_dir)]
+    if run(check, case_dir / "check.log", env=env) != 0:
+        return scene, "check"
+    return scene, None
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("build_dir", type=Path)
+    parser.add_argument("--scenes", nargs="*", help="scenes to run (default: every scene)")
+    parser.add_argument("--plusargs", nargs="*", default=[], help="added to every run, e.g. +bp=1")
+    parser.add_argument("--rtl", nargs="*", type=Path, help="design files (default: rtl/*.v)")
+    parser.add_argument("--sva", nargs="*", type=Path, help="checkers (default: dv/sva/*.sv)")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds per simulation")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    args = parser.parse_args()
+
+    build_dir = args.build_dir.resolve()
+    build_dir.mkdir(parents=True, exist_ok=True)
+    rtl_files = args.rtl if args.rtl else sorted((ROOT / "rtl").glob("*.v"))
+    sva_files = args.sva if args.sva is not None else sorted((ROOT / "dv" / "sva").glob("*.sv"))
+    env = dict(os.environ, PYTHONPATH=str(ROOT / "dv" / "model"))
+
+    scenes = args.scenes
+    if not scenes:
+        listing = subprocess.run([sys.executable, "-m", "tnref.gen", "--list"], env=env,
+                                 capture_output=True, text=True)
+        if listing.returncode != 0:
+            print(listing.stdout + listing.stderr)
+            print("cannot list the scenes")
+            return 1
+        scenes = [line.split()[0] for line in listing.stdout.splitlines() if line.strip()]
+
+    sim = build(build_dir, rtl_files, sva_files, args.jobs)
+    if sim is None:
+        print(f"0 passed, {len(scenes)} failed")
+        return 1
+
+    known = read_known_failures()
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda s: run_scene(s, sim, build_dir, env, args), scenes))
+
+    passed = failed = 0
+    for scene, stage in results:
+        log_dir = build_dir / "runs" / scene
+        if stage is None:
+            passed += 1
+            note = "  (listed as a known failure)" if scene in known else ""
+            print(f"PASS  {scene}{note}")
+        elif scene in known:
+            print(f"KNOWN {scene}: failed in {stage}, {known[scene]}")
+        else:
+            failed += 1
+            print(f"FAIL  {scene}: failed in {stage}, see {log_dir}/{stage}.log")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,315 @@
+// AXI4 memory with per-ID ordering, latency, error injection and a write log
+
+// The model updates its own bookkeeping with blocking assignments, so that
+// later steps in the same clock see earlier ones.
+/* verilator lint_off BLKSEQ */
+
+module tb_axi_memory
+  import tb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic [  3:0] m_axi_awid,
+    input  logic [ 31:0] m_axi_awaddr,
+    input  logic [  7:0] m_axi_awlen,
+    input  logic         m_axi_awvalid,
+    output logic         m_axi_awready,
+    input  logic [127:0] m_axi_wdata,
+    input  logic [ 15:0] m_axi_wstrb,
+    input  logic         m_axi_wlast,
+    input  logic         m_axi_wvalid,
+    output logic         m_axi_wready,
+    output logic [  3:0] m_axi_bid,
+    output logic [  1:0] m_axi_bresp,
+    output logic         m_axi_bvalid,
+    input  logic         m_axi_bready,
+    input  logic [  3:0] m_axi_arid,
+    input  logic [ 31:0] m_axi_araddr,
+    input  logic [  7:0] m_axi_arlen,
+    input  logic         m_axi_arvalid,
+    output logic         m_axi_arready,
+    output logic [  3:0] m_axi_rid,
+    output logic [127:0] m_axi_rdata,
+    output logic [  1:0] m_axi_rresp,
+    output logic         m_axi_rlast,
+    output logic         m_axi_rvalid,
+    input  logic         m_axi_rready,
+
+    input  logic dump,
+    output logic idle
+);
+
+  localparam int NID = 16;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  typedef struct packed {
+    logic [3:0]  id;
+    logic [31:0] addr;
+    logic [7:0]  len;
+    logic [7:0]  beat;
+    logic        error;
+    longint      due;
+  } burst_t;
+
+  int unsigned seed;
+  int unsigned mean_latency;
+  bit backpressure;
+  int unsigned error_id;
+  logic [31:0] error_lo;
+  logic [31:0] error_hi;
+  bit error_enable;
+  string out_dir;
+  tb_random rng;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("mem_lat=%d", mean_latency)) mean_latency = 20;
+    if (!$value$plusargs("bp=%d", backpressure)) backpressure = 0;
+    error_enable = $value$plusargs("err_id=%d", error_id);
+    if (!$value$plusargs("err_lo=%h", error_lo)) error_lo = 32'h0000_0000;
+    if (!$value$plusargs("err_hi=%h", error_hi)) error_hi = 32'hFFFF_FFFF;
+    if (!$value$plusargs("out_dir=%s", out_dir)) out_dir = ".";
+    rng = new({32'hA11E_0000, seed});
+  end
+
+  // Memory by 16-byte beat, and the cumulative strobe of every beat written since reset
+  logic [127:0] memory[logic [27:0]];
+  logic [15:0] written[logic [27:0]];
+
+  // Outstanding traffic
+  burst_t write_bursts[$];  // address accepted, data not complete, in AW order
+  burst_t write_responses[NID][$];
+  burst_t read_bursts[NID][$];
+  burst_t open_writes[$];  // AW accepted, B not yet accepted
+  longint cycle;
+  int read_id;  // ID of the presented R beat, -1 when none
+
+  function automatic int outstanding_reads();
+    int count;
+    count = 0;
+    for (int i = 0; i < NID; i++) count += read_bursts[i].size();
+    return count;
+  endfunction
+
+  function automatic longint draw_due();
+    int unsigned low;
+    low = mean_latency / 2;
+    if (low == 0) low = 1;
+    return cycle + longint'(low) + longint'(rng.below(mean_latency + 1));
+  endfunction
+
+  function automatic bit burst_error(input logic [3:0] id, input logic [31:0] addr,
+                                     input logic [7:0] len);
+    logic [31:0] last;
+    last = addr + {20'd0, len, 4'hF};
+    return error_enable && (32'(id) == error_id) && (addr <= error_hi) && (last >= error_lo);
+  endfunction
+
+  function automatic bit overlaps(input logic [31:0] a_addr, input logic [7:0] a_len,
+                                  input logic [31:0] b_addr, input logic [7:0] b_len);
+    logic [32:0] a_end;
+    logic [32:0] b_end;
+    a_end = {1'b0, a_addr} + {21'd0, a_len, 4'h0} + 33'd16;
+    b_end = {1'b0, b_addr} + {21'd0, b_len, 4'h0} + 33'd16;
+    return ({1'b0, a_addr} < b_end) && ({1'b0, b_addr} < a_end);
+  endfunction
+
+  function automatic logic [127:0] read_beat(input logic [27:0] beat_addr);
+    if (memory.exists(beat_addr)) return memory[beat_addr];
+    return initial_beat(beat_addr, seed);
+  endfunction
+
+  task automatic write_beat(input logic [27:0] beat_addr, input logic [127:0] data,
+                            input logic [15:0] strobe);
+    logic [127:0] beat;
+    beat = read_beat(beat_addr);
+    for (int b = 0; b < 16; b++) if (strobe[b]) beat[8*b+:8] = data[8*b+:8];
+    memory[beat_addr] = beat;
+    if (written.exists(beat_addr)) written[beat_addr] = written[beat_addr] | strobe;
+    else written[beat_addr] = strobe;
+  endtask
+
+  task automatic dump_writes();
+    int fd;
+    logic [127:0] data;
+    fd = $fopen({out_dir, "/writes.hex"}, "w");
+    if (fd == 0) begin
+      $error("memory model: cannot write %s/writes.hex", out_dir);
+      return;
+    end
+    foreach (written[beat_addr]) begin
+      data = memory[beat_addr];
+      for (int b = 0; b < 16; b++) if (!written[beat_addr][b]) data[8*b+:8] = 8'h00;
+      $fdisplay(fd, "%08x %032x %04x", {beat_addr, 4'h0}, data, written[beat_addr]);
+    end
+    $fclose(fd);
+  endtask
+
+  always @(posedge dump) dump_writes();
+
+  always @(posedge clk or negedge rst_n) begin
+    burst_t burst;
+    int pick;
+    int start;
+    if (!rst_n) begin
+      m_axi_awready <= 1'b0;
+      m_axi_wready <= 1'b0;
+      m_axi_arready <= 1'b0;
+      m_axi_bvalid <= 1'b0;
+      m_axi_bid <= '0;
+      m_axi_bresp <= '0;
+      m_axi_rvalid <= 1'b0;
+      m_axi_rid <= '0;
+      m_axi_rdata <= '0;
+      m_axi_rresp <= '0;
+      m_axi_rlast <= 1'b0;
+      write_bursts.delete();
+      open_writes.delete();
+      for (int i = 0; i < NID; i++) begin
+        write_responses[i].delete();
+        read_bursts[i].delete();
+      end
+      written.delete();
+      idle <= 1'b1;
+      read_id = -1;
+      cycle   = 0;
+      if (rng != null) rng.reseed({32'hA11E_0000, seed});
+    end else begin
+      cycle++;
+
+      // write address
+      if (m_axi_awvalid && m_axi_awready) begin
+        burst = '{
+            id: m_axi_awid,
+            addr: m_axi_awaddr,
+            len: m_axi_awlen,
+            beat: 8'd0,
+            error: burst_error(m_axi_awid, m_axi_awaddr, m_axi_awlen),
+            due: 0
+        };
+        for (int i = 0; i < NID; i++)
+        foreach (read_bursts[i][k])
+        if (overlaps(read_bursts[i][k].addr, read_bursts[i][k].len, m_axi_awaddr, m_axi_awlen))
+          $error("memory model: write to %08x while a read of it is outstanding", m_axi_awaddr);
+        write_bursts.push_back(burst);
+        open_writes.push_back(burst);
+      end
+
+      // Write data lands at once. Reads never overlap an open write, so
+      // the moment the data becomes visible cannot change a result.
+      if (m_axi_wvalid && m_axi_wready) begin
+        if (write_bursts.size() == 0) begin
+          $error("memory model: write data without an accepted address");
+        end else begin
+          burst = write_bursts[0];
+          if (!burst.error)
+            write_beat(burst.addr[31:4] + 28'(burst.beat), m_axi_wdata, m_axi_wstrb);
+          if (m_axi_wlast != (burst.beat == burst.len))
+            $error(
+                "memory model: wlast %0d on beat %0d of %0d", m_axi_wlast, burst.beat, burst.len + 1
+            );
+          if (burst.beat == burst.len) begin
+            void'(write_bursts.pop_front());
+            burst.due = draw_due();
+            write_responses[burst.id].push_back(burst);
+          end else begin
+            burst.beat++;
+            write_bursts[0] = burst;
+          end
+        end
+      end
+
+      // write response
+      if (m_axi_bvalid && m_axi_bready) begin
+        burst = write_responses[m_axi_bid].pop_front();
+        foreach (open_writes[k]) begin
+          if (open_writes[k].id == burst.id) begin
+            open_writes.delete(k);
+            break;
+          end
+        end
+        m_axi_bvalid <= 1'b0;
+      end
+      if (!m_axi_bvalid || m_axi_bready) begin
+        pick  = -1;
+        start = int'(rng.below(NID));
+        for (int i = 0; i < NID; i++) begin
+          if (pick < 0 && write_responses[(start+i)%NID].size() > 0 &&
+              write_responses[(start+i)%NID][0].due <= cycle)
+            pick = (start + i) % NID;
+        end
+        if (backpressure && rng.chance(1, 4)) pick = -1;
+        if (pick >= 0) begin
+          m_axi_bvalid <= 1'b1;
+          m_axi_bid <= 4'(pick);
+          m_axi_bresp <= write_responses[pick][0].error ? RESP_SLVERR : RESP_OKAY;
+          // a presented response is only removed when accepted
+          write_responses[pick][0].due = 64'h7FFF_FFFF_FFFF_FFFF;
+        end
+      end
+
+      // read address
+      if (m_axi_arvalid && m_axi_arready) begin
+        foreach (open_writes[k])
+        if (overlaps(open_writes[k].addr, open_writes[k].len, m_axi_araddr, m_axi_arlen))
+          $error(
+              "memory model: read of %08x while a write to it awaits its response", m_axi_araddr
+          );
+        burst = '{
+            id: m_axi_arid,
+            addr: m_axi_araddr,
+            len: m_axi_arlen,
+            beat: 8'd0,
+            error: burst_error(m_axi_arid, m_axi_araddr, m_axi_arlen),
+            due: draw_due()
+        };
+        read_bursts[m_axi_arid].push_back(burst);
+      end
+
+      // Read data, interleaved across IDs beat by beat, in order within an ID
+      if (m_axi_rvalid && m_axi_rready) begin
+        burst = read_bursts[read_id][0];
+        if (burst.beat == burst.len) begin
+          void'(read_bursts[read_id].pop_front());
+        end else begin
+          burst.beat++;
+          read_bursts[read_id][0] = burst;
+        end
+        m_axi_rvalid <= 1'b0;
+        if (rng.chance(1, 4)) read_id = -1;
+      end
+      if (!m_axi_rvalid || m_axi_rready) begin
+        pick = -1;
+        if (read_id >= 0 && read_bursts[read_id].size() > 0 && read_bursts[read_id][0].due <= cycle)
+          pick = read_id;
+        start = int'(rng.below(NID));
+        for (int i = 0; i < NID; i++) begin
+          if (pick < 0 && read_bursts[(start+i)%NID].size() > 0 &&
+              read_bursts[(start+i)%NID][0].due <= cycle)
+            pick = (start + i) % NID;
+        end
+        if (backpressure && rng.chance(1, 4)) pick = -1;
+        read_id = pick;
+        if (pick >= 0) begin
+          burst = read_bursts[pick][0];
+          m_axi_rvalid <= 1'b1;
+          m_axi_rid <= 4'(pick);
+          m_axi_rlast <= (burst.beat == burst.len);
+          m_axi_rresp <= burst.error ? RESP_SLVERR : RESP_OKAY;
+          m_axi_rdata <= burst.error ? {rng.next(), rng.next(), rng.next(), rng.next()} : read_beat(
+              burst.addr[31:4] + 28'(burst.beat)
+          );
+        end
+      end
+
+      // ready signals for the next clock
+      m_axi_awready <= backpressure ? rng.chance(3, 4) : 1'b1;
+      m_axi_arready <= backpressure ? rng.chance(3, 4) : 1'b1;
+      m_axi_wready <= (write_bursts.size() > 0) && (backpressure ? rng.chance(3, 4) : 1'b1);
+      idle <= (write_bursts.size() == 0) && (open_writes.size() == 0) && (outstanding_reads() == 0);
+    end
+  end
+
+endmodule

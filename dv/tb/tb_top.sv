@@ -1,0 +1,295 @@
+// Tineo-TBR top-level testbench
+
+module tb_top;
+
+  logic clk;
+  // The bound port checker also samples reset on the clock.
+  /* verilator lint_off SYNCASYNCNET */
+  logic rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+
+  logic s_axis_tvalid;
+  logic s_axis_tready;
+  logic [255:0] s_axis_tdata;
+
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [7:0] paddr;
+  logic [31:0] pwdata;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+
+  logic sh_req_valid;
+  logic sh_req_ready;
+  logic [5:0] sh_req_tag;
+  logic [11:0] sh_req_x;
+  logic [11:0] sh_req_y;
+  logic [15:0] sh_req_mask;
+  logic [31:0] sh_req_handle;
+  logic sh_req_facing;
+  logic sh_req_late;
+  logic sh_ret_valid;
+  logic sh_ret_ready;
+  logic [5:0] sh_ret_tag;
+  logic [159:0] sh_ret_color;
+  logic [3:0] sh_ret_discard;
+  logic sh_ret_late;
+
+  // Burst attributes and the overflow interrupt are only read by the bound port checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2:0] m_axi_awsize;
+  logic [1:0] m_axi_awburst;
+  logic [3:0] m_axi_awcache;
+  logic [2:0] m_axi_awprot;
+  logic [2:0] m_axi_arsize;
+  logic [1:0] m_axi_arburst;
+  logic [3:0] m_axi_arcache;
+  logic [2:0] m_axi_arprot;
+  logic irq_overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [3:0] m_axi_awid;
+  logic [31:0] m_axi_awaddr;
+  logic [7:0] m_axi_awlen;
+  logic m_axi_awvalid;
+  logic m_axi_awready;
+  logic [127:0] m_axi_wdata;
+  logic [15:0] m_axi_wstrb;
+  logic m_axi_wlast;
+  logic m_axi_wvalid;
+  logic m_axi_wready;
+  logic [3:0] m_axi_bid;
+  logic [1:0] m_axi_bresp;
+  logic m_axi_bvalid;
+  logic m_axi_bready;
+  logic [3:0] m_axi_arid;
+  logic [31:0] m_axi_araddr;
+  logic [7:0] m_axi_arlen;
+  logic m_axi_arvalid;
+  logic m_axi_arready;
+  logic [3:0] m_axi_rid;
+  logic [127:0] m_axi_rdata;
+  logic [1:0] m_axi_rresp;
+  logic m_axi_rlast;
+  logic m_axi_rvalid;
+  logic m_axi_rready;
+
+  logic irq_frame_done;
+
+  logic frame_done;
+  logic finished;
+  logic all_sent;
+  logic shader_idle;
+  logic memory_idle;
+  logic dump;
+  int unsigned stray_count;
+  int unsigned request_count;
+
+  // Clock and reset
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Reset starts high for a moment so that its first assertion is an
+  // edge, which every asynchronous reset needs when flops start random.
+  // With +reset_at the block and both models go back into reset in
+  // mid-frame, and the drivers then rerun the whole frame.
+  initial begin
+    int reset_at;
+    rst_n = 1'b1;
+    #2 rst_n = 1'b0;
+    repeat (8) @(negedge clk);
+    rst_n = 1'b1;
+    if ($value$plusargs("reset_at=%d", reset_at)) begin
+      repeat (reset_at) @(negedge clk);
+      if (frame_done) $display("reset_at %0d: frame already done, no mid-frame reset", reset_at);
+      else begin
+        $display("reset in mid-frame at cycle %0d", reset_at + 8);
+        rst_n = 1'b0;
+        repeat (4) @(negedge clk);
+        rst_n = 1'b1;
+      end
+    end
+  end
+
+  tn_top u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata(s_axis_tdata),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .sh_req_valid(sh_req_valid),
+      .sh_req_ready(sh_req_ready),
+      .sh_req_tag(sh_req_tag),
+      .sh_req_x(sh_req_x),
+      .sh_req_y(sh_req_y),
+      .sh_req_mask(sh_req_mask),
+      .sh_req_handle(sh_req_handle),
+      .sh_req_facing(sh_req_facing),
+      .sh_req_late(sh_req_late),
+      .sh_ret_valid(sh_ret_valid),
+      .sh_ret_ready(sh_ret_ready),
+      .sh_ret_tag(sh_ret_tag),
+      .sh_ret_color(sh_ret_color),
+      .sh_ret_discard(sh_ret_discard),
+      .sh_ret_late(sh_ret_late),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awsize(m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot(m_axi_awprot),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_bid(m_axi_bid),
+      .m_axi_bresp(m_axi_bresp),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot(m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .irq_frame_done(irq_frame_done),
+      .irq_overflow(irq_overflow)
+  );
+
+  tb_packet_driver u_packets (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata(s_axis_tdata),
+      .all_sent(all_sent)
+  );
+
+  tb_apb_driver u_apb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .irq_frame_done(irq_frame_done),
+      .stray_count(stray_count),
+      .request_count(request_count),
+      .frame_done(frame_done),
+      .finished(finished)
+  );
+
+  tb_shader_model u_shader (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sh_req_valid(sh_req_valid),
+      .sh_req_ready(sh_req_ready),
+      .sh_req_tag(sh_req_tag),
+      .sh_req_x(sh_req_x),
+      .sh_req_y(sh_req_y),
+      .sh_req_mask(sh_req_mask),
+      .sh_req_handle(sh_req_handle),
+      .sh_req_facing(sh_req_facing),
+      .sh_req_late(sh_req_late),
+      .sh_ret_valid(sh_ret_valid),
+      .sh_ret_ready(sh_ret_ready),
+      .sh_ret_tag(sh_ret_tag),
+      .sh_ret_color(sh_ret_color),
+      .sh_ret_discard(sh_ret_discard),
+      .sh_ret_late(sh_ret_late),
+      .idle(shader_idle),
+      .stray_count(stray_count),
+      .request_count(request_count)
+  );
+
+  tb_axi_memory u_memory (
+      .clk(clk),
+      .rst_n(rst_n),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_bid(m_axi_bid),
+      .m_axi_bresp(m_axi_bresp),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .dump(dump),
+      .idle(memory_idle)
+  );
+
+  tb_watchdog u_watchdog (
+      .clk(clk),
+      .rst_n(rst_n),
+      .frame_done(frame_done)
+  );
+
+  // Wrap-up after frame-done
+  // Once frame-done has risen the block must be quiet: every quad returned,
+  // every burst answered and no new request on any port.
+  initial begin
+    dump = 1'b0;
+    @(posedge rst_n);
+    wait (finished);
+    @(posedge clk);
+    // A frame that fails the pool check ends without taking a packet.
+    if (!all_sent) $display("tb_top: frame done with packets still unsent");
+    if (!shader_idle) $error("frame done with quads still at the shader model");
+    if (!memory_idle) $error("frame done with AXI bursts still open");
+    dump = 1'b1;
+    @(posedge clk);
+    $display("tb_top: frame done, %0d quads requested", request_count);
+    $finish;
+  end
+
+  always @(posedge clk) begin
+    if (frame_done && (sh_req_valid || m_axi_awvalid || m_axi_arvalid || m_axi_wvalid))
+      $error("request on a port after frame-done");
+  end
+
+endmodule
