@@ -1,0 +1,228 @@
+// Bound checkers of tn_order and its release back end
+
+module tn_order_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         rs_od_valid,
+    input logic         od_rs_ready,
+    input logic [  1:0] rs_od_kind,
+    input logic         sh_req_valid,
+    input logic         sh_req_ready,
+    input logic [  5:0] sh_req_tag,
+    input logic [ 11:0] sh_req_x,
+    input logic [ 11:0] sh_req_y,
+    input logic [ 15:0] sh_req_mask,
+    input logic [ 31:0] sh_req_handle,
+    input logic         sh_req_late,
+    input logic         sh_ret_valid,
+    input logic         sh_ret_ready,
+    input logic         od_zt_valid,
+    input logic         tl_zo_ready,
+    input logic [  7:0] od_zt_word,
+    input logic [  3:0] od_zt_mask,
+    input logic [ 95:0] od_zt_depth,
+    input logic         od_ct_rd_valid,
+    input logic         tl_ct_rd_valid,
+    input logic         od_ct_wr_valid,
+    input logic [  3:0] od_ct_wr_lanes,
+    input logic         od_tok_valid,
+    input logic         tl_tok_ready,
+    input logic [ 19:0] od_tok_tile,
+    input logic [  7:0] alloc_ptr_q,
+    input logic [  7:0] head_ptr_q,
+    input logic         alloc_quad,
+    input logic         r0_fire,
+    input logic         ret_hit,
+    input logic [  6:0] ret_seq,
+    input logic [127:0] ready_q
+);
+
+  localparam int NTAG = 64;
+  localparam int NSEQ = 128;
+
+  // no transfer while in reset
+  assert property (@(posedge clk) !rst_n |-> !sh_req_valid && !sh_ret_ready && !od_rs_ready
+                                           && !od_zt_valid && !od_tok_valid)
+  else $error("port active in reset");
+  assert property (@(posedge clk) !rst_n |-> !od_ct_rd_valid && !od_ct_wr_valid)
+  else $error("color access in reset");
+
+  // handshakes hold until taken
+  property hold_request;
+    @(posedge clk) disable iff (!rst_n) sh_req_valid && !sh_req_ready |=> sh_req_valid && $stable(
+        sh_req_tag
+    ) && $stable(
+        sh_req_x
+    ) && $stable(
+        sh_req_y
+    ) && $stable(
+        sh_req_mask
+    ) && $stable(
+        sh_req_handle
+    ) && $stable(
+        sh_req_late
+    );
+  endproperty
+  assert property (hold_request)
+  else $error("shader request dropped or changed while stalled");
+
+  property hold_depth;
+    @(posedge clk) disable iff (!rst_n) od_zt_valid && !tl_zo_ready |=> od_zt_valid && $stable(
+        od_zt_word
+    ) && $stable(
+        od_zt_mask
+    ) && $stable(
+        od_zt_depth
+    );
+  endproperty
+  assert property (hold_depth)
+  else $error("depth request dropped or changed while stalled");
+
+  property hold_token;
+    @(posedge clk) disable iff (!rst_n) od_tok_valid && !tl_tok_ready |=> od_tok_valid && $stable(
+        od_tok_tile
+    );
+  endproperty
+  assert property (hold_token)
+  else $error("tile token dropped or changed while stalled");
+
+  // returns are taken on every clock outside reset
+  assert property (@(posedge clk) sh_ret_ready == rst_n)
+  else $error("return ready low outside reset");
+
+  // the tile port keeps its read latency
+  assert property (@(posedge clk) disable iff (!rst_n) od_ct_rd_valid |-> ##2 tl_ct_rd_valid)
+  else $error("color read data not back after two clocks");
+
+  // writes carry at least one lane
+  assert property (@(posedge clk) disable iff (!rst_n) od_ct_wr_valid |-> od_ct_wr_lanes != 4'd0)
+  else $error("color write with no lane");
+
+  // no color access between a presented token and its acceptance
+  assert property (@(posedge clk) disable iff (!rst_n) od_tok_valid |-> !od_ct_rd_valid && !od_ct_wr_valid)
+  else $error("color access while the token waits");
+
+  // queue occupancy and ordering
+  wire [7:0] occupancy = alloc_ptr_q - head_ptr_q;
+
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy <= NSEQ)
+  else $error("ordered queue over its depth");
+
+  assert property (@(posedge clk) disable iff (!rst_n) r0_fire |-> occupancy != 0 && ready_q[head_ptr_q[6:0]])
+  else $error("release of an entry that is not ready");
+
+  // a return lands inside the live window of the queue and only once
+  wire [6:0] ret_offset = ret_seq - head_ptr_q[6:0];
+
+  assert property (@(posedge clk) disable iff (!rst_n) ret_hit |-> 8'(ret_offset) < occupancy)
+  else $error("return steered outside the queue");
+  assert property (@(posedge clk) disable iff (!rst_n) ret_hit |-> !ready_q[ret_seq])
+  else $error("second return for one entry");
+
+  // no tag lost or duplicated
+  int tags_out;
+  always @(*) begin
+    tags_out = 0;
+    for (int t = 0; t < NTAG; t++) tags_out += int'(u_tags.in_flight_q[t]);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) tags_out + int'(u_tags.free_level_q) == NTAG)
+  else $error("tag pool lost or duplicated a tag");
+
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_quad |-> !u_tags.in_flight_q[u_tags.take_tag])
+  else $error("tag handed out while in flight");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sh_req_valid && sh_req_ready |-> u_tags.in_flight_q[sh_req_tag])
+  else $error("request with a tag that is not in flight");
+
+  // quads accepted only with a tag at hand
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rs_od_valid && od_rs_ready && rs_od_kind == 2'd0 |-> u_tags.free_level_q != 0)
+  else $error("quad accepted with the tag pool empty");
+
+  cover property (@(posedge clk) disable iff (!rst_n) u_tags.free_level_q == 0);
+  cover property (@(posedge clk) disable iff (!rst_n) occupancy == NSEQ);
+  cover property (@(posedge clk) disable iff (!rst_n) sh_ret_valid && !ret_hit);
+
+endmodule
+
+module tn_order_release_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [3:0] wr_ptr_q,
+    input logic [3:0] test_ptr_q,
+    input logic [3:0] rd_ptr_q,
+    input logic [3:0] used_q,
+    input logic [3:0] track_wr_q,
+    input logic [3:0] track_rd_q,
+    input logic       tl_zo_valid,
+    input logic       head_to_color,
+    input logic       head_blends,
+    input logic [7:0] head_word,
+    input logic       c0_valid_q,
+    input logic [7:0] c0_word_q,
+    input logic       c1_valid_q,
+    input logic [7:0] c1_word_q,
+    input logic       fill_valid,
+    input logic       emit_valid,
+    input logic       wf_space
+);
+
+  wire [3:0] tested = test_ptr_q - rd_ptr_q;
+  wire [3:0] stored = wr_ptr_q - rd_ptr_q;
+  wire [3:0] waiting = track_wr_q - track_rd_q;
+
+  // word buffer pointers stay in order
+  assert property (@(posedge clk) disable iff (!rst_n) stored <= 4'd8 && tested <= stored)
+  else $error("word buffer pointers out of order");
+  assert property (@(posedge clk) disable iff (!rst_n) stored <= used_q)
+  else $error("word buffer holds more than it reserved");
+  assert property (@(posedge clk) disable iff (!rst_n) emit_valid |-> wf_space)
+  else $error("word emitted without a reserved slot");
+
+  // every depth answer has a request
+  assert property (@(posedge clk) disable iff (!rst_n) tl_zo_valid |-> waiting != 4'd0)
+  else $error("depth answer with no request in flight");
+  assert property (@(posedge clk) disable iff (!rst_n) waiting <= tested)
+  else $error("more depth requests in flight than tested words");
+
+  // a blending word never starts behind an older write to the same word
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   head_to_color && head_blends |-> !(c0_valid_q && c0_word_q == head_word)
+                                                  && !(c1_valid_q && c1_word_q == head_word))
+  else $error("blend read overtakes an older write");
+
+  cover property (@(posedge clk) disable iff (!rst_n) !head_to_color && head_blends
+                  && c0_valid_q && c0_word_q == head_word);
+  cover property (@(posedge clk) disable iff (!rst_n) fill_valid);
+
+endmodule
+
+module tn_order_sb_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       dec_test,
+    input logic [7:0] dec_test_pos,
+    input logic       dec_drop,
+    input logic [7:0] dec_drop_pos,
+    input logic       inc,
+    input logic [7:0] inc_pos
+);
+
+  // counts never wrap, one position at a time
+  for (genvar pos = 0; pos < 256; pos++) begin : g_check
+    wire [7:0] count = g_pos[pos].count_q;
+    wire [1:0] downs = 2'(dec_test && dec_test_pos == pos) + 2'(dec_drop && dec_drop_pos == pos);
+
+    assert property (@(posedge clk) disable iff (!rst_n) 8'(downs) <= count)
+    else $error("scoreboard decrement below zero at %0d", pos);
+    assert property (@(posedge clk) disable iff (!rst_n) inc && inc_pos == pos |-> count != 8'hFF)
+    else $error("scoreboard count overflow at %0d", pos);
+  end
+
+endmodule
+
+bind tn_order tn_order_sva u_sva (.*);
+bind tn_order_release tn_order_release_sva u_release_sva (.*);
+bind tn_order_sb tn_order_sb_sva u_sb_sva (.*);

@@ -1,0 +1,31 @@
+# tn_order unit testbench: make run [BUILD=dir] [SEED=n]
+
+ROOT  := $(abspath ../../..)
+BUILD ?= $(ROOT)/build/unit_order
+SEED  ?= 1
+
+RTL := $(ROOT)/rtl/tn_order.v \
+       $(ROOT)/rtl/tn_order_tags.v \
+       $(ROOT)/rtl/tn_order_sb.v \
+       $(ROOT)/rtl/tn_order_zcalc.v \
+       $(ROOT)/rtl/tn_order_release.v \
+       $(ROOT)/rtl/tn_blend.v \
+       $(ROOT)/rtl/tn_ram_1r1w.v
+
+TB := tb_order_ref.sv \
+      $(ROOT)/dv/sva/tn_order_sva.sv \
+      tb_order.sv
+
+.PHONY: run build clean
+
+run: build
+	$(BUILD)/Vtb_order +seed=$(SEED)
+
+build:
+	@mkdir -p $(BUILD)
+	verilator --binary --timing --assert --timescale 1ns/1ps -j 0 -Wno-fatal -Wno-lint -Wno-style \
+	  -I$(ROOT)/rtl/include --top-module tb_order -Mdir $(BUILD) \
+	  -CFLAGS -O1 $(RTL) $(TB) >$(BUILD)/build.log 2>&1 || { cat $(BUILD)/build.log; exit 1; }
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,663 @@
+// Ordered release of shaded quads into the tile buffers
+//
+// Every quad and tile end from tn_rast takes the next entry of a 128-entry
+// ordered queue, and a quad also takes one of the 64 shader tags. Returns come
+// back in any order, free their tag at once and mark their entry ready. The
+// head entry leaves when it is ready, one per clock, and is split into tile
+// words that go through the late depth test and the blend in queue order.
+
+module tn_order (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         cfg_msaa,
+    input  wire [  1:0] cfg_color_fmt,
+    input  wire         cfg_depth_fmt,
+    // items from tn_rast
+    input  wire         rs_od_valid,
+    output wire         od_rs_ready,
+    input  wire [  1:0] rs_od_kind,
+    input  wire [ 11:0] rs_od_x,
+    input  wire [ 11:0] rs_od_y,
+    input  wire [ 15:0] rs_od_mask,
+    input  wire [ 31:0] rs_od_handle,
+    input  wire         rs_od_facing,
+    input  wire         rs_od_late,
+    input  wire [  1:0] rs_od_state_idx,
+    input  wire [  2:0] rs_od_grad_idx,
+    input  wire [ 57:0] rs_od_zq,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the depth, stencil and blend fields of a draw state are kept here.
+    input  wire [255:0] rs_od_state,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [ 38:0] rs_od_gx,
+    input  wire [ 38:0] rs_od_gy,
+    input  wire [ 19:0] rs_od_tile,
+    output wire [  3:0] od_state_free,
+    output wire [  7:0] od_grad_free,
+    // scoreboard
+    input  wire         rs_sb_inc,
+    input  wire [  7:0] rs_sb_inc_pos,
+    input  wire [  7:0] rs_sb_query_pos,
+    output wire         od_sb_busy,
+    output wire         od_sb_any,
+    // shader requests and returns
+    output wire         sh_req_valid,
+    input  wire         sh_req_ready,
+    output wire [  5:0] sh_req_tag,
+    output wire [ 11:0] sh_req_x,
+    output wire [ 11:0] sh_req_y,
+    output wire [ 15:0] sh_req_mask,
+    output wire [ 31:0] sh_req_handle,
+    output wire         sh_req_facing,
+    output wire         sh_req_late,
+    input  wire         sh_ret_valid,
+    output wire         sh_ret_ready,
+    input  wire [  5:0] sh_ret_tag,
+    input  wire [159:0] sh_ret_color,
+    input  wire [  3:0] sh_ret_discard,
+    input  wire         sh_ret_late,
+    // depth port
+    output wire         od_zt_valid,
+    input  wire         tl_zo_ready,
+    output wire         od_zt_kind,
+    output wire [  7:0] od_zt_word,
+    output wire [  3:0] od_zt_mask,
+    output wire [ 95:0] od_zt_depth,
+    output wire [ 85:0] od_zt_zs,
+    output wire         od_zt_facing,
+    output wire [ 19:0] od_zt_tile,
+    input  wire         tl_zo_valid,
+    input  wire [  3:0] tl_zo_pass,
+    // color port and tile token
+    output wire         od_ct_rd_valid,
+    output wire [  7:0] od_ct_rd_word,
+    input  wire         tl_ct_rd_valid,
+    input  wire [127:0] tl_ct_rd_data,
+    output wire         od_ct_wr_valid,
+    output wire [  7:0] od_ct_wr_word,
+    output wire [127:0] od_ct_wr_data,
+    output wire [  3:0] od_ct_wr_lanes,
+    output wire         od_tok_valid,
+    input  wire         tl_tok_ready,
+    output wire [ 19:0] od_tok_tile,
+    // counters and errors
+    output wire         od_cnt_issued,
+    output wire         od_cnt_released,
+    output wire         od_cnt_stray,
+    output wire         od_err_late
+);
+
+  // The shared include holds every unit's constants, so most are unused here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "tn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer QIDX_W = TN_SEQ_W - 1;
+  localparam integer NPIX = 4;
+  localparam integer REF_W = TN_SEQ_W;
+
+  // request entry fields
+  localparam integer RQ_TILE = 0;
+  localparam integer RQ_LATE = 1;
+  localparam integer RQ_FACING = 2;
+  localparam integer RQ_STATE = 3;
+  localparam integer RQ_GRAD = 5;
+  localparam integer RQ_QX = 8;
+  localparam integer RQ_QY = 12;
+  localparam integer RQ_MASK = 16;
+  localparam integer RQ_ZQ = 32;
+  localparam integer RQ_W = RQ_ZQ + TN_ZP_W;
+
+  // return entry fields
+  localparam integer RT_COLOR = 0;
+  localparam integer RT_DISCARD = TN_COLOR_W;
+  localparam integer RT_W = TN_COLOR_W + NPIX;
+
+  // draw-state bits kept by the order unit
+  localparam integer ST_LSB = TN_ZS_LSB;
+  localparam integer ST_W = TN_DS_USED_W - ST_LSB;
+  localparam integer BLEND_W = 67;
+
+  // shader request buffer entry
+  localparam integer SQ_W = TN_TAG_W + 2 * TN_PIX_W + TN_MASK_W + TN_HANDLE_W + 2;
+
+  // ---------------------------------------------------------------------------
+  // Allocation
+
+  reg [TN_SEQ_W-1:0] alloc_ptr_q;
+  reg [TN_SEQ_W-1:0] head_ptr_q;
+
+  wire [QIDX_W-1:0] alloc_idx = alloc_ptr_q[QIDX_W-1:0];
+  wire [QIDX_W-1:0] head_idx = head_ptr_q[QIDX_W-1:0];
+  wire queue_full = (alloc_ptr_q[QIDX_W] != head_ptr_q[QIDX_W]) && (alloc_idx == head_idx);
+  wire queue_empty = (alloc_ptr_q == head_ptr_q);
+
+  wire in_quad = (rs_od_kind == TN_RO_QUAD);
+  wire in_state = (rs_od_kind == TN_RO_STATE);
+  wire in_grad = (rs_od_kind == TN_RO_GRAD);
+  wire in_tile = (rs_od_kind == TN_RO_TILE);
+
+  wire tag_avail;
+  wire [TN_TAG_W-1:0] take_tag;
+  wire req_space;
+
+  assign od_rs_ready = rst_n && (in_state || in_grad || (in_tile && !queue_full)
+                             || (in_quad && !queue_full && tag_avail && req_space));
+
+  wire in_fire = rs_od_valid && od_rs_ready;
+  wire alloc_quad = in_fire && in_quad;
+  wire alloc_tile = in_fire && in_tile;
+  wire alloc = alloc_quad || alloc_tile;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_ptr_q <= {TN_SEQ_W{1'b0}};
+    end else if (alloc) begin
+      alloc_ptr_q <= alloc_ptr_q + 1'b1;
+    end
+  end
+
+  // the tile descriptor rides in the zq field of a TILE entry
+  wire [TN_ZP_W-1:0] rq_payload = in_tile ? {{(TN_ZP_W - TN_TD_W) {1'b0}}, rs_od_tile} : rs_od_zq;
+  wire [RQ_W-1:0] rq_write = {
+    rq_payload,
+    rs_od_mask,
+    rs_od_y[4:1],
+    rs_od_x[4:1],
+    rs_od_grad_idx,
+    rs_od_state_idx,
+    rs_od_facing,
+    rs_od_late,
+    in_tile
+  };
+
+  // ---------------------------------------------------------------------------
+  // Draw-state and gradient tables
+
+  reg [ST_W-1:0] state_table_q[TN_NSTATE];
+  reg [TN_GRAD_W-1:0] grad_x_q[TN_NGRAD];
+  reg [TN_GRAD_W-1:0] grad_y_q[TN_NGRAD];
+  reg [REF_W-1:0] state_refs_q[TN_NSTATE];
+  reg [REF_W-1:0] grad_refs_q[TN_NGRAD];
+
+  always @(posedge clk) begin
+    if (in_fire && in_state) begin
+      state_table_q[rs_od_state_idx] <= rs_od_state[TN_DS_USED_W-1:ST_LSB];
+    end
+    if (in_fire && in_grad) begin
+      grad_x_q[rs_od_grad_idx] <= rs_od_gx;
+      grad_y_q[rs_od_grad_idx] <= rs_od_gy;
+    end
+  end
+
+  // reference counts, dropped once release has read the table
+  wire r1_advance;
+  wire r1_quad;
+  wire r1_late;
+  wire [TN_STATE_IDX_W-1:0] r1_state_idx;
+  wire [TN_GRAD_IDX_W-1:0] r1_grad_idx;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < TN_NSTATE; entry = entry + 1) begin : g_state_ref
+      wire up = alloc_quad && (rs_od_state_idx == entry[TN_STATE_IDX_W-1:0]);
+      wire down = r1_advance && r1_quad && (r1_state_idx == entry[TN_STATE_IDX_W-1:0]);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          state_refs_q[entry] <= {REF_W{1'b0}};
+        end else if (up && !down) begin
+          state_refs_q[entry] <= state_refs_q[entry] + 1'b1;
+        end else if (down && !up) begin
+          state_refs_q[entry] <= state_refs_q[entry] - 1'b1;
+        end
+      end
+
+      assign od_state_free[entry] = (state_refs_q[entry] == {REF_W{1'b0}});
+    end
+
+    for (entry = 0; entry < TN_NGRAD; entry = entry + 1) begin : g_grad_ref
+      wire up = alloc_quad && rs_od_late && (rs_od_grad_idx == entry[TN_GRAD_IDX_W-1:0]);
+      wire down = r1_advance && r1_late && (r1_grad_idx == entry[TN_GRAD_IDX_W-1:0]);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          grad_refs_q[entry] <= {REF_W{1'b0}};
+        end else if (up && !down) begin
+          grad_refs_q[entry] <= grad_refs_q[entry] + 1'b1;
+        end else if (down && !up) begin
+          grad_refs_q[entry] <= grad_refs_q[entry] - 1'b1;
+        end
+      end
+
+      assign od_grad_free[entry] = (grad_refs_q[entry] == {REF_W{1'b0}});
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Shader requests
+
+  wire [SQ_W-1:0] sq_in = {
+    rs_od_late, rs_od_facing, rs_od_handle, rs_od_mask, rs_od_y, rs_od_x, take_tag
+  };
+  reg [SQ_W-1:0] sq_head_q;
+  reg [SQ_W-1:0] sq_next_q;
+  reg [1:0] sq_count_q;
+
+  wire sq_pop = sh_req_valid && sh_req_ready;
+
+  assign req_space    = (sq_count_q != 2'd2);
+  assign sh_req_valid = (sq_count_q != 2'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_count_q <= 2'd0;
+    end else if (alloc_quad && !sq_pop) begin
+      sq_count_q <= sq_count_q + 1'b1;
+    end else if (sq_pop && !alloc_quad) begin
+      sq_count_q <= sq_count_q - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sq_pop) begin
+      sq_head_q <= (sq_count_q == 2'd2) ? sq_next_q : sq_in;
+    end else if (alloc_quad && (sq_count_q == 2'd0)) begin
+      sq_head_q <= sq_in;
+    end
+    if (alloc_quad && ((sq_count_q == 2'd2) || ((sq_count_q == 2'd1) && !sq_pop))) begin
+      sq_next_q <= sq_in;
+    end
+  end
+
+  wire [SQ_W-1:0] sq_out = sq_head_q;
+
+  assign {sh_req_late, sh_req_facing, sh_req_handle, sh_req_mask, sh_req_y, sh_req_x, sh_req_tag} = sq_out;
+
+  // ---------------------------------------------------------------------------
+  // Returns
+
+  reg                  ret_valid_q;
+  reg [  TN_TAG_W-1:0] ret_tag_q;
+  reg [TN_COLOR_W-1:0] ret_color_q;
+  reg [      NPIX-1:0] ret_discard_q;
+  reg                  ret_late_q;
+
+  assign sh_ret_ready = rst_n;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_valid_q <= 1'b0;
+    end else begin
+      ret_valid_q <= sh_ret_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sh_ret_valid) begin
+      ret_tag_q     <= sh_ret_tag;
+      ret_color_q   <= sh_ret_color;
+      ret_discard_q <= sh_ret_discard;
+      ret_late_q    <= sh_ret_late;
+    end
+  end
+
+  wire ret_hit;
+  wire [QIDX_W-1:0] ret_seq;
+  wire ret_entry_late_unused;
+  wire ret_stray;
+  wire ret_late_error;
+
+  tn_order_tags u_tags (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .take          (alloc_quad),
+      .take_seq      (alloc_idx),
+      .take_late     (rs_od_late),
+      .tag_avail     (tag_avail),
+      .take_tag      (take_tag),
+      .ret_valid     (ret_valid_q),
+      .ret_tag       (ret_tag_q),
+      .ret_late      (ret_late_q),
+      .ret_hit       (ret_hit),
+      .ret_seq       (ret_seq),
+      .ret_entry_late(ret_entry_late_unused),
+      .ret_stray     (ret_stray),
+      .ret_late_error(ret_late_error)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Queue: ready bits in flops, entries in two RAMs
+
+  reg  [TN_NSEQ-1:0] ready_q;
+  wire               r0_fire;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= {TN_NSEQ{1'b0}};
+    end else begin
+      if (alloc_tile) begin
+        ready_q[alloc_idx] <= 1'b1;
+      end
+      if (ret_hit) begin
+        ready_q[ret_seq] <= 1'b1;
+      end
+      if (r0_fire) begin
+        ready_q[head_idx] <= 1'b0;
+      end
+    end
+  end
+
+  wire [RQ_W-1:0] rq_read;
+  wire [RT_W-1:0] rt_read;
+
+  tn_ram_1r1w #(
+      .DEPTH (TN_NSEQ),
+      .WIDTH (RQ_W),
+      .ADDR_W(QIDX_W)
+  ) u_request_ram (
+      .clk    (clk),
+      .wr_en  (alloc),
+      .wr_addr(alloc_idx),
+      .wr_data(rq_write),
+      .wr_mask({RQ_W{1'b1}}),
+      .rd_en  (r0_fire),
+      .rd_addr(head_idx),
+      .rd_data(rq_read)
+  );
+
+  tn_ram_1r1w #(
+      .DEPTH (TN_NSEQ),
+      .WIDTH (RT_W),
+      .ADDR_W(QIDX_W)
+  ) u_return_ram (
+      .clk    (clk),
+      .wr_en  (ret_hit),
+      .wr_addr(ret_seq),
+      .wr_data({ret_discard_q, ret_color_q}),
+      .wr_mask({RT_W{1'b1}}),
+      .rd_en  (r0_fire),
+      .rd_addr(head_idx),
+      .rd_data(rt_read)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Release r0: the head leaves when ready; r1 has the RAM data
+
+  reg  r1_valid_q;
+  wire r2_accept;
+
+  assign r1_advance = r1_valid_q && r2_accept;
+  assign r0_fire = !queue_empty && ready_q[head_idx] && (!r1_valid_q || r1_advance);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_ptr_q <= {TN_SEQ_W{1'b0}};
+      r1_valid_q <= 1'b0;
+    end else begin
+      if (r0_fire) begin
+        head_ptr_q <= head_ptr_q + 1'b1;
+      end
+      if (r0_fire) begin
+        r1_valid_q <= 1'b1;
+      end else if (r1_advance) begin
+        r1_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  wire r1_tile = rq_read[RQ_TILE];
+
+  assign r1_quad      = !r1_tile;
+  assign r1_late      = !r1_tile && rq_read[RQ_LATE];
+  assign r1_state_idx = rq_read[RQ_STATE+:TN_STATE_IDX_W];
+  assign r1_grad_idx  = rq_read[RQ_GRAD+:TN_GRAD_IDX_W];
+
+  wire [TN_MASK_W-1:0] r1_mask = rq_read[RQ_MASK+:TN_MASK_W];
+  wire [NPIX-1:0] r1_discard = rt_read[RT_DISCARD+:NPIX];
+  wire [ST_W-1:0] r1_state = state_table_q[r1_state_idx];
+
+  // live samples, sample-major: bit 4*s + p, discarded pixels removed
+  reg [TN_MASK_W-1:0] r1_live;
+  integer sample;
+  integer pixel;
+
+  always @(*) begin
+    r1_live = {TN_MASK_W{1'b0}};
+    for (sample = 0; sample < NPIX; sample = sample + 1) begin
+      for (pixel = 0; pixel < NPIX; pixel = pixel + 1) begin
+        if (cfg_msaa == TN_MSAA_4X) begin
+          r1_live[NPIX*sample+pixel] = r1_mask[NPIX*pixel+sample] && !r1_discard[pixel];
+        end else if (sample == 0) begin
+          r1_live[pixel] = r1_mask[pixel] && !r1_discard[pixel];
+        end
+      end
+    end
+  end
+
+  wire [BLEND_W-1:0] r1_blend = {
+    r1_state[TN_DS_CONST+4*TN_CHAN_W-1-ST_LSB:TN_DS_RGB_SRC-ST_LSB],
+    r1_state[TN_DS_WMASK+3-ST_LSB:TN_DS_BLEND_EN-ST_LSB]
+  };
+
+  // ---------------------------------------------------------------------------
+  // Splitter r2: one word per sample index with live samples
+
+  reg r2_valid_q;
+  reg r2_tile_q;
+  reg r2_late_q;
+  reg r2_facing_q;
+  reg [3:0] r2_qx_q;
+  reg [3:0] r2_qy_q;
+  reg [TN_MASK_W-1:0] r2_live_q;
+  reg [NPIX-1:0] r2_left_q;
+  reg [TN_COLOR_W-1:0] r2_color_q;
+  reg [BLEND_W-1:0] r2_blend_q;
+  reg [TN_ZS_W-1:0] r2_zs_q;
+  reg [TN_ZP_W-1:0] r2_zq_q;
+  reg [TN_GRAD_W-1:0] r2_gx_q;
+  reg [TN_GRAD_W-1:0] r2_gy_q;
+
+  wire wf_space;
+  wire [2:0] wf_slot;
+
+  wire [NPIX-1:0] r1_left = {|r1_live[15:12], |r1_live[11:8], |r1_live[7:4], |r1_live[3:0]};
+
+  // lowest sample index still to send
+  wire [1:0] r2_sample = r2_left_q[0] ? 2'd0 : r2_left_q[1] ? 2'd1 : r2_left_q[2] ? 2'd2 : 2'd3;
+  wire [NPIX-1:0] r2_sample_bit = NPIX'(1) << r2_sample;
+  wire [NPIX-1:0] r2_left_next = r2_left_q & ~r2_sample_bit;
+  wire r2_empty_quad = (r2_left_q == {NPIX{1'b0}});
+  wire r2_last = r2_tile_q || (r2_left_next == {NPIX{1'b0}});
+  wire r2_emit = r2_valid_q && wf_space;
+
+  assign r2_accept = !r2_valid_q || (r2_emit && r2_last);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r2_valid_q <= 1'b0;
+    end else if (r1_advance) begin
+      r2_valid_q <= 1'b1;
+    end else if (r2_emit && r2_last) begin
+      r2_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r1_advance) begin
+      r2_tile_q <= r1_tile;
+      r2_late_q <= r1_late;
+      r2_facing_q <= rq_read[RQ_FACING];
+      r2_qx_q <= rq_read[RQ_QX+:4];
+      r2_qy_q <= rq_read[RQ_QY+:4];
+      r2_live_q <= r1_live;
+      r2_left_q <= r1_tile ? {NPIX{1'b0}} : r1_left;
+      r2_color_q  <= r1_tile ? {{(TN_COLOR_W - TN_TD_W) {1'b0}}, rq_read[RQ_ZQ+:TN_TD_W]}
+                             : rt_read[RT_COLOR+:TN_COLOR_W];
+      r2_blend_q <= r1_blend;
+      r2_zs_q <= r1_state[TN_ZS_LSB-ST_LSB+:TN_ZS_W];
+      r2_zq_q <= rq_read[RQ_ZQ+:TN_ZP_W];
+      r2_gx_q <= grad_x_q[r1_grad_idx];
+      r2_gy_q <= grad_y_q[r1_grad_idx];
+    end else if (r2_emit) begin
+      r2_left_q <= r2_left_next;
+    end
+  end
+
+  // word address and scoreboard position
+  wire [TN_WADDR_W-1:0] r2_word = (cfg_msaa == TN_MSAA_4X) ? {r2_sample, r2_qy_q[2:0], r2_qx_q[2:0]}
+                                                           : {r2_qy_q, r2_qx_q};
+  wire [TN_WADDR_W-1:0] r2_pos = (cfg_msaa == TN_MSAA_4X) ? {2'b00, r2_qy_q[2:0], r2_qx_q[2:0]}
+                                                          : {r2_qy_q, r2_qx_q};
+
+  // sample offset in eighths of a pixel
+  reg [2:0] r2_ox;
+  reg [2:0] r2_oy;
+
+  always @(*) begin
+    if (cfg_msaa == TN_MSAA_1X) begin
+      r2_ox = 3'd4;
+      r2_oy = 3'd4;
+    end else begin
+      case (r2_sample)
+        2'd0: begin
+          r2_ox = 3'd3;
+          r2_oy = 3'd1;
+        end
+        2'd1: begin
+          r2_ox = 3'd7;
+          r2_oy = 3'd3;
+        end
+        2'd2: begin
+          r2_ox = 3'd1;
+          r2_oy = 3'd5;
+        end
+        default: begin
+          r2_ox = 3'd5;
+          r2_oy = 3'd7;
+        end
+      endcase
+    end
+  end
+
+  wire        r2_word_item = !r2_tile_q && !r2_empty_quad;
+
+  // ---------------------------------------------------------------------------
+  // Late depth and the release back end
+
+  wire        fill_valid;
+  wire [ 2:0] fill_slot;
+  wire [95:0] fill_depth;
+
+  tn_order_zcalc u_zcalc (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_depth_fmt(cfg_depth_fmt),
+      .in_valid     (r2_emit && r2_word_item && r2_late_q),
+      .in_slot      (wf_slot),
+      .in_zq        (r2_zq_q),
+      .in_gx        (r2_gx_q),
+      .in_gy        (r2_gy_q),
+      .in_ox        (r2_ox),
+      .in_oy        (r2_oy),
+      .out_valid    (fill_valid),
+      .out_slot     (fill_slot),
+      .out_depth    (fill_depth)
+  );
+
+  wire       sb_dec_test;
+  wire [7:0] sb_dec_test_pos;
+  wire       sb_dec_drop;
+  wire [7:0] sb_dec_drop_pos;
+
+  tn_order_release u_release (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_color_fmt  (cfg_color_fmt),
+      .wf_space       (wf_space),
+      .wf_slot        (wf_slot),
+      .emit_valid     (r2_emit),
+      .emit_token     (r2_tile_q),
+      .emit_empty     (!r2_tile_q && r2_empty_quad),
+      .emit_late      (r2_late_q),
+      .emit_last      (r2_last),
+      .emit_word      (r2_word),
+      .emit_pos       (r2_pos),
+      .emit_lanes     (r2_live_q[NPIX*r2_sample+:NPIX]),
+      .emit_facing    (r2_facing_q),
+      .emit_color     (r2_color_q),
+      .emit_blend     (r2_blend_q),
+      .emit_zs        (r2_zs_q),
+      .fill_valid     (fill_valid),
+      .fill_slot      (fill_slot),
+      .fill_depth     (fill_depth),
+      .od_zt_valid    (od_zt_valid),
+      .tl_zo_ready    (tl_zo_ready),
+      .od_zt_kind     (od_zt_kind),
+      .od_zt_word     (od_zt_word),
+      .od_zt_mask     (od_zt_mask),
+      .od_zt_depth    (od_zt_depth),
+      .od_zt_zs       (od_zt_zs),
+      .od_zt_facing   (od_zt_facing),
+      .od_zt_tile     (od_zt_tile),
+      .tl_zo_valid    (tl_zo_valid),
+      .tl_zo_pass     (tl_zo_pass),
+      .od_ct_rd_valid (od_ct_rd_valid),
+      .od_ct_rd_word  (od_ct_rd_word),
+      .tl_ct_rd_valid (tl_ct_rd_valid),
+      .tl_ct_rd_data  (tl_ct_rd_data),
+      .od_ct_wr_valid (od_ct_wr_valid),
+      .od_ct_wr_word  (od_ct_wr_word),
+      .od_ct_wr_data  (od_ct_wr_data),
+      .od_ct_wr_lanes (od_ct_wr_lanes),
+      .od_tok_valid   (od_tok_valid),
+      .tl_tok_ready   (tl_tok_ready),
+      .od_tok_tile    (od_tok_tile),
+      .sb_dec_test    (sb_dec_test),
+      .sb_dec_test_pos(sb_dec_test_pos),
+      .sb_dec_drop    (sb_dec_drop),
+      .sb_dec_drop_pos(sb_dec_drop_pos)
+  );
+
+  tn_order_sb u_sb (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .inc         (rs_sb_inc),
+      .inc_pos     (rs_sb_inc_pos),
+      .dec_test    (sb_dec_test),
+      .dec_test_pos(sb_dec_test_pos),
+      .dec_drop    (sb_dec_drop),
+      .dec_drop_pos(sb_dec_drop_pos),
+      .query_pos   (rs_sb_query_pos),
+      .busy        (od_sb_busy),
+      .any         (od_sb_any)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Counters and error pulses
+
+  reg cnt_issued_q;
+  reg cnt_released_q;
+  reg cnt_stray_q;
+  reg err_late_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_issued_q   <= 1'b0;
+      cnt_released_q <= 1'b0;
+      cnt_stray_q    <= 1'b0;
+      err_late_q     <= 1'b0;
+    end else begin
+      cnt_issued_q   <= sh_req_valid && sh_req_ready;
+      cnt_released_q <= r1_advance && r1_quad;
+      cnt_stray_q    <= ret_stray;
+      err_late_q     <= ret_late_error;
+    end
+  end
+
+  assign od_cnt_issued   = cnt_issued_q;
+  assign od_cnt_released = cnt_released_q;
+  assign od_cnt_stray    = cnt_stray_q;
+  assign od_err_late     = err_late_q;
+
+endmodule

@@ -1,0 +1,423 @@
+// Released words: late depth tests, color read-blend-write and the tile token
+//
+// Released words wait in a small in-order buffer. A test pointer walks it and
+// sends the late words to the depth port, and the head leaves once its pass
+// mask is back. The head then reads its color word, blends it over three
+// stages and writes it two clocks after the read data returns, forwarding
+// the last writes into younger reads of the same word. A blending word waits
+// while an older word to the same address is still before the blend, and a
+// token waits for an empty pipeline and is presented until tn_tile takes it.
+
+module tn_order_release (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire [  1:0] cfg_color_fmt,
+    // words from the splitter
+    output wire         wf_space,
+    output wire [  2:0] wf_slot,
+    input  wire         emit_valid,
+    input  wire         emit_token,
+    input  wire         emit_empty,
+    input  wire         emit_late,
+    input  wire         emit_last,
+    input  wire [  7:0] emit_word,
+    input  wire [  7:0] emit_pos,
+    input  wire [  3:0] emit_lanes,
+    input  wire         emit_facing,
+    input  wire [159:0] emit_color,
+    input  wire [ 66:0] emit_blend,
+    input  wire [ 85:0] emit_zs,
+    // lane depths of late words
+    input  wire         fill_valid,
+    input  wire [  2:0] fill_slot,
+    input  wire [ 95:0] fill_depth,
+    // depth port
+    output wire         od_zt_valid,
+    input  wire         tl_zo_ready,
+    output wire         od_zt_kind,
+    output wire [  7:0] od_zt_word,
+    output wire [  3:0] od_zt_mask,
+    output wire [ 95:0] od_zt_depth,
+    output wire [ 85:0] od_zt_zs,
+    output wire         od_zt_facing,
+    output wire [ 19:0] od_zt_tile,
+    input  wire         tl_zo_valid,
+    input  wire [  3:0] tl_zo_pass,
+    // color port
+    output wire         od_ct_rd_valid,
+    output wire [  7:0] od_ct_rd_word,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Read data is timed by the fixed two-clock latency, and the bound checker
+    // holds tn_tile to it.
+    input  wire         tl_ct_rd_valid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [127:0] tl_ct_rd_data,
+    output wire         od_ct_wr_valid,
+    output wire [  7:0] od_ct_wr_word,
+    output wire [127:0] od_ct_wr_data,
+    output wire [  3:0] od_ct_wr_lanes,
+    // tile token
+    output wire         od_tok_valid,
+    input  wire         tl_tok_ready,
+    output wire [ 19:0] od_tok_tile,
+    // scoreboard
+    output wire         sb_dec_test,
+    output wire [  7:0] sb_dec_test_pos,
+    output wire         sb_dec_drop,
+    output wire [  7:0] sb_dec_drop_pos
+);
+
+  // The shared include holds every unit's constants, so most are unused here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "tn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer NSLOT = 8;
+  localparam integer SLOT_W = 3;
+  localparam integer PTR_W = SLOT_W + 1;
+  localparam integer LEVEL_W = SLOT_W + 1;
+  localparam [LEVEL_W-1:0] FULL_LEVEL = LEVEL_W'(NSLOT);
+  localparam integer BLEND_W = 67;
+  localparam integer BL_EN = 0;
+  localparam integer BL_WMASK = 1;
+  localparam integer BL_RGB_SRC = 5;
+  localparam integer BL_RGB_DST = 9;
+  localparam integer BL_RGB_OP = 13;
+  localparam integer BL_A_SRC = 16;
+  localparam integer BL_A_DST = 20;
+  localparam integer BL_A_OP = 24;
+  localparam integer BL_CONST = 27;
+  localparam integer NLANE = 4;
+  localparam integer LANE_W = 32;
+  localparam [0:0] ZT_TEST = 1'b0;
+
+  function automatic [TN_WORD_W-1:0] merge_lanes;
+    input [TN_WORD_W-1:0] base;
+    input [TN_WORD_W-1:0] newer;
+    input [NLANE-1:0] lanes;
+    integer lane;
+    begin
+      merge_lanes = base;
+      for (lane = 0; lane < NLANE; lane = lane + 1) begin
+        if (lanes[lane]) begin
+          merge_lanes[LANE_W*lane+:LANE_W] = newer[LANE_W*lane+:LANE_W];
+        end
+      end
+    end
+  endfunction
+
+  // word buffer
+  reg  [     PTR_W-1:0] wr_ptr_q;
+  reg  [     PTR_W-1:0] test_ptr_q;
+  reg  [     PTR_W-1:0] rd_ptr_q;
+  reg  [   LEVEL_W-1:0] used_q;
+
+  reg  [     NSLOT-1:0] slot_token_q;
+  reg  [     NSLOT-1:0] slot_empty_q;
+  reg  [     NSLOT-1:0] slot_late_q;
+  reg  [     NSLOT-1:0] slot_last_q;
+  reg  [     NSLOT-1:0] slot_filled_q;
+  reg  [     NSLOT-1:0] slot_passed_q;
+  reg  [           7:0] slot_word_q                        [NSLOT];
+  reg  [           7:0] slot_pos_q                         [NSLOT];
+  reg  [     NLANE-1:0] slot_lanes_q                       [NSLOT];
+  reg  [     NLANE-1:0] slot_pass_q                        [NSLOT];
+  reg  [     NSLOT-1:0] slot_facing_q;
+  reg  [TN_COLOR_W-1:0] slot_color_q                       [NSLOT];
+  reg  [   BLEND_W-1:0] slot_blend_q                       [NSLOT];
+  reg  [   TN_ZS_W-1:0] slot_zs_q                          [NSLOT];
+  reg  [  4*TN_Z_W-1:0] slot_depth_q                       [NSLOT];
+
+  wire [    SLOT_W-1:0] wr_slot = wr_ptr_q[SLOT_W-1:0];
+  wire [    SLOT_W-1:0] test_slot = test_ptr_q[SLOT_W-1:0];
+  wire [    SLOT_W-1:0] head_slot = rd_ptr_q[SLOT_W-1:0];
+
+  wire                  head_pop;
+
+  assign wf_space = (used_q != FULL_LEVEL);
+  assign wf_slot  = wr_slot;
+
+  // late test issue
+  wire test_pending = (test_ptr_q != wr_ptr_q) && slot_filled_q[test_slot];
+  wire test_needed = slot_late_q[test_slot] && !slot_empty_q[test_slot] && !slot_token_q[test_slot];
+  wire test_advance = test_pending && (!test_needed || tl_zo_ready);
+  wire test_sent = test_pending && test_needed && tl_zo_ready;
+
+  assign od_zt_valid = test_pending && test_needed;
+  assign od_zt_kind = ZT_TEST;
+  assign od_zt_word = slot_word_q[test_slot];
+  assign od_zt_mask = slot_lanes_q[test_slot];
+  assign od_zt_depth = slot_depth_q[test_slot];
+  assign od_zt_zs = slot_zs_q[test_slot];
+  assign od_zt_facing = slot_facing_q[test_slot];
+  assign od_zt_tile = {TN_TD_W{1'b0}};
+
+  // a late quad with nothing left to test leaves the scoreboard here
+  assign sb_dec_drop = test_pending && slot_late_q[test_slot] && slot_empty_q[test_slot]
+                     && slot_last_q[test_slot];
+  assign sb_dec_drop_pos = slot_pos_q[test_slot];
+
+  // tests in flight, answered in order without ready
+  reg  [SLOT_W-1:0] track_slot_q                                       [NSLOT];
+  reg  [       7:0] track_pos_q                                        [NSLOT];
+  reg  [ NSLOT-1:0] track_last_q;
+  reg  [ PTR_W-1:0] track_wr_q;
+  reg  [ PTR_W-1:0] track_rd_q;
+
+  wire [SLOT_W-1:0] answer_slot = track_slot_q[track_rd_q[SLOT_W-1:0]];
+
+  assign sb_dec_test = tl_zo_valid && track_last_q[track_rd_q[SLOT_W-1:0]];
+  assign sb_dec_test_pos = track_pos_q[track_rd_q[SLOT_W-1:0]];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_wr_q <= {PTR_W{1'b0}};
+      track_rd_q <= {PTR_W{1'b0}};
+    end else begin
+      if (test_sent) begin
+        track_wr_q <= track_wr_q + 1'b1;
+      end
+      if (tl_zo_valid) begin
+        track_rd_q <= track_rd_q + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (test_sent) begin
+      track_slot_q[track_wr_q[SLOT_W-1:0]] <= test_slot;
+      track_pos_q[track_wr_q[SLOT_W-1:0]]  <= slot_pos_q[test_slot];
+      track_last_q[track_wr_q[SLOT_W-1:0]] <= slot_last_q[test_slot];
+    end
+  end
+
+  // buffer pointers and status bits
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr_q      <= {PTR_W{1'b0}};
+      test_ptr_q    <= {PTR_W{1'b0}};
+      rd_ptr_q      <= {PTR_W{1'b0}};
+      used_q        <= {LEVEL_W{1'b0}};
+      slot_filled_q <= {NSLOT{1'b0}};
+      slot_passed_q <= {NSLOT{1'b0}};
+    end else begin
+      if (emit_valid) begin
+        wr_ptr_q <= wr_ptr_q + 1'b1;
+      end
+      if (test_advance) begin
+        test_ptr_q <= test_ptr_q + 1'b1;
+      end
+      if (head_pop) begin
+        rd_ptr_q <= rd_ptr_q + 1'b1;
+      end
+      if (emit_valid && !head_pop) begin
+        used_q <= used_q + 1'b1;
+      end else if (head_pop && !emit_valid) begin
+        used_q <= used_q - 1'b1;
+      end
+      if (emit_valid) begin
+        slot_filled_q[wr_slot] <= !(emit_late && !emit_empty && !emit_token);
+        slot_passed_q[wr_slot] <= 1'b0;
+      end
+      if (fill_valid) begin
+        slot_filled_q[fill_slot] <= 1'b1;
+      end
+      if (tl_zo_valid) begin
+        slot_passed_q[answer_slot] <= 1'b1;
+      end
+    end
+  end
+
+  // buffer contents, data only
+  always @(posedge clk) begin
+    if (emit_valid) begin
+      slot_token_q[wr_slot]  <= emit_token;
+      slot_empty_q[wr_slot]  <= emit_empty;
+      slot_late_q[wr_slot]   <= emit_late;
+      slot_last_q[wr_slot]   <= emit_last;
+      slot_word_q[wr_slot]   <= emit_word;
+      slot_pos_q[wr_slot]    <= emit_pos;
+      slot_lanes_q[wr_slot]  <= emit_lanes;
+      slot_facing_q[wr_slot] <= emit_facing;
+      slot_color_q[wr_slot]  <= emit_color;
+      slot_blend_q[wr_slot]  <= emit_blend;
+      slot_zs_q[wr_slot]     <= emit_zs;
+    end
+    if (fill_valid) begin
+      slot_depth_q[fill_slot] <= fill_depth;
+    end
+    if (tl_zo_valid) begin
+      slot_pass_q[answer_slot] <= tl_zo_pass;
+    end
+  end
+
+  // color pipeline: c0 reads, c2 gets the data, b1 to b3 blend, b3 writes
+  reg c0_valid_q;
+  reg c1_valid_q;
+  reg c2_valid_q;
+  reg b1_valid_q;
+  reg b2_valid_q;
+  reg b3_valid_q;
+  reg h1_valid_q;
+  reg h2_valid_q;
+  reg [7:0] c0_word_q;
+  reg [7:0] c1_word_q;
+  reg [7:0] c2_word_q;
+  reg [7:0] b1_word_q;
+  reg [7:0] b2_word_q;
+  reg [7:0] b3_word_q;
+  reg [7:0] h1_word_q;
+  reg [7:0] h2_word_q;
+  reg [NLANE-1:0] c0_lanes_q;
+  reg [NLANE-1:0] c1_lanes_q;
+  reg [NLANE-1:0] c2_lanes_q;
+  reg [NLANE-1:0] b1_lanes_q;
+  reg [NLANE-1:0] b2_lanes_q;
+  reg [NLANE-1:0] b3_lanes_q;
+  reg [NLANE-1:0] h1_lanes_q;
+  reg [NLANE-1:0] h2_lanes_q;
+  reg [TN_COLOR_W-1:0] c0_color_q;
+  reg [TN_COLOR_W-1:0] c1_color_q;
+  reg [TN_COLOR_W-1:0] c2_color_q;
+  reg [BLEND_W-1:0] c0_blend_q;
+  reg [BLEND_W-1:0] c1_blend_q;
+  reg [BLEND_W-1:0] c2_blend_q;
+  reg [TN_WORD_W-1:0] b1_dst_q;
+  reg [TN_WORD_W-1:0] b2_dst_q;
+  reg [TN_WORD_W-1:0] h1_data_q;
+  reg [TN_WORD_W-1:0] h2_data_q;
+
+  wire [TN_WORD_W-1:0] write_data;
+
+  // head of the word buffer
+  wire head_present = (rd_ptr_q != test_ptr_q);
+  wire head_is_word = !slot_token_q[head_slot] && !slot_empty_q[head_slot];
+  wire head_late = slot_late_q[head_slot];
+  wire head_wait_pass = head_is_word && head_late && !slot_passed_q[head_slot];
+  wire [NLANE-1:0] head_lanes = head_late ? (slot_lanes_q[head_slot] & slot_pass_q[head_slot])
+                                          : slot_lanes_q[head_slot];
+  wire [7:0] head_word = slot_word_q[head_slot];
+  wire head_blends = slot_blend_q[head_slot][BL_EN];
+  wire head_hazard = head_blends && ((c0_valid_q && (c0_word_q == head_word))
+                                  || (c1_valid_q && (c1_word_q == head_word)));
+  wire head_writes = head_present && head_is_word && !head_wait_pass && (head_lanes != {NLANE{1'b0}});
+  wire head_to_color = head_writes && !head_hazard;
+  wire head_skip = head_present && !slot_token_q[head_slot] && !head_wait_pass && !head_writes;
+  wire pipe_empty = !(c0_valid_q || c1_valid_q || c2_valid_q || b1_valid_q || b2_valid_q || b3_valid_q);
+
+  reg tok_valid_q;
+  wire tok_taken = tok_valid_q && tl_tok_ready;
+
+  assign head_pop = head_to_color || head_skip || tok_taken;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tok_valid_q <= 1'b0;
+    end else if (tok_taken) begin
+      tok_valid_q <= 1'b0;
+    end else if (head_present && slot_token_q[head_slot] && pipe_empty) begin
+      tok_valid_q <= 1'b1;
+    end
+  end
+
+  assign od_tok_valid = tok_valid_q;
+  assign od_tok_tile  = slot_color_q[head_slot][TN_TD_W-1:0];
+
+  // valid bits
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c0_valid_q <= 1'b0;
+      c1_valid_q <= 1'b0;
+      c2_valid_q <= 1'b0;
+      b1_valid_q <= 1'b0;
+      b2_valid_q <= 1'b0;
+      b3_valid_q <= 1'b0;
+      h1_valid_q <= 1'b0;
+      h2_valid_q <= 1'b0;
+    end else begin
+      c0_valid_q <= head_to_color;
+      c1_valid_q <= c0_valid_q;
+      c2_valid_q <= c1_valid_q;
+      b1_valid_q <= c2_valid_q;
+      b2_valid_q <= b1_valid_q;
+      b3_valid_q <= b2_valid_q;
+      h1_valid_q <= b3_valid_q;
+      h2_valid_q <= h1_valid_q;
+    end
+  end
+
+  // destination seen at c2: read data plus the writes it missed
+  wire [TN_WORD_W-1:0] dst_h2 = (h2_valid_q && (h2_word_q == c2_word_q)) ? merge_lanes(
+      tl_ct_rd_data, h2_data_q, h2_lanes_q
+  ) : tl_ct_rd_data;
+  wire [TN_WORD_W-1:0] dst_h1 = (h1_valid_q && (h1_word_q == c2_word_q)) ? merge_lanes(
+      dst_h2, h1_data_q, h1_lanes_q
+  ) : dst_h2;
+  wire [TN_WORD_W-1:0] dst_c2 = (b3_valid_q && (b3_word_q == c2_word_q)) ? merge_lanes(
+      dst_h1, write_data, b3_lanes_q
+  ) : dst_h1;
+  wire [TN_WORD_W-1:0] dst_b1 = (b3_valid_q && (b3_word_q == b1_word_q)) ? merge_lanes(
+      b1_dst_q, write_data, b3_lanes_q
+  ) : b1_dst_q;
+  wire [TN_WORD_W-1:0] keep_b2 = (b3_valid_q && (b3_word_q == b2_word_q)) ? merge_lanes(
+      b2_dst_q, write_data, b3_lanes_q
+  ) : b2_dst_q;
+
+  // pipeline payload, data only
+  always @(posedge clk) begin
+    if (head_to_color) begin
+      c0_word_q  <= head_word;
+      c0_lanes_q <= head_lanes;
+      c0_color_q <= slot_color_q[head_slot];
+      c0_blend_q <= slot_blend_q[head_slot];
+    end
+    c1_word_q  <= c0_word_q;
+    c1_lanes_q <= c0_lanes_q;
+    c1_color_q <= c0_color_q;
+    c1_blend_q <= c0_blend_q;
+    c2_word_q  <= c1_word_q;
+    c2_lanes_q <= c1_lanes_q;
+    c2_color_q <= c1_color_q;
+    c2_blend_q <= c1_blend_q;
+    b1_word_q  <= c2_word_q;
+    b1_lanes_q <= c2_lanes_q;
+    b1_dst_q   <= dst_c2;
+    b2_word_q  <= b1_word_q;
+    b2_lanes_q <= b1_lanes_q;
+    b2_dst_q   <= dst_b1;
+    b3_word_q  <= b2_word_q;
+    b3_lanes_q <= b2_lanes_q;
+    h1_word_q  <= b3_word_q;
+    h1_lanes_q <= b3_lanes_q;
+    h1_data_q  <= write_data;
+    h2_word_q  <= h1_word_q;
+    h2_lanes_q <= h1_lanes_q;
+    h2_data_q  <= h1_data_q;
+  end
+
+  tn_blend u_blend (
+      .clk          (clk),
+      .cfg_color_fmt(cfg_color_fmt),
+      .src_color    (c2_color_q),
+      .dst_word     (dst_c2),
+      .blend_en     (c2_blend_q[BL_EN]),
+      .write_mask   (c2_blend_q[BL_WMASK+:4]),
+      .rgb_src      (c2_blend_q[BL_RGB_SRC+:4]),
+      .rgb_dst      (c2_blend_q[BL_RGB_DST+:4]),
+      .rgb_op       (c2_blend_q[BL_RGB_OP+:3]),
+      .alpha_src    (c2_blend_q[BL_A_SRC+:4]),
+      .alpha_dst    (c2_blend_q[BL_A_DST+:4]),
+      .alpha_op     (c2_blend_q[BL_A_OP+:3]),
+      .const_color  (c2_blend_q[BL_CONST+:40]),
+      .keep_word    (keep_b2),
+      .result_word  (write_data)
+  );
+
+  assign od_ct_rd_valid = c0_valid_q;
+  assign od_ct_rd_word  = c0_word_q;
+  assign od_ct_wr_valid = b3_valid_q;
+  assign od_ct_wr_word  = b3_word_q;
+  assign od_ct_wr_data  = write_data;
+  assign od_ct_wr_lanes = b3_lanes_q;
+
+endmodule

@@ -1,0 +1,112 @@
+// Shader tag pool and tag-to-sequence table
+
+module tn_order_tags (
+    input  wire       clk,
+    input  wire       rst_n,
+    // take a tag for a new queue entry
+    input  wire       take,
+    input  wire [6:0] take_seq,
+    input  wire       take_late,
+    output wire       tag_avail,
+    output wire [5:0] take_tag,
+    // registered shader return
+    input  wire       ret_valid,
+    input  wire [5:0] ret_tag,
+    input  wire       ret_late,
+    output wire       ret_hit,
+    output wire [6:0] ret_seq,
+    output wire       ret_entry_late,
+    output wire       ret_stray,
+    output wire       ret_late_error
+);
+
+  // The shared include holds every unit's constants, so most are unused here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "tn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer QIDX_W = TN_SEQ_W - 1;
+  localparam integer LEVEL_W = TN_TAG_W + 1;
+  localparam [LEVEL_W-1:0] FULL_LEVEL = LEVEL_W'(TN_NTAG);
+
+  // free list, a FIFO of tags that starts holding every tag
+  reg  [TN_TAG_W-1:0] free_tag_q   [TN_NTAG];
+  reg  [TN_TAG_W-1:0] free_head_q;
+  reg  [TN_TAG_W-1:0] free_tail_q;
+  reg  [ LEVEL_W-1:0] free_level_q;
+
+  // tags at the shaders
+  reg  [ TN_NTAG-1:0] in_flight_q;
+  reg  [  QIDX_W-1:0] tag_seq_q    [TN_NTAG];
+  reg  [ TN_NTAG-1:0] tag_late_q;
+
+  wire                give_back;
+
+  assign tag_avail = (free_level_q != {LEVEL_W{1'b0}});
+  assign take_tag = free_tag_q[free_head_q];
+
+  assign ret_hit = ret_valid && in_flight_q[ret_tag];
+  assign ret_stray = ret_valid && !in_flight_q[ret_tag];
+  assign ret_seq = tag_seq_q[ret_tag];
+  assign ret_entry_late = tag_late_q[ret_tag];
+  assign ret_late_error = ret_hit && (ret_late != tag_late_q[ret_tag]);
+  assign give_back = ret_hit;
+
+  // free list pointers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_head_q  <= {TN_TAG_W{1'b0}};
+      free_tail_q  <= {TN_TAG_W{1'b0}};
+      free_level_q <= FULL_LEVEL;
+    end else begin
+      if (take) begin
+        free_head_q <= free_head_q + 1'b1;
+      end
+      if (give_back) begin
+        free_tail_q <= free_tail_q + 1'b1;
+      end
+      if (take && !give_back) begin
+        free_level_q <= free_level_q - 1'b1;
+      end else if (give_back && !take) begin
+        free_level_q <= free_level_q + 1'b1;
+      end
+    end
+  end
+
+  // free list contents
+  genvar slot;
+  generate
+    for (slot = 0; slot < TN_NTAG; slot = slot + 1) begin : g_free
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          free_tag_q[slot] <= TN_TAG_W'(slot);
+        end else if (give_back && (free_tail_q == TN_TAG_W'(slot))) begin
+          free_tag_q[slot] <= ret_tag;
+        end
+      end
+    end
+  endgenerate
+
+  // in-flight bits
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight_q <= {TN_NTAG{1'b0}};
+    end else begin
+      if (give_back) begin
+        in_flight_q[ret_tag] <= 1'b0;
+      end
+      if (take) begin
+        in_flight_q[take_tag] <= 1'b1;
+      end
+    end
+  end
+
+  // steering table, data only
+  always @(posedge clk) begin
+    if (take) begin
+      tag_seq_q[take_tag]  <= take_seq;
+      tag_late_q[take_tag] <= take_late;
+    end
+  end
+
+endmodule
