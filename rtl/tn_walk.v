@@ -1,6 +1,9 @@
 // Tile walker: raster-order tile scheduler feeding tn_rast
 
-module tn_walk (
+module tn_walk #(
+    parameter integer REC_SLOTS  = 16,
+    parameter integer REC_SLOT_W = 4
+) (
     input wire clk,
     input wire rst_n,
 
@@ -110,7 +113,10 @@ module tn_walk (
       .wk_err_entry   (wk_err_entry)
   );
 
-  tn_walk_fetch u_fetch (
+  tn_walk_fetch #(
+      .NSLOT (REC_SLOTS),
+      .SLOT_W(REC_SLOT_W)
+  ) u_fetch (
       .clk            (clk),
       .rst_n          (rst_n),
       .wk_start       (ax_render_start),

@@ -1,13 +1,16 @@
 // Walker back end: record and draw-state fetch, ordered output to tn_rast
 //
 // Commands from the front end are issued in order on the record port. A run
-// is fetched in bursts of up to four records into a 16-record buffer, and a
-// draw state is looked up in a four-line cache keyed by granule and fetched on
-// a miss. Responses on one ID come back in issue order, so the record buffer
-// is a plain ring. An output queue keeps the items in list order and the
-// output stage sends each one as soon as its data is in.
+// is fetched in bursts of up to four records into a ring of 512-bit record
+// slots, and a draw state is looked up in a four-line cache keyed by granule
+// and fetched on a miss. Responses on one ID come back in issue order, so the
+// ring needs no tags. An output queue keeps the items in list order, and the
+// output stage sends one item per clock once its data is in.
 
-module tn_walk_fetch (
+module tn_walk_fetch #(
+    parameter integer NSLOT  = 16,
+    parameter integer SLOT_W = 4
+) (
     input wire        clk,
     input wire        rst_n,
     input wire        wk_start,
@@ -51,8 +54,6 @@ module tn_walk_fetch (
   localparam integer OQ_ADDR_W = 4;
   localparam integer NLINE = 4;
   localparam integer REF_W = 5;
-  localparam integer NSLOT = 16;
-  localparam integer SLOT_W = 4;
   localparam integer BURST_RECS = 4;
   localparam integer BEAT_W = TN_AXI_DATA_W;
 
@@ -108,7 +109,7 @@ module tn_walk_fetch (
   reg  [      6:0] wk_is_left_q;
   reg              wk_is_hit_q;
   reg  [      1:0] wk_is_line_q;
-  reg  [      4:0] wk_resv_q;
+  reg  [ SLOT_W:0] wk_resv_q;
   reg              wk_ar_valid_q;
   reg  [     31:0] wk_ar_addr_q;
   reg  [      7:0] wk_ar_len_q;
@@ -165,7 +166,7 @@ module tn_walk_fetch (
   wire [2:0] wk_to_page = (wk_is_addr_q[11:6] > 6'd60) ? 3'd0 - wk_is_addr_q[8:6] : BURST_RECS[2:0];
   wire [2:0] wk_left_cap = (wk_is_left_q > BURST_RECS[6:0]) ? BURST_RECS[2:0] : wk_is_left_q[2:0];
   wire [2:0] wk_nrec = (wk_to_page < wk_left_cap) ? wk_to_page : wk_left_cap;
-  wire [4:0] wk_free = NSLOT[4:0] - wk_resv_q;
+  wire [SLOT_W:0] wk_free = NSLOT[SLOT_W:0] - wk_resv_q;
 
   wire wk_cmd_take = (wk_is_q == IS_CMD) && !wk_cmd_empty;
   wire wk_push_mark = wk_cmd_take && !wk_oq_full &&
@@ -175,7 +176,7 @@ module tn_walk_fetch (
   wire wk_st_hit = (wk_is_q == IS_STATE) && wk_is_hit_q && !wk_oq_full;
   wire wk_st_miss   = (wk_is_q == IS_STATE) && !wk_is_hit_q && !wk_oq_full && wk_victim_any &&
                       wk_ar_free && !wk_rord_full;
-  wire wk_run_issue = (wk_is_q == IS_RUN) && (wk_free >= {2'd0, wk_nrec}) && wk_ar_free &&
+  wire wk_run_issue = (wk_is_q == IS_RUN) && (wk_free >= {{(SLOT_W - 2) {1'b0}}, wk_nrec}) && wk_ar_free &&
                       !wk_rord_full;
   wire wk_st_line_push = wk_st_hit || wk_st_miss;
   wire [1:0] wk_st_line = wk_is_hit_q ? wk_is_line_q : wk_victim;
@@ -284,8 +285,8 @@ module tn_walk_fetch (
   // outstanding bursts are bounded by the record and line reservations
   tn_walk_fifo #(
       .WIDTH (3),
-      .DEPTH (8),
-      .ADDR_W(3)
+      .DEPTH (16),
+      .ADDR_W(4)
   ) u_rord (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -344,97 +345,69 @@ module tn_walk_fetch (
   end
 
   // ---------------------------------------------------------------------------
-  // record buffer and assembly
+  // record buffer
 
-  reg wk_asm_busy_q;
-  reg [1:0] wk_asm_beat_q;
-  reg [SLOT_W:0] wk_asm_q;
-  reg wk_asm_own_q;
-  reg wk_asm_ready_q;
-  reg wk_asm_err_q;
-  reg wk_cap_q;
-  reg [1:0] wk_cap_beat_q;
-  reg [511:0] wk_asm_buf_q;
-  wire [BEAT_W-1:0] wk_ram_rd_data;
-  wire wk_asm_take;
+  // Each beat is written into its own 128-bit lane of the slot, so a whole
+  // record comes out in one read.
+  reg [SLOT_W:0] wk_rd_q;
+  reg wk_rv_q;
+  reg wk_rv_err_q;
+  wire [TN_RECORD_W-1:0] wk_ram_rd_data;
+  wire wk_rv_take;
+  wire wk_rec_rd = (wk_wr_q != wk_rd_q) && (!wk_rv_q || wk_rv_take);
 
-  wire wk_asm_start = !wk_asm_busy_q && (wk_wr_q != wk_asm_q) && (!wk_asm_own_q || wk_asm_take);
-  wire wk_asm_rd = wk_asm_start || wk_asm_busy_q;
-  wire [1:0] wk_asm_rd_beat = wk_asm_busy_q ? wk_asm_beat_q : 2'd0;
-  wire wk_asm_free = wk_asm_busy_q && (wk_asm_beat_q == 2'd3);
+  wire [TN_RECORD_W-1:0] wk_lane_mask = {
+    {BEAT_W{wk_wr_beat_q == 2'd3}},
+    {BEAT_W{wk_wr_beat_q == 2'd2}},
+    {BEAT_W{wk_wr_beat_q == 2'd1}},
+    {BEAT_W{wk_wr_beat_q == 2'd0}}
+  };
 
   tn_ram_1r1w #(
-      .DEPTH (NSLOT * 4),
-      .WIDTH (BEAT_W),
-      .ADDR_W(SLOT_W + 2)
+      .DEPTH (NSLOT),
+      .WIDTH (TN_RECORD_W),
+      .ADDR_W(SLOT_W)
   ) u_records (
       .clk    (clk),
       .wr_en  (wk_rc_beat),
-      .wr_addr({wk_wr_q[SLOT_W-1:0], wk_wr_beat_q}),
-      .wr_data(ax_wkr_r_data),
-      .wr_mask({BEAT_W{1'b1}}),
-      .rd_en  (wk_asm_rd),
-      .rd_addr({wk_asm_q[SLOT_W-1:0], wk_asm_rd_beat}),
+      .wr_addr(wk_wr_q[SLOT_W-1:0]),
+      .wr_data({4{ax_wkr_r_data}}),
+      .wr_mask(wk_lane_mask),
+      .rd_en  (wk_rec_rd),
+      .rd_addr(wk_rd_q[SLOT_W-1:0]),
       .rd_data(wk_ram_rd_data)
   );
 
+  // The RAM's read register is the record stage. It keeps its record while
+  // rd_en is low, so a record waiting for tn_rast needs no extra copy.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wk_asm_busy_q  <= 1'b0;
-      wk_asm_beat_q  <= 2'd0;
-      wk_asm_q       <= {(SLOT_W + 1) {1'b0}};
-      wk_asm_own_q   <= 1'b0;
-      wk_asm_ready_q <= 1'b0;
-      wk_asm_err_q   <= 1'b0;
-      wk_cap_q       <= 1'b0;
-      wk_cap_beat_q  <= 2'd0;
+      wk_rd_q     <= {(SLOT_W + 1) {1'b0}};
+      wk_rv_q     <= 1'b0;
+      wk_rv_err_q <= 1'b0;
     end else if (wk_start) begin
-      wk_asm_busy_q  <= 1'b0;
-      wk_asm_q       <= {(SLOT_W + 1) {1'b0}};
-      wk_asm_own_q   <= 1'b0;
-      wk_asm_ready_q <= 1'b0;
-      wk_cap_q       <= 1'b0;
+      wk_rd_q <= {(SLOT_W + 1) {1'b0}};
+      wk_rv_q <= 1'b0;
     end else begin
-      wk_cap_q      <= wk_asm_rd;
-      wk_cap_beat_q <= wk_asm_rd_beat;
-      if (wk_asm_start) begin
-        wk_asm_busy_q <= 1'b1;
-        wk_asm_beat_q <= 2'd1;
-        wk_asm_err_q  <= wk_slot_err_q[wk_asm_q[SLOT_W-1:0]];
-      end else if (wk_asm_busy_q) begin
-        wk_asm_beat_q <= wk_asm_beat_q + 2'd1;
-        if (wk_asm_free) begin
-          wk_asm_busy_q <= 1'b0;
-          wk_asm_q      <= wk_asm_q + 1'b1;
-        end
+      if (wk_rec_rd) begin
+        wk_rd_q     <= wk_rd_q + 1'b1;
+        wk_rv_q     <= 1'b1;
+        wk_rv_err_q <= wk_slot_err_q[wk_rd_q[SLOT_W-1:0]];
+      end else if (wk_rv_take) begin
+        wk_rv_q <= 1'b0;
       end
-      if (wk_asm_start) begin
-        wk_asm_own_q <= 1'b1;
-      end else if (wk_asm_take) begin
-        wk_asm_own_q <= 1'b0;
-      end
-      if (wk_asm_take) begin
-        wk_asm_ready_q <= 1'b0;
-      end else if (wk_cap_q && (wk_cap_beat_q == 2'd3)) begin
-        wk_asm_ready_q <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (wk_cap_q) begin
-      wk_asm_buf_q[wk_cap_beat_q*BEAT_W+:BEAT_W] <= wk_ram_rd_data;
     end
   end
 
   // slot reservations: taken at issue, given back once the slot is read out
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wk_resv_q <= 5'd0;
+      wk_resv_q <= {(SLOT_W + 1) {1'b0}};
     end else if (wk_start) begin
-      wk_resv_q <= 5'd0;
+      wk_resv_q <= {(SLOT_W + 1) {1'b0}};
     end else begin
-      wk_resv_q <= wk_resv_q + (wk_run_issue ? {2'd0, wk_nrec} : 5'd0) - {4'd0, wk_asm_free};
+      wk_resv_q <= wk_resv_q + (wk_run_issue ? {{(SLOT_W - 2) {1'b0}}, wk_nrec} : {(SLOT_W + 1) {1'b0}}) -
+                   {{SLOT_W{1'b0}}, wk_rec_rd};
     end
   end
 
@@ -483,13 +456,13 @@ module tn_walk_fetch (
   wire wk_emit_mark = wk_is_mark && wk_out_free;
   wire wk_emit_state = wk_is_state && wk_line_filled_q[wk_oq_line] && wk_out_free;
   wire wk_drop_state = wk_is_state && wk_line_err_q[wk_oq_line];
-  wire wk_emit_prim = wk_is_prim && wk_asm_ready_q && !wk_asm_err_q && wk_out_free;
-  wire wk_drop_prim = wk_is_prim && wk_asm_ready_q && wk_asm_err_q;
+  wire wk_emit_prim = wk_is_prim && wk_rv_q && !wk_rv_err_q && wk_out_free;
+  wire wk_drop_prim = wk_is_prim && wk_rv_q && wk_rv_err_q;
   wire wk_st_done = wk_emit_state || wk_drop_state;
 
-  assign wk_asm_take = wk_emit_prim || wk_drop_prim;
-  assign wk_oq_pop   = wk_emit_mark || wk_st_done ||
-                       (wk_asm_take && (wk_out_run_q + 7'd1 == wk_oq_len));
+  assign wk_rv_take = wk_emit_prim || wk_drop_prim;
+  assign wk_oq_pop  = wk_emit_mark || wk_st_done ||
+                      (wk_rv_take && (wk_out_run_q + 7'd1 == wk_oq_len));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -504,7 +477,7 @@ module tn_walk_fetch (
         wk_out_valid_q <= wk_emit_mark || wk_emit_state || wk_emit_prim;
         wk_out_kind_q  <= wk_oq_kind;
       end
-      if (wk_asm_take) begin
+      if (wk_rv_take) begin
         wk_out_run_q <= wk_oq_pop ? 7'd0 : wk_out_run_q + 7'd1;
       end
     end
@@ -516,7 +489,7 @@ module tn_walk_fetch (
     end else if (wk_emit_state) begin
       wk_out_data_q <= {256'd0, wk_line_data_q[wk_oq_line]};
     end else if (wk_emit_prim) begin
-      wk_out_data_q <= wk_asm_buf_q;
+      wk_out_data_q <= wk_ram_rd_data;
     end
   end
 

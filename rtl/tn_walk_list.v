@@ -1,11 +1,11 @@
 // Walker front end: tile table and chunk chains
 //
-// The tile table is prefetched in 4-beat bursts into a small queue, two
-// entries per beat. For each tile in raster order we send TILE_BEGIN, walk
-// the tile's chunk chain one chunk at a time, decode its entries into STATE
-// and RUN commands for the record fetcher, and close with TILE_END. Every
-// granule read from memory is checked against the pass's allocations, and a
-// chain is cut off after as many chunks as the pass can have allocated.
+// A fetcher runs ahead through the tiles in raster order. It pops each tile's
+// table entry, queues the tile's marker for the decoder and reads the tile's
+// chunks into two chunk slots, following a link as soon as the chunk's last
+// beat brings it in. The decoder turns the slots back into TILE_BEGIN, STATE,
+// PRIM and TILE_END commands in list order, so the next tile's entry and first
+// chunk are already on chip while the current tile is still being decoded.
 
 module tn_walk_list (
     input wire clk,
@@ -59,6 +59,8 @@ module tn_walk_list (
   localparam integer TBL_W = 2 * ENTRY_W + 1;
   localparam integer CHUNK_BEATS = 4;
   localparam integer WORDS_W = 32 * TN_CHUNK_ENTRIES;
+  localparam integer INFO_W = TN_TD_W + 1;
+  localparam integer NCHUNK = 2;
 
   // entry fields inside one packed table entry
   localparam integer TE_HEAD = 0;
@@ -66,41 +68,82 @@ module tn_walk_list (
   localparam integer TE_TAIL = 25;
   localparam integer TE_COUNT = 49;
 
-  localparam [3:0] FE_IDLE = 4'd0;
-  localparam [3:0] FE_ENTRY = 4'd1;
-  localparam [3:0] FE_HEAD = 4'd2;
-  localparam [3:0] FE_ADDR = 4'd3;
-  localparam [3:0] FE_REQ = 4'd4;
-  localparam [3:0] FE_WAIT = 4'd5;
-  localparam [3:0] FE_DECODE = 4'd6;
-  localparam [3:0] FE_LINK = 4'd7;
-  localparam [3:0] FE_END = 4'd8;
+  // fetcher states
+  localparam [2:0] CF_IDLE = 3'd0;
+  localparam [2:0] CF_ENTRY = 3'd1;
+  localparam [2:0] CF_ADDR = 3'd2;
+  localparam [2:0] CF_REQ = 3'd3;
+  localparam [2:0] CF_WAIT = 3'd4;
+  localparam [2:0] CF_LINK = 3'd5;
 
-  reg [3:0] wk_fe_q;
-  reg [16:0] wk_tile_q;
+  // decoder states
+  localparam [2:0] DC_IDLE = 3'd0;
+  localparam [2:0] DC_TILE = 3'd1;
+  localparam [2:0] DC_CHUNK = 3'd2;
+  localparam [2:0] DC_DECODE = 3'd3;
+  localparam [2:0] DC_LINK = 3'd4;
+  localparam [2:0] DC_END = 3'd5;
+
+  // how a chunk's list goes on after its last entry
+  localparam [1:0] LK_NEXT = 2'd0;
+  localparam [1:0] LK_STOP = 2'd1;
+  localparam [1:0] LK_POINTER = 2'd2;
+  localparam [1:0] LK_CHAIN = 2'd3;
+
+  function automatic in_pool;
+    input [23:0] granule;
+    input [23:0] low;
+    input [23:0] high;
+    begin
+      in_pool = (granule >= low) && (granule < high);
+    end
+  endfunction
+
+  integer index;
+
+  // fetcher state
+  reg [2:0] wk_cf_q;
+  reg [16:0] wk_cf_tile_q;
   reg [7:0] wk_tx_q;
   reg [7:0] wk_ty_q;
-  reg [TN_TD_W-1:0] wk_desc_q;
-  reg wk_cur_valid_q;
-  reg [23:0] wk_cur_head_q;
-  reg [23:0] wk_cur_tail_q;
-  reg [3:0] wk_cur_count_q;
-  reg [23:0] wk_chunk_gran_q;
-  reg [31:0] wk_chunk_addr_q;
-  reg wk_is_tail_q;
+  reg [23:0] wk_cf_gran_q;
+  reg [23:0] wk_cf_tail_q;
+  reg [3:0] wk_cf_count_q;
+  reg [31:0] wk_cf_addr_q;
+  reg wk_cf_is_tail_q;
+  reg wk_cf_first_q;
   reg [23:0] wk_chain_q;
   reg [23:0] wk_chain_limit_q;
-  reg [3:0] wk_ent_left_q;
-  reg [WORDS_W-1:0] wk_words_q;
+  reg wk_cf_abort_q;
   reg [31:0] wk_link_q;
-  reg [1:0] wk_ck_beat_q;
-  reg wk_ck_err_q;
-  reg wk_ck_done_q;
+  reg wk_fill_slot_q;
+  reg [1:0] wk_fill_beat_q;
+
+  // chunk slots
+  reg [NCHUNK-1:0] wk_ck_valid_q;
+  reg [NCHUNK-1:0] wk_ck_done_q;
+  reg [NCHUNK-1:0] wk_ck_err_q;
+  reg [NCHUNK-1:0] wk_ck_closed_q;
+  reg [NCHUNK-1:0] wk_ck_first_q;
+  reg [1:0] wk_ck_link_q[0:NCHUNK-1];
+  reg [3:0] wk_ck_used_q[0:NCHUNK-1];
+  reg [WORDS_W-1:0] wk_ck_words_q[0:NCHUNK-1];
+  reg wk_ck_wr_q;
+  reg wk_ck_rd_q;
+
+  // decoder state
+  reg [2:0] wk_dc_q;
+  reg [16:0] wk_dc_tile_q;
+  reg [TN_TD_W-1:0] wk_desc_q;
+  reg wk_dc_first_q;
+  reg [3:0] wk_word_idx_q;
+  reg [3:0] wk_ent_left_q;
   reg wk_err_pointer_q;
   reg wk_err_chain_q;
   reg wk_err_entry_q;
-  reg wk_r_ready_q;
 
+  // list port
+  reg wk_r_ready_q;
   reg [15:0] wk_tb_left_q;
   reg [31:0] wk_tb_addr_q;
   reg [3:0] wk_tb_resv_q;
@@ -108,7 +151,7 @@ module tn_walk_list (
   reg [31:0] wk_ar_addr_q;
   reg [7:0] wk_ar_len_q;
 
-  wire wk_last_tile = (wk_tile_q == wk_tile_count - 17'd1);
+  wire wk_cf_last = (wk_cf_tile_q == wk_tile_count - 17'd1);
 
   // ---------------------------------------------------------------------------
   // table prefetch and the shared address register
@@ -121,8 +164,10 @@ module tn_walk_list (
   wire wk_ord_empty;
   wire wk_ord_chunk;
   wire wk_ar_free = !wk_ar_valid_q || ax_wkl_ar_ready;
-  wire wk_load_ck = (wk_fe_q == FE_REQ) && wk_ar_free && !wk_ord_full;
-  wire wk_load_tb = !wk_load_ck && (wk_fe_q != FE_IDLE) && wk_tb_want && wk_ar_free && !wk_ord_full;
+  wire wk_slot_free = !wk_ck_valid_q[wk_ck_wr_q];
+  wire wk_load_ck = (wk_cf_q == CF_REQ) && !wk_cf_abort_q && wk_slot_free && wk_ar_free &&
+                    !wk_ord_full;
+  wire wk_load_tb = !wk_load_ck && (wk_cf_q != CF_IDLE) && wk_tb_want && wk_ar_free && !wk_ord_full;
 
   wire wk_tbl_pop;
 
@@ -142,7 +187,7 @@ module tn_walk_list (
     end else begin
       if (wk_load_ck) begin
         wk_ar_valid_q <= 1'b1;
-        wk_ar_addr_q  <= wk_chunk_addr_q;
+        wk_ar_addr_q  <= wk_cf_addr_q;
         wk_ar_len_q   <= CHUNK_BEATS[7:0] - 8'd1;
       end else if (wk_load_tb) begin
         wk_ar_valid_q <= 1'b1;
@@ -222,78 +267,244 @@ module tn_walk_list (
       .full     (),
       .count    ()
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
-  wire [ENTRY_W-1:0] wk_entry     = wk_tile_q[0] ? wk_tbl_head[ENTRY_W+:ENTRY_W] :
-                                                   wk_tbl_head[0+:ENTRY_W];
+  wire [ENTRY_W-1:0] wk_entry     = wk_cf_tile_q[0] ? wk_tbl_head[ENTRY_W+:ENTRY_W] :
+                                                      wk_tbl_head[0+:ENTRY_W];
   wire wk_entry_err = wk_tbl_head[TBL_W-1];
   wire wk_entry_ok = wk_entry[TE_VALID] && !wk_entry_err;
-  wire wk_take = (wk_fe_q == FE_ENTRY) && !wk_tbl_empty && wk_cmd_ready;
+  wire wk_head_ok = in_pool(wk_entry[TE_HEAD+:24], ls_top_granule, wk_pool_gran);
 
-  assign wk_tbl_pop = wk_take && (wk_tile_q[0] || wk_last_tile);
+  // ---------------------------------------------------------------------------
+  // tile markers for the decoder
+
+  wire wk_info_full;
+  wire wk_info_empty;
+  wire [INFO_W-1:0] wk_info_head;
+  wire wk_info_pop;
+  wire wk_take = (wk_cf_q == CF_ENTRY) && !wk_tbl_empty && !wk_info_full;
+
+  assign wk_tbl_pop = wk_take && (wk_cf_tile_q[0] || wk_cf_last);
 
   wire [TN_TD_W-1:0] wk_desc_now;
 
   assign wk_desc_now[TN_TD_TX+:8]  = wk_tx_q;
   assign wk_desc_now[TN_TD_TY+:8]  = wk_ty_q;
-  assign wk_desc_now[TN_TD_LAST]   = wk_last_tile;
+  assign wk_desc_now[TN_TD_LAST]   = wk_cf_last;
   assign wk_desc_now[TN_TD_RELOAD] = wk_mode[1];
   assign wk_desc_now[TN_TD_SAVE]   = wk_mode[0];
   assign wk_desc_now[TN_TD_EMPTY]  = !wk_entry_ok;
 
+  tn_walk_fifo #(
+      .WIDTH (INFO_W),
+      .DEPTH (4),
+      .ADDR_W(2)
+  ) u_info (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (wk_start),
+      .push     (wk_take),
+      .push_data({wk_entry_ok && !wk_head_ok, wk_desc_now}),
+      .pop      (wk_info_pop),
+      .head     (wk_info_head),
+      .empty    (wk_info_empty),
+      .full     (wk_info_full),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // ---------------------------------------------------------------------------
-  // chunk buffer
+  // chunk fetcher
+
+  wire wk_fill_beat = wk_r_beat && wk_ord_chunk;
+  wire wk_fill_last = wk_fill_beat && ax_wkl_r_last;
+  wire wk_link_ok = wk_link_q[TN_LINK_VALID] && in_pool(
+      wk_link_q[23:0], ls_top_granule, wk_pool_gran
+  );
+  wire wk_fill_err = wk_ck_err_q[wk_fill_slot_q];
+
+  reg [1:0] wk_cf_code;
+
+  always @(*) begin
+    if (wk_fill_err || wk_cf_is_tail_q || wk_cf_abort_q) begin
+      wk_cf_code = LK_STOP;
+    end else if (!wk_link_ok) begin
+      wk_cf_code = LK_POINTER;
+    end else if (wk_chain_q >= wk_chain_limit_q) begin
+      wk_cf_code = LK_CHAIN;
+    end else begin
+      wk_cf_code = LK_NEXT;
+    end
+  end
+
+  wire wk_cf_close = (wk_cf_q == CF_LINK);
+  wire wk_cf_tile_done = (wk_take && !(wk_entry_ok && wk_head_ok)) ||
+                         (wk_cf_close && (wk_cf_code != LK_NEXT)) ||
+                         (wk_cf_abort_q && ((wk_cf_q == CF_ADDR) || (wk_cf_q == CF_REQ)));
+
+  // The decoder ends a list early on a bad entry. We stop following that
+  // tile's chain then, or a self-linked chunk would be read up to the limit.
+  wire wk_dec_abort;
+  wire wk_abort_hit = wk_dec_abort && (wk_dc_tile_q == wk_cf_tile_q) && (wk_cf_q != CF_ENTRY);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wk_ck_beat_q <= 2'd0;
-      wk_ck_err_q  <= 1'b0;
-      wk_ck_done_q <= 1'b0;
-      wk_r_ready_q <= 1'b0;
+      wk_cf_q          <= CF_IDLE;
+      wk_cf_tile_q     <= 17'd0;
+      wk_tx_q          <= 8'd0;
+      wk_ty_q          <= 8'd0;
+      wk_cf_gran_q     <= 24'd0;
+      wk_cf_tail_q     <= 24'd0;
+      wk_cf_count_q    <= 4'd0;
+      wk_cf_addr_q     <= 32'd0;
+      wk_cf_is_tail_q  <= 1'b0;
+      wk_cf_first_q    <= 1'b0;
+      wk_chain_q       <= 24'd0;
+      wk_chain_limit_q <= 24'd0;
+      wk_cf_abort_q    <= 1'b0;
+    end else if (wk_start) begin
+      wk_cf_q          <= CF_ENTRY;
+      wk_cf_tile_q     <= 17'd0;
+      wk_tx_q          <= 8'd0;
+      wk_ty_q          <= 8'd0;
+      wk_cf_abort_q    <= 1'b0;
+      wk_chain_limit_q <= (wk_pool_gran > ls_top_granule) ? wk_pool_gran - ls_top_granule : 24'd0;
+    end else begin
+      if (wk_cf_tile_done) begin
+        wk_cf_tile_q  <= wk_cf_tile_q + 17'd1;
+        wk_cf_abort_q <= 1'b0;
+        if (wk_tx_q == wk_tiles_x_m1) begin
+          wk_tx_q <= 8'd0;
+          wk_ty_q <= wk_ty_q + 8'd1;
+        end else begin
+          wk_tx_q <= wk_tx_q + 8'd1;
+        end
+        wk_cf_q <= wk_cf_last ? CF_IDLE : CF_ENTRY;
+      end else begin
+        if (wk_abort_hit) begin
+          wk_cf_abort_q <= 1'b1;
+        end
+        case (wk_cf_q)
+          CF_ENTRY: begin
+            if (wk_take) begin
+              wk_cf_gran_q  <= wk_entry[TE_HEAD+:24];
+              wk_cf_tail_q  <= wk_entry[TE_TAIL+:24];
+              wk_cf_count_q <= wk_entry[TE_COUNT+:4];
+              wk_cf_first_q <= 1'b1;
+              wk_chain_q    <= 24'd1;
+              wk_cf_q       <= CF_ADDR;
+            end
+          end
+          CF_ADDR: begin
+            wk_cf_addr_q    <= wk_pool_base + {2'd0, wk_cf_gran_q, 6'd0};
+            wk_cf_is_tail_q <= (wk_cf_gran_q == wk_cf_tail_q);
+            wk_cf_q         <= CF_REQ;
+          end
+          CF_REQ: begin
+            if (wk_load_ck) begin
+              wk_cf_q <= CF_WAIT;
+            end
+          end
+          CF_WAIT: begin
+            if (wk_fill_last) begin
+              wk_cf_q <= CF_LINK;
+            end
+          end
+          CF_LINK: begin
+            wk_cf_gran_q  <= wk_link_q[23:0];
+            wk_cf_first_q <= 1'b0;
+            wk_chain_q    <= wk_chain_q + 24'd1;
+            wk_cf_q       <= CF_ADDR;
+          end
+          default: wk_cf_q <= CF_IDLE;
+        endcase
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // chunk slots
+
+  wire wk_ck_free;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wk_ck_valid_q  <= {NCHUNK{1'b0}};
+      wk_ck_done_q   <= {NCHUNK{1'b0}};
+      wk_ck_err_q    <= {NCHUNK{1'b0}};
+      wk_ck_closed_q <= {NCHUNK{1'b0}};
+      wk_ck_first_q  <= {NCHUNK{1'b0}};
+      wk_ck_wr_q     <= 1'b0;
+      wk_ck_rd_q     <= 1'b0;
+      wk_fill_slot_q <= 1'b0;
+      wk_fill_beat_q <= 2'd0;
+      wk_r_ready_q   <= 1'b0;
+      for (index = 0; index < NCHUNK; index = index + 1) begin
+        wk_ck_link_q[index] <= LK_STOP;
+        wk_ck_used_q[index] <= 4'd0;
+      end
     end else begin
       wk_r_ready_q <= 1'b1;
-      if (wk_load_ck || wk_start) begin
-        wk_ck_beat_q <= 2'd0;
-        wk_ck_err_q  <= 1'b0;
-        wk_ck_done_q <= 1'b0;
-      end else if (wk_r_beat && wk_ord_chunk) begin
-        wk_ck_beat_q <= wk_ck_beat_q + 2'd1;
-        wk_ck_err_q  <= wk_ck_err_q || wk_r_err;
-        wk_ck_done_q <= ax_wkl_r_last;
+      if (wk_start) begin
+        wk_ck_valid_q <= {NCHUNK{1'b0}};
+        wk_ck_wr_q    <= 1'b0;
+        wk_ck_rd_q    <= 1'b0;
+      end else begin
+        if (wk_load_ck) begin
+          wk_ck_valid_q[wk_ck_wr_q]  <= 1'b1;
+          wk_ck_done_q[wk_ck_wr_q]   <= 1'b0;
+          wk_ck_err_q[wk_ck_wr_q]    <= 1'b0;
+          wk_ck_closed_q[wk_ck_wr_q] <= 1'b0;
+          wk_ck_first_q[wk_ck_wr_q]  <= wk_cf_first_q;
+          wk_ck_used_q[wk_ck_wr_q]   <= wk_cf_is_tail_q ? wk_cf_count_q : TN_CHUNK_ENTRIES[3:0];
+          wk_ck_wr_q                 <= !wk_ck_wr_q;
+          wk_fill_slot_q             <= wk_ck_wr_q;
+          wk_fill_beat_q             <= 2'd0;
+        end
+        if (wk_fill_beat) begin
+          wk_fill_beat_q <= wk_fill_beat_q + 2'd1;
+          if (wk_r_err) begin
+            wk_ck_err_q[wk_fill_slot_q] <= 1'b1;
+          end
+          if (ax_wkl_r_last) begin
+            wk_ck_done_q[wk_fill_slot_q] <= 1'b1;
+          end
+        end
+        if (wk_cf_close) begin
+          wk_ck_closed_q[wk_fill_slot_q] <= 1'b1;
+          wk_ck_link_q[wk_fill_slot_q]   <= wk_cf_code;
+        end
+        if (wk_ck_free) begin
+          wk_ck_valid_q[wk_ck_rd_q] <= 1'b0;
+          wk_ck_rd_q                <= !wk_ck_rd_q;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wk_fill_beat) begin
+      if (wk_fill_beat_q == 2'd3) begin
+        wk_ck_words_q[wk_fill_slot_q][384+:96] <= ax_wkl_r_data[95:0];
+        wk_link_q                              <= ax_wkl_r_data[127:96];
+      end else begin
+        wk_ck_words_q[wk_fill_slot_q][wk_fill_beat_q*128+:128] <= ax_wkl_r_data;
       end
     end
   end
 
   assign wk_lst_r_ready = wk_r_ready_q;
 
-  wire wk_shift;
-
-  always @(posedge clk) begin
-    if (wk_r_beat && wk_ord_chunk) begin
-      if (wk_ck_beat_q == 2'd3) begin
-        wk_words_q[384+:96] <= ax_wkl_r_data[95:0];
-        wk_link_q           <= ax_wkl_r_data[127:96];
-      end else begin
-        wk_words_q[wk_ck_beat_q*128+:128] <= ax_wkl_r_data;
-      end
-    end else if (wk_shift) begin
-      wk_words_q <= {32'd0, wk_words_q[WORDS_W-1:32]};
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // entry decode
 
-  function automatic in_pool;
-    input [23:0] granule;
-    input [23:0] low;
-    input [23:0] high;
-    begin
-      in_pool = (granule >= low) && (granule < high);
-    end
-  endfunction
+  wire wk_head_valid = wk_ck_valid_q[wk_ck_rd_q] && wk_ck_done_q[wk_ck_rd_q];
+  wire wk_head_first = wk_ck_first_q[wk_ck_rd_q];
+  wire wk_head_err = wk_ck_err_q[wk_ck_rd_q];
+  wire wk_head_closed = wk_ck_closed_q[wk_ck_rd_q];
+  wire [1:0] wk_head_link = wk_ck_link_q[wk_ck_rd_q];
+  wire [WORDS_W-1:0] wk_head_words = wk_ck_words_q[wk_ck_rd_q];
 
-  wire [31:0] wk_word = wk_words_q[31:0];
+  wire [31:0] wk_word = wk_head_words[wk_word_idx_q*32+:32];
   wire [1:0] wk_word_type = wk_word[31:30];
   wire [23:0] wk_word_gran = wk_word[23:0];
   wire [6:0] wk_run_len = {1'b0, wk_word[29:24]} + 7'd1;
@@ -301,26 +512,32 @@ module tn_walk_list (
   wire wk_run_none = wk_run_avail[24] || (wk_run_avail == 25'd0);
   wire wk_run_clip = !wk_run_none && (wk_run_avail < {18'd0, wk_run_len});
   wire wk_state_ok = in_pool(wk_word_gran, ls_top_granule, wk_pool_gran);
-  wire wk_link_ok = wk_link_q[TN_LINK_VALID] && in_pool(
-      wk_link_q[23:0], ls_top_granule, wk_pool_gran
-  );
 
-  wire wk_dec_run = (wk_fe_q == FE_DECODE) && (wk_word_type == TN_ENT_RUN);
-  wire wk_dec_state = (wk_fe_q == FE_DECODE) && (wk_word_type == TN_ENT_STATE);
+  wire wk_dec_run = (wk_dc_q == DC_DECODE) && (wk_word_type == TN_ENT_RUN);
+  wire wk_dec_state = (wk_dc_q == DC_DECODE) && (wk_word_type == TN_ENT_STATE);
   wire wk_dec_push = (wk_dec_run && !wk_run_none) || (wk_dec_state && wk_state_ok);
   wire wk_dec_go = (wk_dec_run || wk_dec_state) && (!wk_dec_push || wk_cmd_ready);
+  wire wk_dec_bad = (wk_dc_q == DC_DECODE) &&
+                    (!(wk_dec_run || wk_dec_state) || (wk_dec_state && !wk_state_ok));
 
-  assign wk_shift = wk_dec_go;
+  wire wk_chunk_discard = (wk_dc_q == DC_CHUNK) && wk_head_valid && wk_dc_first_q && !wk_head_first;
+  wire wk_chunk_take = (wk_dc_q == DC_CHUNK) && wk_head_valid && !wk_chunk_discard;
+  wire wk_link_take = (wk_dc_q == DC_LINK) && wk_head_closed;
+
+  assign wk_dec_abort = wk_dec_bad;
+  assign wk_ck_free = wk_chunk_discard || (wk_chunk_take && wk_head_err) || wk_dec_bad ||
+                      wk_link_take;
+  assign wk_info_pop = (wk_dc_q == DC_TILE) && !wk_info_empty && wk_cmd_ready;
 
   always @(*) begin
     wk_cmd_valid = 1'b0;
     wk_cmd_kind  = TN_WK_TILE_BEGIN;
-    wk_cmd_data  = {11'd0, wk_desc_now};
-    case (wk_fe_q)
-      FE_ENTRY: begin
-        wk_cmd_valid = !wk_tbl_empty;
+    wk_cmd_data  = {11'd0, wk_info_head[TN_TD_W-1:0]};
+    case (wk_dc_q)
+      DC_TILE: begin
+        wk_cmd_valid = !wk_info_empty;
       end
-      FE_DECODE: begin
+      DC_DECODE: begin
         wk_cmd_valid = wk_dec_push;
         if (wk_dec_run) begin
           wk_cmd_kind = TN_WK_PRIM;
@@ -330,7 +547,7 @@ module tn_walk_list (
           wk_cmd_data = {7'd0, wk_word_gran};
         end
       end
-      FE_END: begin
+      DC_END: begin
         wk_cmd_valid = 1'b1;
         wk_cmd_kind  = TN_WK_TILE_END;
         wk_cmd_data  = {11'd0, wk_desc_q};
@@ -340,26 +557,15 @@ module tn_walk_list (
   end
 
   // ---------------------------------------------------------------------------
-  // walk state machine
-
-  wire [3:0] wk_tail_used = wk_cur_count_q;
+  // decoder
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wk_fe_q          <= FE_IDLE;
-      wk_tile_q        <= 17'd0;
-      wk_tx_q          <= 8'd0;
-      wk_ty_q          <= 8'd0;
+      wk_dc_q          <= DC_IDLE;
+      wk_dc_tile_q     <= 17'd0;
       wk_desc_q        <= {TN_TD_W{1'b0}};
-      wk_cur_valid_q   <= 1'b0;
-      wk_cur_head_q    <= 24'd0;
-      wk_cur_tail_q    <= 24'd0;
-      wk_cur_count_q   <= 4'd0;
-      wk_chunk_gran_q  <= 24'd0;
-      wk_chunk_addr_q  <= 32'd0;
-      wk_is_tail_q     <= 1'b0;
-      wk_chain_q       <= 24'd0;
-      wk_chain_limit_q <= 24'd0;
+      wk_dc_first_q    <= 1'b0;
+      wk_word_idx_q    <= 4'd0;
       wk_ent_left_q    <= 4'd0;
       wk_err_pointer_q <= 1'b0;
       wk_err_chain_q   <= 1'b0;
@@ -369,98 +575,66 @@ module tn_walk_list (
       wk_err_chain_q   <= 1'b0;
       wk_err_entry_q   <= 1'b0;
       if (wk_start) begin
-        wk_fe_q <= FE_ENTRY;
-        wk_tile_q <= 17'd0;
-        wk_tx_q <= 8'd0;
-        wk_ty_q <= 8'd0;
-        wk_chain_limit_q <= (wk_pool_gran > ls_top_granule) ? wk_pool_gran - ls_top_granule : 24'd0;
+        wk_dc_q      <= DC_TILE;
+        wk_dc_tile_q <= 17'd0;
       end else begin
-        case (wk_fe_q)
-          FE_ENTRY: begin
-            if (wk_take) begin
-              wk_desc_q      <= wk_desc_now;
-              wk_cur_valid_q <= wk_entry_ok;
-              wk_cur_head_q  <= wk_entry[TE_HEAD+:24];
-              wk_cur_tail_q  <= wk_entry[TE_TAIL+:24];
-              wk_cur_count_q <= wk_entry[TE_COUNT+:4];
-              wk_fe_q        <= FE_HEAD;
-            end
-          end
-          FE_HEAD: begin
-            if (!wk_cur_valid_q) begin
-              wk_fe_q <= FE_END;
-            end else if (!in_pool(wk_cur_head_q, ls_top_granule, wk_pool_gran)) begin
-              wk_err_pointer_q <= 1'b1;
-              wk_fe_q          <= FE_END;
-            end else begin
-              wk_chunk_gran_q <= wk_cur_head_q;
-              wk_chain_q      <= 24'd1;
-              wk_fe_q         <= FE_ADDR;
-            end
-          end
-          FE_ADDR: begin
-            wk_chunk_addr_q <= wk_pool_base + {2'd0, wk_chunk_gran_q, 6'd0};
-            wk_is_tail_q    <= (wk_chunk_gran_q == wk_cur_tail_q);
-            wk_fe_q         <= FE_REQ;
-          end
-          FE_REQ: begin
-            if (wk_load_ck) begin
-              wk_fe_q <= FE_WAIT;
-            end
-          end
-          FE_WAIT: begin
-            if (wk_ck_done_q) begin
-              if (wk_ck_err_q) begin
-                wk_fe_q <= FE_END;
+        case (wk_dc_q)
+          DC_TILE: begin
+            if (wk_info_pop) begin
+              wk_desc_q     <= wk_info_head[TN_TD_W-1:0];
+              wk_dc_first_q <= 1'b1;
+              if (wk_info_head[TN_TD_W]) begin
+                wk_err_pointer_q <= 1'b1;
+                wk_dc_q          <= DC_END;
+              end else if (wk_info_head[TN_TD_EMPTY]) begin
+                wk_dc_q <= DC_END;
               end else begin
-                wk_ent_left_q <= wk_is_tail_q ? wk_tail_used : TN_CHUNK_ENTRIES[3:0];
-                wk_fe_q       <= (wk_is_tail_q && (wk_tail_used == 4'd0)) ? FE_LINK : FE_DECODE;
+                wk_dc_q <= DC_CHUNK;
               end
             end
           end
-          FE_DECODE: begin
-            if (!(wk_dec_run || wk_dec_state)) begin
-              wk_err_entry_q <= 1'b1;
-              wk_fe_q        <= FE_END;
-            end else if (wk_dec_state && !wk_state_ok) begin
-              wk_err_pointer_q <= 1'b1;
-              wk_fe_q          <= FE_END;
+          DC_CHUNK: begin
+            if (wk_chunk_take) begin
+              wk_dc_first_q <= 1'b0;
+              wk_word_idx_q <= 4'd0;
+              wk_ent_left_q <= wk_ck_used_q[wk_ck_rd_q];
+              if (wk_head_err) begin
+                wk_dc_q <= DC_END;
+              end else if (wk_ck_used_q[wk_ck_rd_q] == 4'd0) begin
+                wk_dc_q <= DC_LINK;
+              end else begin
+                wk_dc_q <= DC_DECODE;
+              end
+            end
+          end
+          DC_DECODE: begin
+            if (wk_dec_bad) begin
+              wk_err_entry_q   <= !(wk_dec_run || wk_dec_state);
+              wk_err_pointer_q <= wk_dec_state;
+              wk_dc_q          <= DC_END;
             end else if (wk_dec_go) begin
               wk_err_pointer_q <= wk_dec_run && (wk_run_none || wk_run_clip);
+              wk_word_idx_q    <= wk_word_idx_q + 4'd1;
               wk_ent_left_q    <= wk_ent_left_q - 4'd1;
               if (wk_ent_left_q == 4'd1) begin
-                wk_fe_q <= FE_LINK;
+                wk_dc_q <= DC_LINK;
               end
             end
           end
-          FE_LINK: begin
-            if (wk_is_tail_q) begin
-              wk_fe_q <= FE_END;
-            end else if (!wk_link_ok) begin
-              wk_err_pointer_q <= 1'b1;
-              wk_fe_q          <= FE_END;
-            end else if (wk_chain_q >= wk_chain_limit_q) begin
-              wk_err_chain_q <= 1'b1;
-              wk_fe_q        <= FE_END;
-            end else begin
-              wk_chunk_gran_q <= wk_link_q[23:0];
-              wk_chain_q      <= wk_chain_q + 24'd1;
-              wk_fe_q         <= FE_ADDR;
+          DC_LINK: begin
+            if (wk_link_take) begin
+              wk_err_pointer_q <= (wk_head_link == LK_POINTER);
+              wk_err_chain_q   <= (wk_head_link == LK_CHAIN);
+              wk_dc_q          <= (wk_head_link == LK_NEXT) ? DC_CHUNK : DC_END;
             end
           end
-          FE_END: begin
+          DC_END: begin
             if (wk_cmd_ready) begin
-              wk_tile_q <= wk_tile_q + 17'd1;
-              if (wk_tx_q == wk_tiles_x_m1) begin
-                wk_tx_q <= 8'd0;
-                wk_ty_q <= wk_ty_q + 8'd1;
-              end else begin
-                wk_tx_q <= wk_tx_q + 8'd1;
-              end
-              wk_fe_q <= wk_desc_q[TN_TD_LAST] ? FE_IDLE : FE_ENTRY;
+              wk_dc_tile_q <= wk_dc_tile_q + 17'd1;
+              wk_dc_q      <= wk_desc_q[TN_TD_LAST] ? DC_IDLE : DC_TILE;
             end
           end
-          default: wk_fe_q <= FE_IDLE;
+          default: wk_dc_q <= DC_IDLE;
         endcase
       end
     end

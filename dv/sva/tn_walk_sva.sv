@@ -161,5 +161,150 @@ module tn_walk_fifo_sva (
 
 endmodule
 
+// Bound checker for the walker front end: chunk slots, decoder and bounds
+module tn_walk_list_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        wk_start,
+    input logic [23:0] wk_pool_gran,
+    input logic [23:0] ls_top_granule,
+    input logic [ 2:0] wk_cf_q,
+    input logic [ 2:0] wk_dc_q,
+    input logic [16:0] wk_cf_tile_q,
+    input logic [16:0] wk_dc_tile_q,
+    input logic [23:0] wk_cf_gran_q,
+    input logic [23:0] wk_chain_q,
+    input logic [23:0] wk_chain_limit_q,
+    input logic        wk_load_ck,
+    input logic [ 1:0] wk_ck_valid_q,
+    input logic [ 1:0] wk_ck_done_q,
+    input logic        wk_ck_wr_q,
+    input logic        wk_fill_beat,
+    input logic        wk_fill_slot_q,
+    input logic        wk_head_valid,
+    input logic        wk_chunk_discard,
+    input logic        wk_dec_bad,
+    input logic        wk_cmd_valid,
+    input logic        wk_cmd_ready,
+    input logic [ 1:0] wk_cmd_kind,
+    input logic [30:0] wk_cmd_data,
+    input logic        wk_err_pointer,
+    input logic        wk_err_chain,
+    input logic        wk_err_entry
+);
+
+  localparam logic [2:0] CF_REQ = 3'd3;
+  localparam logic [2:0] DC_DECODE = 3'd3;
+
+  // chunk slots
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) wk_load_ck |-> !wk_ck_valid_q[wk_ck_wr_q]);
+  a_fill_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wk_fill_beat |-> wk_ck_valid_q[wk_fill_slot_q] && !wk_ck_done_q[wk_fill_slot_q]);
+  a_decode_done :
+  assert property (@(posedge clk) disable iff (!rst_n) wk_dc_q == DC_DECODE |-> wk_head_valid);
+
+  // A list cut short by a bad entry lets the decoder close its tile while the
+  // fetcher still waits for that tile's last chunk, so it may lead by one.
+  a_tile_order :
+  assert property (@(posedge clk) disable iff (!rst_n || wk_start)
+    {1'b0, wk_dc_tile_q} <= {1'b0, wk_cf_tile_q} + 18'd1);
+
+  // bounds and chain limit on every chunk read
+  a_chunk_in_pool :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wk_load_ck |-> wk_cf_gran_q >= ls_top_granule && wk_cf_gran_q < wk_pool_gran);
+  a_chain_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wk_cf_q == CF_REQ |-> wk_chain_q <= wk_chain_limit_q);
+
+  // commands hold while stalled
+  a_cmd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || wk_start)
+    wk_cmd_valid && !wk_cmd_ready |=> wk_cmd_valid && $stable(
+      wk_cmd_kind
+  ) && $stable(
+      wk_cmd_data
+  ));
+
+  // one error pulse at a time
+  a_err_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {wk_err_pointer, wk_err_chain, wk_err_entry}
+  ));
+
+  c_prefetch_next_tile :
+  cover property (@(posedge clk) disable iff (!rst_n) wk_load_ck && wk_cf_tile_q != wk_dc_tile_q);
+  c_chunk_discard :
+  cover property (@(posedge clk) disable iff (!rst_n) wk_chunk_discard);
+  c_abort_same_tile :
+  cover property (@(posedge clk) disable iff (!rst_n) wk_dec_bad && wk_cf_tile_q == wk_dc_tile_q);
+
+endmodule
+
+// Bound checker for the walker back end: record ring and read stage
+module tn_walk_fetch_sva #(
+    parameter int NSLOT  = 16,
+    parameter int SLOT_W = 4
+) (
+    input logic            clk,
+    input logic            rst_n,
+    input logic            wk_start,
+    input logic [SLOT_W:0] wk_resv_q,
+    input logic [SLOT_W:0] wk_wr_q,
+    input logic [SLOT_W:0] wk_rd_q,
+    input logic            wk_rc_beat,
+    input logic            wk_rec_rd,
+    input logic            wk_rv_q,
+    input logic            wk_rv_take,
+    input logic [   511:0] wk_ram_rd_data,
+    input logic            wk_st_miss,
+    input logic            wk_victim_any,
+    input logic            wk_rs_valid,
+    input logic            rs_wk_ready,
+    input logic [     1:0] wk_rs_kind
+);
+
+  wire [SLOT_W:0] filled = wk_wr_q - wk_rd_q;
+
+  // reservations cover every slot in flight or filled
+  a_resv_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) wk_resv_q <= NSLOT);
+  a_filled_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) filled <= wk_resv_q);
+  a_beat_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) wk_rc_beat |-> filled < wk_resv_q);
+
+  // a slot is never read in the clock it is written
+  a_no_read_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wk_rc_beat && wk_rec_rd |-> wk_wr_q[SLOT_W-1:0] != wk_rd_q[SLOT_W-1:0]);
+
+  // the RAM read register keeps a record that is not taken
+  a_read_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || wk_start)
+    wk_rv_q && !wk_rec_rd |=> $stable(
+      wk_ram_rd_data
+  ));
+  a_take_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) wk_rv_take |-> wk_rv_q);
+  a_miss_victim :
+  assert property (@(posedge clk) disable iff (!rst_n) wk_st_miss |-> wk_victim_any);
+
+  c_prim_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    wk_rs_valid && rs_wk_ready && wk_rs_kind == 2'd2 ##1
+    wk_rs_valid && rs_wk_ready && wk_rs_kind == 2'd2);
+  c_buffer_full :
+  cover property (@(posedge clk) disable iff (!rst_n) filled == NSLOT);
+
+endmodule
+
 bind tn_walk tn_walk_sva u_sva (.*);
 bind tn_walk_fifo tn_walk_fifo_sva u_fifo_sva (.*);
+bind tn_walk_list tn_walk_list_sva u_list_sva (.*);
+bind tn_walk_fetch tn_walk_fetch_sva #(
+    .NSLOT (NSLOT),
+    .SLOT_W(SLOT_W)
+) u_fetch_sva (.*);

@@ -2,12 +2,14 @@
 
 `timescale 1ns / 1ps
 
-module tb_walk;
+module tb_walk #(
+    parameter int REC_SLOTS  = 16,
+    parameter int REC_SLOT_W = 4
+);
 
   localparam int TILES_X = 7;
   localparam int TILES_Y = 5;
   localparam int NTILE = TILES_X * TILES_Y;
-  localparam int NREC = 120;
   localparam int NSTATE = 5;
 
   bit clk = 0;
@@ -20,6 +22,11 @@ module tb_walk;
   int unsigned        seed;
   int                 error_mode;
   int                 stall_pct;
+  int                 latency;
+  int                 prim_cost;
+  int                 rate_scene;
+  int                 max_gap;
+  int unsigned        nrec;
   bit          [31:0] pb_base;
   bit          [31:0] pb_size;
   int unsigned        table_bytes;
@@ -76,7 +83,10 @@ module tb_walk;
   logic ax_err_read, ax_err_write;
 
   /* verilator lint_off PINCONNECTEMPTY */
-  tn_walk u_walk (
+  tn_walk #(
+      .REC_SLOTS (REC_SLOTS),
+      .REC_SLOT_W(REC_SLOT_W)
+  ) u_walk (
       .clk            (clk),
       .rst_n          (rst_n),
       .cfg_pb_base    (cfg_pb_base),
@@ -300,8 +310,8 @@ module tb_walk;
     table_bytes = ((NTILE * 8 + 63) / 64) * 64;
     pool_base   = pb_base + table_bytes;
     pool_gran   = (pb_size - table_bytes) / 64;
-    rec_count   = NREC;
-    for (int k = 0; k < NREC; k++) put_bytes(gran_addr(k), random_wide(), 64);
+    rec_count   = nrec;
+    for (int k = 0; k < nrec; k++) put_bytes(gran_addr(k), random_wide(), 64);
     for (int s = 0; s < NSTATE; s++) begin
       state_gran[s] = pool_gran - 1 - s;
       put_bytes(gran_addr(state_gran[s]), {256'd0, random_wide() >> 256}, 32);
@@ -310,14 +320,17 @@ module tb_walk;
 
     for (int t = 0; t < NTILE; t++) begin
       entries.delete();
-      n = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(1, 40);
+      if (rate_scene != 0) n = $urandom_range(30, 45);
+      else n = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(1, 40);
       for (int i = 0; i < n; i++) begin
         bit [31:0] entry;
-        if (i == 0 || $urandom_range(0, 5) == 0) begin
+        int        max_len;
+        max_len = (rate_scene != 0) ? 4 : 20;
+        if (i == 0 || $urandom_range(0, (rate_scene != 0) ? 9 : 5) == 0) begin
           entry = {2'd1, 6'd0, 24'(state_gran[$urandom_range(0, NSTATE-1)])};
         end else begin
-          int first = $urandom_range(0, NREC - 1);
-          int len = $urandom_range(1, (NREC - first < 20) ? NREC - first : 20);
+          int first = $urandom_range(0, nrec - 1);
+          int len = $urandom_range(1, (nrec - first < max_len) ? nrec - first : max_len);
           entry = {2'd0, 6'(len - 1), 24'(first)};
         end
         if (error_mode != 0) begin
@@ -325,8 +338,8 @@ module tb_walk;
               0, 60
           ))
             0: entry = {2'd1, 6'd0, 24'(pool_gran + 3)};
-            1: entry = {2'd0, 6'd30, 24'(NREC - 5)};
-            2: entry = {2'd0, 6'd2, 24'(NREC + 7)};
+            1: entry = {2'd0, 6'd30, 24'(nrec - 5)};
+            2: entry = {2'd0, 6'd2, 24'(nrec + 7)};
             3: entry = {2'd2, entry[29:0]};
             default: ;
           endcase
@@ -479,7 +492,7 @@ module tb_walk;
       m_axi_arready <= ($urandom_range(0, 99) >= stall_pct);
       if (m_axi_arvalid && m_axi_arready) begin
         rd_q[m_axi_arid[1:0]].push_back('{m_axi_araddr, m_axi_arlen + 1, 0,
-                                        cycle + $urandom_range(4, 60)});
+                                        cycle + ((latency > 0) ? latency : $urandom_range(4, 60))});
       end
       if (!m_axi_rvalid || m_axi_rready) begin
         int pick;
@@ -523,15 +536,46 @@ module tb_walk;
   // ---------------------------------------------------------------------------
   // rasterizer sink and checker
 
-  int failures = 0;
-  int received = 0;
-  int got_pointer = 0;
-  int got_chain = 0;
-  int got_entry = 0;
-  int got_read_err = 0;
+  int     failures = 0;
+  int     received = 0;
+  int     got_pointer = 0;
+  int     got_chain = 0;
+  int     got_entry = 0;
+  int     got_read_err = 0;
+
+  // rasterizer model: busy for prim_cost clocks after every PRIM
+  int     busy = 0;
+  int     prims = 0;
+  longint first_prim = -1;
+  longint last_prim = 0;
+  bit     gap_open = 0;
+  longint gap_start = 0;
+  int     gaps = 0;
+  longint gap_sum = 0;
+  longint gap_max = 0;
 
   always @(posedge clk) begin
-    rs_wk_ready <= rst_n && ($urandom_range(0, 99) >= stall_pct);
+    int busy_next;
+    bit take_prim;
+    take_prim = rst_n && wk_rs_valid && rs_wk_ready && wk_rs_kind == 2'd2;
+    busy_next = take_prim ? prim_cost - 1 : (busy > 0 ? busy - 1 : 0);
+    busy <= busy_next;
+    rs_wk_ready <= rst_n && (busy_next <= 0) && ($urandom_range(0, 99) >= stall_pct);
+    if (take_prim) begin
+      prims <= prims + 1;
+      if (first_prim < 0) first_prim <= cycle;
+      last_prim <= cycle;
+      if (gap_open) begin
+        gap_open <= 0;
+        gaps     <= gaps + 1;
+        gap_sum  <= gap_sum + (cycle - gap_start);
+        if (cycle - gap_start > gap_max) gap_max <= cycle - gap_start;
+      end
+    end
+    if (rst_n && wk_rs_valid && rs_wk_ready && wk_rs_kind == 2'd3) begin
+      gap_open  <= 1;
+      gap_start <= cycle;
+    end
     got_pointer  <= got_pointer + wk_err_pointer;
     got_chain    <= got_chain + wk_err_chain;
     got_entry    <= got_entry + wk_err_entry;
@@ -562,9 +606,14 @@ module tb_walk;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("errors=%d", error_mode)) error_mode = 0;
     if (!$value$plusargs("stall=%d", stall_pct)) stall_pct = 30;
+    if (!$value$plusargs("latency=%d", latency)) latency = 0;
+    if (!$value$plusargs("cost=%d", prim_cost)) prim_cost = 0;
+    if (!$value$plusargs("rate=%d", rate_scene)) rate_scene = 0;
+    if (!$value$plusargs("max_gap=%d", max_gap)) max_gap = 0;
+    nrec = (rate_scene != 0) ? 800 : 120;
     void'($urandom(seed));
     pb_base = 32'h0001_0000 + 64 * $urandom_range(0, 63);
-    pb_size = 32'h0000_4000;
+    pb_size = (rate_scene != 0) ? 32'h0001_0000 : 32'h0000_4000;
     cfg_pb_base = pb_base;
     cfg_pb_size = pb_size;
     build_scene();
@@ -597,6 +646,10 @@ module tb_walk;
              got_chain, exp_chain, got_entry, exp_entry);
       failures++;
     end
+    if (max_gap > 0 && gap_max > max_gap) begin
+      $error("tile gap %0d clocks over the limit of %0d", gap_max, max_gap);
+      failures++;
+    end
     if (error_mode != 0 && got_read_err == 0) begin
       $error("no AXI read error reported");
       failures++;
@@ -612,6 +665,18 @@ module tb_walk;
           exp_entry
       );
     else $display("FAIL tb_walk seed %0d: %0d failures", seed, failures);
+    if (prims > 1 && gaps > 0)
+      $display(
+          "RATE latency %0d cost %0d: %0d prims in %0d clocks (%.3f per clock), tile gap mean %.1f max %0d over %0d changes",
+          latency,
+          prim_cost,
+          prims,
+          last_prim - first_prim + 1,
+          real'(prims) / real'(last_prim - first_prim + 1),
+          real'(gap_sum) / real'(gaps),
+          gap_max,
+          gaps
+      );
     $finish;
   end
 
