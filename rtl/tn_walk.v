@@ -78,6 +78,29 @@ module tn_walk #(
     end
   end
 
+  // A render start in the first clocks after reset is held until the
+  // geometry registers above have settled.
+  reg  [1:0] wk_settle_q;
+  reg        wk_start_pend_q;
+  wire       wk_settled = (wk_settle_q == 2'd3);
+  wire       wk_start = wk_settled && (ax_render_start || wk_start_pend_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wk_settle_q     <= 2'd0;
+      wk_start_pend_q <= 1'b0;
+    end else begin
+      if (!wk_settled) begin
+        wk_settle_q <= wk_settle_q + 2'd1;
+      end
+      if (ax_render_start && !wk_settled) begin
+        wk_start_pend_q <= 1'b1;
+      end else if (wk_start) begin
+        wk_start_pend_q <= 1'b0;
+      end
+    end
+  end
+
   wire        wk_cmd_valid;
   wire        wk_cmd_ready;
   wire [ 1:0] wk_cmd_kind;
@@ -86,7 +109,7 @@ module tn_walk #(
   tn_walk_list u_list (
       .clk            (clk),
       .rst_n          (rst_n),
-      .wk_start       (ax_render_start),
+      .wk_start       (wk_start),
       .wk_mode        (ax_render_mode),
       .wk_tiles_x_m1  (cfg_tiles_x_m1),
       .wk_tile_count  (wk_tile_count_s1),
@@ -119,7 +142,7 @@ module tn_walk #(
   ) u_fetch (
       .clk            (clk),
       .rst_n          (rst_n),
-      .wk_start       (ax_render_start),
+      .wk_start       (wk_start),
       .wk_pool_base   (wk_pool_base_s3),
       .wk_cmd_valid   (wk_cmd_valid),
       .wk_cmd_ready   (wk_cmd_ready),

@@ -26,6 +26,10 @@ module tb_walk #(
   int                 prim_cost;
   int                 rate_scene;
   int                 max_gap;
+  int                 reset_at;
+  int                 base_pointer = 0;
+  int                 base_chain = 0;
+  int                 base_entry = 0;
   int unsigned        nrec;
   bit          [31:0] pb_base;
   bit          [31:0] pb_size;
@@ -488,6 +492,7 @@ module tb_walk #(
     if (!rst_n) begin
       m_axi_arready <= 0;
       m_axi_rvalid  <= 0;
+      for (int id = 0; id < 4; id++) rd_q[id].delete();
     end else begin
       m_axi_arready <= ($urandom_range(0, 99) >= stall_pct);
       if (m_axi_arvalid && m_axi_arready) begin
@@ -610,6 +615,7 @@ module tb_walk #(
     if (!$value$plusargs("cost=%d", prim_cost)) prim_cost = 0;
     if (!$value$plusargs("rate=%d", rate_scene)) rate_scene = 0;
     if (!$value$plusargs("max_gap=%d", max_gap)) max_gap = 0;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     nrec = (rate_scene != 0) ? 800 : 120;
     void'($urandom(seed));
     pb_base = 32'h0001_0000 + 64 * $urandom_range(0, 63);
@@ -629,6 +635,26 @@ module tb_walk #(
     @(posedge clk);
     ax_render_start <= 0;
 
+    // Reset in mid-render, then start again in the first clock out of reset.
+    // The memory model is reset with the block, as the interconnect must be.
+    if (reset_at > 0) begin
+      repeat (reset_at) @(posedge clk);
+      rst_n <= 0;
+      repeat (3) @(posedge clk);
+      expected.delete();
+      exp_pointer = 0;
+      exp_chain   = 0;
+      exp_entry   = 0;
+      reference_walk();
+      base_pointer = got_pointer;
+      base_chain   = got_chain;
+      base_entry   = got_entry;
+      rst_n <= 1;
+      ax_render_start <= 1;
+      @(posedge clk);
+      ax_render_start <= 0;
+    end
+
     fork
       begin
         wait (expected.size() == 0);
@@ -641,6 +667,9 @@ module tb_walk #(
       end
     join_any
 
+    got_pointer -= base_pointer;
+    got_chain -= base_chain;
+    got_entry -= base_entry;
     if (got_pointer != exp_pointer || got_chain != exp_chain || got_entry != exp_entry) begin
       $error("error pulses: pointer %0d/%0d chain %0d/%0d entry %0d/%0d", got_pointer, exp_pointer,
              got_chain, exp_chain, got_entry, exp_entry);
