@@ -1,8 +1,8 @@
 // Tile walker: raster-order tile scheduler feeding tn_rast
 
 module tn_walk #(
-    parameter integer REC_SLOTS  = 16,
-    parameter integer REC_SLOT_W = 4
+    parameter integer REC_SLOTS  = 32,
+    parameter integer REC_SLOT_W = 5
 ) (
     input wire clk,
     input wire rst_n,
