@@ -99,6 +99,16 @@ list order (``STATE`` with the 256-bit state in the low bits, ``PRIM`` with
 the 512-bit record), and ``TILE_END`` with the same descriptor. Empty tiles
 get the two markers, because they still have to be cleared and written.
 
+The walker runs a fetcher ahead of its decoder. The fetcher reads tile-table
+entries and chunks into two chunk slots, follows a link as soon as the chunk's
+last beat brings it, and reads the next tile's table entry and first chunk
+while the current tile is still being decoded. Records of a run are fetched in
+bursts into a 32-record buffer of whole 512-bit records (``REC_SLOTS``), each
+beat written into its own 128-bit lane, so a buffered record leaves in one
+clock. Draw-state records are fetched in order with the records on the same
+port. A render start in the first clocks after reset waits until the pass
+geometry has settled.
+
 The tile descriptor (``TN_TD_*``) holds the tile position, ``LAST`` for the
 last tile of the render, ``RELOAD``, ``SAVE`` and ``EMPTY``.
 
@@ -192,7 +202,8 @@ RAMs and reset
 --------------
 
 Arrays over 4,096 bits sit behind ``tn_ram_1r1w`` (one write port, one read
-port, read data registered one clock after the read enable, read of a word
-written in the same clock returns the old data). Reset enters through
+port with a per-bit write mask, read data registered one clock after the read
+enable and held while the enable is low, and a read of a word written in the
+same clock returns the old data). Reset enters through
 ``tn_reset_sync``. RAM contents are not reset; every control bit that says
 whether RAM data is valid is.
