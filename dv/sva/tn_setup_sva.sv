@@ -1,0 +1,149 @@
+// Bound checkers for tn_setup and its arithmetic core
+
+module tn_setup_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         ax_bin_start,
+    input logic         s_axis_tvalid,
+    input logic         s_axis_tready,
+    input logic [255:0] s_axis_tdata,
+    input logic         su_bin_valid,
+    input logic         bn_su_ready,
+    input logic [  1:0] su_bin_kind,
+    input logic [511:0] su_bin_record,
+    input logic [  1:0] su_bin_slot,
+    input logic         su_slot_load,
+    input logic [  1:0] su_slot_load_idx,
+    input logic         ls_slot_release,
+    input logic [  1:0] ls_slot_release_idx,
+    input logic         su_cnt_tri_in,
+    input logic         su_cnt_culled,
+    input logic         open_q,
+    input logic         f1_take_state,
+    input logic         free_found,
+    input logic         core_cull
+);
+
+  // no transfer while in reset
+  always @(posedge clk) begin
+    if (!rst_n) assert (!s_axis_tready);
+  end
+
+  // stream window
+  a_ready_open :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axis_tready |-> open_q);
+  a_close_on_eof :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axis_tvalid && s_axis_tready && (s_axis_tdata[3:0] == 4'd3) && !ax_bin_start
+    |=> !s_axis_tready);
+
+  // setup to bin handshake
+  a_bin_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    su_bin_valid && !bn_su_ready |=> su_bin_valid && $stable(
+      su_bin_kind
+  ) && $stable(
+      su_bin_record
+  ) && $stable(
+      su_bin_slot
+  ));
+  a_bin_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    su_bin_valid |-> (su_bin_kind == 2'd0) || (su_bin_kind == 2'd1));
+  a_eof_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    su_bin_valid && (su_bin_kind == 2'd1) |-> (su_bin_record == '0));
+  a_record_pad :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    su_bin_valid |-> (su_bin_record[511:484] == '0));
+
+  // draw-state slots: a load only into a free slot, and never the one a release names
+  a_load_free :
+  assert property (@(posedge clk) disable iff (!rst_n) f1_take_state |-> free_found);
+  a_load_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    su_slot_load && ls_slot_release |-> su_slot_load_idx != ls_slot_release_idx);
+
+  // a cull from the core and one from decode never share a pulse
+  a_cull_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) core_cull |=> su_cnt_culled);
+
+  c_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    su_bin_valid && !bn_su_ready ##1 su_bin_valid && bn_su_ready);
+  c_eof :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    su_bin_valid && bn_su_ready && (su_bin_kind == 2'd1));
+  c_tri_in :
+  cover property (@(posedge clk) disable iff (!rst_n) su_cnt_tri_in);
+
+endmodule
+
+module tn_setup_core_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 3:0] pos,
+    input logic [ 1:0] sub,
+    input logic [ 5:0] ph_valid,
+    input logic [ 5:0] ph_large,
+    input logic        mode_large,
+    input logic        iss_take,
+    input logic        iss_large,
+    input logic        out_valid,
+    input logic        out_ready,
+    input logic        slot_tick,
+    input logic [ 6:0] rshift_x_q,
+    input logic [ 6:0] rshift_y_q,
+    input logic        rzero_x_q,
+    input logic        rzero_y_q,
+    input logic [41:0] q2_s2,
+    input logic        satx_ph   [2:3],
+    input logic        saty_ph   [2:3],
+    input logic        nzx_ph    [1:3],
+    input logic        nzy_ph    [1:3],
+    input logic [ 5:0] ph_eof,
+    input logic        dzero_ph  [0:5]
+);
+
+  // EOF tokens and zero-area triangles run through the schedule on don't-care data
+  wire live_tri = ph_valid[3] && !ph_eof[3] && !dzero_ph[3];
+  wire live_x = live_tri && !satx_ph[3] && !nzx_ph[3];
+  wire live_y = live_tri && !saty_ph[3] && !nzy_ph[3];
+
+  a_pos_range :
+  assert property (@(posedge clk) disable iff (!rst_n) pos <= 4'd11);
+  a_sub_small :
+  assert property (@(posedge clk) disable iff (!rst_n) !mode_large |-> sub == 2'd0);
+
+  // a large triangle is alone in the schedule
+  a_large_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) |(ph_valid & ph_large) |-> $onehot(
+      ph_valid
+  ));
+  a_large_issue_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) iss_take && iss_large |-> ph_valid == '0);
+
+  // output register is only reloaded once taken
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid);
+
+  // The correction is a right shift, and q2 stays positive, for every live gradient.
+  a_corr_shift_x :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_tick && (pos == 4'd7) && live_x && !rzero_x_q |-> !rshift_x_q[6]);
+  a_corr_shift_y :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_tick && (pos == 4'd8) && live_y && !rzero_y_q |-> !rshift_y_q[6]);
+  a_q2_positive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_tick && (((pos == 4'd10) && live_x) || ((pos == 4'd11) && live_y)) |-> !q2_s2[41]);
+
+  c_large :
+  cover property (@(posedge clk) disable iff (!rst_n) iss_take && iss_large);
+  c_overlap :
+  cover property (@(posedge clk) disable iff (!rst_n) ph_valid[0] && ph_valid[5]);
+
+endmodule
+
+bind tn_setup tn_setup_sva u_sva (.*);
+bind tn_setup_core tn_setup_core_sva u_sva (.*);

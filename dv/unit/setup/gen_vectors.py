@@ -1,0 +1,182 @@
+#!/usr/bin/env python3
+"""Stimulus and expected records for the tn_setup unit testbench, from tnref.arith."""
+import argparse
+import pathlib
+import random
+import sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+from tnref import arith  # noqa: E402
+
+PKT_STATE, PKT_TRI, PKT_EOF = 1, 2, 3
+LIMIT = 1 << 21
+
+
+def state_packet(cull, salt):
+    value = PKT_STATE | (cull << 11) | (salt << 160)
+    return value & ((1 << 256) - 1)
+
+
+def tri_packet(xs, ys, zs, facing, handle):
+    value = PKT_TRI | (facing << 4) | (handle << 8)
+    for i, base in enumerate((40, 112, 184)):
+        value |= (xs[i] & 0xFFFFFF) << base
+        value |= (ys[i] & 0xFFFFFF) << (base + 24)
+        value |= (zs[i] & 0xFFFFFF) << (base + 48)
+    return value
+
+
+class Frame:
+    def __init__(self, width, height, msaa, ready_mode):
+        self.width, self.height, self.msaa = width, height, msaa
+        self.ready_mode = ready_mode
+        self.packets = []
+        self.expect = []
+        self.state = None
+        self.cull = 0
+        self.counts = [0, 0, 0, 0]  # tri_in, culled, err_packet, err_coord
+
+    def draw_state(self, cull, rng):
+        pkt = state_packet(cull, rng.getrandbits(64))
+        self.packets.append(pkt)
+        self.state = pkt
+        self.cull = cull
+
+    def junk(self, rng):
+        self.packets.append((rng.getrandbits(252) << 4) | rng.choice([0, 4, 9, 15]))
+        self.counts[2] += 1
+
+    def triangle(self, xs, ys, zs, facing, handle):
+        self.packets.append(tri_packet(xs, ys, zs, facing, handle))
+        self.counts[0] += 1
+        if self.state is None:
+            self.counts[1] += 1
+            self.counts[2] += 1
+            return
+        tri = {"x": xs, "y": ys, "z": zs, "facing": facing, "handle": handle}
+        rec, reason = arith.setup_triangle_reason(tri, self.width, self.height, self.msaa,
+                                                  self.cull)
+        if rec is None:
+            self.counts[1] += 1
+            if reason == "coord":
+                self.counts[3] += 1
+            return
+        self.expect.append("R %064x %0128x" % (self.state, arith.record_to_int(rec)))
+
+    def close(self):
+        self.packets.append(PKT_EOF | (0xABCDEF << 40))
+        self.expect.append("E")
+        self.expect.append("N %d %d %d %d" % tuple(self.counts))
+
+
+def clamp(v):
+    return max(0, min(LIMIT - 1, v))
+
+
+def small_tri(rng, width, height, span):
+    bx = rng.randrange(0, max(1, width * 256))
+    by = rng.randrange(0, max(1, height * 256))
+    xs = [clamp(bx + rng.randrange(0, span)) for _ in range(3)]
+    ys = [clamp(by + rng.randrange(0, span)) for _ in range(3)]
+    return xs, ys
+
+
+def random_z(rng):
+    return [rng.choice([0, (1 << 24) - 1, rng.getrandbits(24), rng.getrandbits(12)])
+            for _ in range(3)]
+
+
+def build(seed, count):
+    rng = random.Random(seed)
+    frames = []
+
+    # directed, 1x
+    f = Frame(640, 480, 0, "random")
+    f.triangle([0, 256, 0], [0, 0, 256], [5, 6, 7], 1, 1)           # before any state
+    f.junk(rng)
+    f.draw_state(0, rng)
+    f.triangle([256, 512, 256], [256, 256, 512], [100, 200, 300], 1, 2)   # tiny
+    f.triangle([256, 256, 512], [256, 512, 256], [100, 200, 300], 1, 3)   # negative area
+    f.triangle([0, 8192, 0], [0, 0, 8192], [0, 0, 0], 0, 4)               # on tile edges
+    f.triangle([8192, 8192, 16384], [0, 8192, 0], [9, 9, 9], 0, 5)        # shares an edge
+    f.triangle([100, 200, 300], [100, 200, 300], [1, 2, 3], 1, 6)         # zero area
+    f.triangle([LIMIT, 0, 0], [0, 0, 256], [1, 2, 3], 1, 7)               # coordinate limit
+    f.triangle([LIMIT - 1, 0, 0], [0, 0, LIMIT - 1], [0, 1 << 23, (1 << 24) - 1], 1, 8)
+    f.triangle([700 * 256] * 3, [10, 20, 30000], [1, 2, 3], 1, 9)         # off target
+    f.triangle([0, 639 * 256 + 255, 0], [0, 0, 479 * 256 + 255], [0, 1000, 2000000], 0, 10)
+    f.triangle([1000, 1001, 50000], [1000, 1002, 1003], [0, 16777215, 3], 1, 11)  # sliver
+    f.triangle([5000, 5000 + 32767, 5000], [7000, 7000, 7000 + 32767], [1, 2, 3], 1, 12)
+    f.triangle([5000, 5000 + 32768, 5000], [7000, 7000, 7000 + 32767], [1, 2, 3], 1, 13)
+    for cull in (1, 2, 0):
+        f.draw_state(cull, rng)
+        for facing in (0, 1):
+            f.triangle([300, 2000, 900], [400, 600, 3000], [7, 70, 700], facing, 20 + facing)
+    f.close()
+    frames.append(f)
+
+    # random mixes over sizes and modes
+    shapes = [(640, 480, 0), (1920, 1080, 0), (1920, 1080, 1), (4096, 4096, 0),
+              (4096, 4096, 1), (37, 23, 1), (100, 3000, 0)]
+    for width, height, msaa in shapes:
+        f = Frame(width, height, msaa, "random")
+        for i in range(count):
+            if i % 23 == 0:
+                f.draw_state(rng.randrange(3), rng)
+            kind = rng.random()
+            if kind < 0.45:
+                xs, ys = small_tri(rng, width, height, rng.choice([2, 64, 4096, 32768]))
+            elif kind < 0.75:
+                xs, ys = small_tri(rng, width, height, rng.choice([40000, 200000, LIMIT]))
+            elif kind < 0.9:
+                xs = [rng.randrange(LIMIT) for _ in range(3)]
+                ys = [rng.randrange(LIMIT) for _ in range(3)]
+            elif kind < 0.95:
+                bx, by = rng.randrange(LIMIT), rng.randrange(LIMIT)
+                dx, dy = rng.randrange(-400, 400), rng.randrange(-400, 400)
+                xs = [clamp(bx), clamp(bx + dx), clamp(bx + 2 * dx + rng.choice([0, 1]))]
+                ys = [clamp(by), clamp(by + dy), clamp(by + 2 * dy)]
+            else:
+                xs = [rng.randrange(LIMIT + 5000) for _ in range(3)]
+                ys = [rng.randrange(LIMIT) for _ in range(3)]
+            if rng.random() < 0.02:
+                f.junk(rng)
+            f.triangle(xs, ys, random_z(rng), rng.getrandbits(1), rng.getrandbits(32))
+        f.close()
+        frames.append(f)
+
+    # rate: small triangles only, tn_bin always ready
+    f = Frame(1920, 1080, 0, "always")
+    f.draw_state(0, rng)
+    for i in range(count):
+        xs, ys = small_tri(rng, 1800, 1000, 32 * 256)
+        xs, ys = [x + 4 * 256 for x in xs], [y + 4 * 256 for y in ys]
+        xs[1] += 4096
+        ys[2] += 4096
+        f.triangle(xs, ys, random_z(rng), 1, i)
+    f.close()
+    frames.append(f)
+    return frames
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--count", type=int, default=300)
+    args = parser.parse_args()
+    out = pathlib.Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    frames = build(args.seed, args.count)
+    with open(out / "stim.txt", "w") as stim, open(out / "expect.txt", "w") as exp:
+        for f in frames:
+            tiles_x = (f.width + (15 if f.msaa else 31)) // (16 if f.msaa else 32)
+            stim.write("C %x %x %x %d %d\n" % (f.width - 1, f.height - 1, tiles_x - 1, f.msaa,
+                                               1 if f.ready_mode == "always" else 0))
+            for pkt in f.packets:
+                stim.write("P %064x\n" % pkt)
+            exp.write("\n".join(f.expect) + "\n")
+        stim.write("Q\n")
+
+
+if __name__ == "__main__":
+    main()
