@@ -1,0 +1,149 @@
+// Bound checker for tn_list
+
+// The checker samples rst_n in disable iff, which Verilator reports as a
+// synchronous use of the design's asynchronous reset.
+/* verilator lint_off SYNCASYNCNET */
+module tn_list_sva (
+    input wire         clk,
+    input wire         rst_n,
+    input wire         ax_bin_start,
+    input wire         bn_lst_valid,
+    input wire         ls_bn_ready,
+    input wire [  1:0] bn_lst_kind,
+    input wire         ls_ar_valid,
+    input wire         ax_ls_ar_ready,
+    input wire [ 31:0] ls_ar_addr,
+    input wire [  7:0] ls_ar_len,
+    input wire         ls_aw_valid,
+    input wire         ax_ls_aw_ready,
+    input wire [ 31:0] ls_aw_addr,
+    input wire [  7:0] ls_aw_len,
+    input wire         ls_w_valid,
+    input wire         ax_ls_w_ready,
+    input wire [127:0] ls_w_data,
+    input wire [ 15:0] ls_w_strb,
+    input wire         ls_w_last,
+    input wire         ls_bin_done,
+    input wire [ 23:0] ls_rec_count,
+    input wire [ 23:0] ls_top_granule,
+    input wire         ls_slot_release,
+    input wire         ls_binning,
+    input wire [ 24:0] ls_free,
+    input wire [  1:0] top_taken,
+    input wire         rec_take,
+    input wire [  4:0] ls_q_level,
+    input wire         q_push,
+    input wire         q_pop,
+    input wire [  3:0] ls_fills_out,
+    input wire         miss_started,
+    input wire         ls_op_valid,
+    input wire         lt_apply_busy,
+    input wire         lc_idle,
+    input wire         lm_idle
+);
+
+  // read and write requests hold until taken
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ls_ar_valid && !ax_ls_ar_ready |=> ls_ar_valid && $stable(
+      ls_ar_addr
+  ) && $stable(
+      ls_ar_len
+  ));
+
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ls_aw_valid && !ax_ls_aw_ready |=> ls_aw_valid && $stable(
+      ls_aw_addr
+  ) && $stable(
+      ls_aw_len
+  ));
+
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ls_w_valid && !ax_ls_w_ready |=> ls_w_valid && $stable(
+      ls_w_data
+  ) && $stable(
+      ls_w_strb
+  ) && $stable(
+      ls_w_last
+  ));
+
+  // burst rules
+  a_ar_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ls_ar_valid |-> ls_ar_len == 8'd0 && ls_ar_addr[3:0] == 4'd0);
+
+  a_aw_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ls_aw_valid |-> ls_aw_len <= 8'd15 && ls_aw_addr[3:0] == 4'd0
+                      && {1'b0, ls_aw_addr[11:4]} + {1'b0, ls_aw_len} <= 9'd255);
+
+  // the binner is only taken during a pass
+  a_ready_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_bn_ready |-> ls_binning);
+
+  // The pool is never exhausted until the overflow reserve exists.
+  a_pool_left :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ls_binning && !ax_bin_start |-> ls_free >= {23'd0, top_taken} + {24'd0, rec_take});
+
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ls_binning |-> ls_free == {1'b0, ls_top_granule} - {1'b0, ls_rec_count});
+
+  // pending queue and fills stay within their depth
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_q_level <= 5'd16);
+
+  a_queue_push :
+  assert property (@(posedge clk) disable iff (!rst_n) q_push && !q_pop |-> ls_q_level < 5'd16);
+
+  a_queue_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) q_pop |-> ls_q_level != 5'd0);
+
+  a_fill_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_fills_out <= 4'd8);
+
+  a_fill_start :
+  assert property (@(posedge clk) disable iff (!rst_n) miss_started |-> ls_fills_out < 4'd8);
+
+  // one tile lives in one line at most
+  a_unique_tile :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(u_tail.lt_lookup_match));
+
+  a_unique_forward :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(u_mem.lm_fwd_match));
+
+  // a fill never starts while its table entry is being cleared
+  a_read_after_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_ar_valid |-> u_mem.lm_clear_done);
+
+  // end of pass: nothing left behind
+  a_done_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_bin_done |-> $past(
+      lc_idle && lm_idle && !lt_apply_busy && ls_q_level == 5'd0
+  ));
+
+  a_no_op_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n) !ls_binning |-> !ls_op_valid);
+
+  a_no_release_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_slot_release |-> $past(ls_binning));
+
+  c_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) ls_q_level == 5'd16);
+
+  c_forward :
+  cover property (@(posedge clk) disable iff (!rst_n) u_tail.lt_forward_take);
+
+  c_chunk_link :
+  cover property (@(posedge clk) disable iff (!rst_n) u_tail.need_next);
+
+  c_rec_stall :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      bn_lst_valid && bn_lst_kind == 2'd0 && !ls_bn_ready);
+
+endmodule
+
+bind tn_list tn_list_sva u_sva (.*);

@@ -1,0 +1,547 @@
+// List unit: record and chunk allocation, tail cache front end and flush
+//
+// Every REC gets the next record granule from the bottom of the pool, and
+// chunks and draw-state records come from the top. An APPEND that hits a ready
+// line goes straight to the tail cache; one whose line is filling or already
+// has queued appends waits in the pending queue, and a miss takes a victim
+// line and queues behind its fill. At EOF every line is written back and the
+// unit waits for the last write response before it signals ls_bin_done.
+
+module tn_list (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire [ 31:0] cfg_pb_base,
+    // PB_SIZE bits 5:0 read zero
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ 31:0] cfg_pb_size,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [ 16:0] cfg_tile_count,
+    input  wire         ax_bin_start,
+    input  wire         bn_lst_valid,
+    output wire         ls_bn_ready,
+    input  wire [  1:0] bn_lst_kind,
+    input  wire [511:0] bn_lst_record,
+    input  wire [  1:0] bn_lst_slot,
+    input  wire [ 15:0] bn_lst_tile,
+    // the bounding-box tile count is for overflow admission
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ 16:0] bn_lst_ntiles,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire         su_probe_valid,
+    output wire         ls_probe_ready,
+    input  wire [ 15:0] su_probe_tile,
+    input  wire         su_slot_load,
+    input  wire [  1:0] su_slot_load_idx,
+    output wire [  1:0] ls_slot_sel,
+    input  wire [255:0] su_slot_state,
+    output reg          ls_slot_release,
+    output reg  [  1:0] ls_slot_release_idx,
+    output wire         ls_ar_valid,
+    input  wire         ax_ls_ar_ready,
+    output wire [ 31:0] ls_ar_addr,
+    output wire [  7:0] ls_ar_len,
+    input  wire         ax_ls_r_valid,
+    output wire         ls_r_ready,
+    input  wire [127:0] ax_ls_r_data,
+    input  wire [  1:0] ax_ls_r_resp,
+    input  wire         ax_ls_r_last,
+    output wire         ls_aw_valid,
+    input  wire         ax_ls_aw_ready,
+    output wire [ 31:0] ls_aw_addr,
+    output wire [  7:0] ls_aw_len,
+    output wire         ls_w_valid,
+    input  wire         ax_ls_w_ready,
+    output wire [127:0] ls_w_data,
+    output wire [ 15:0] ls_w_strb,
+    output wire         ls_w_last,
+    input  wire         ax_ls_b_valid,
+    output wire         ls_b_ready,
+    input  wire [  1:0] ax_ls_b_resp,
+    output reg          ls_bin_done,
+    output wire [ 23:0] ls_rec_count,
+    output wire [ 23:0] ls_top_granule,
+    output reg          ls_cnt_binned
+);
+
+  // The shared include holds every unit's constants, so most are unused here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "tn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer NLINE = 32;
+  localparam integer GW = TN_GRANULE_W;
+  localparam integer QDEPTH = 16;
+  localparam [4:0] QFULL = 5'd16;
+  localparam [3:0] MAX_FILLS = 4'd8;
+  localparam [GW-1:0] GRANULE_MAX = {GW{1'b1}};
+
+  // tail operations
+  localparam [1:0] OP_APPEND = 2'd0;
+  localparam [1:0] OP_MISS = 2'd1;
+  localparam [1:0] OP_FLUSH = 2'd2;
+
+  // end-of-pass states
+  localparam [1:0] FL_IDLE = 2'd0;
+  localparam [1:0] FL_WAIT = 2'd1;
+  localparam [1:0] FL_SCAN = 2'd2;
+  localparam [1:0] FL_DRAIN = 2'd3;
+
+  // pass state
+  reg                  ls_binning;
+  reg                  ls_eof_seen;
+  reg     [       1:0] ls_flush_state;
+  reg     [       4:0] ls_flush_line;
+  reg     [      31:0] ls_pool_base;
+
+  // allocation
+  reg     [    GW-1:0] ls_rec_next;
+  reg     [    GW-1:0] ls_top;
+  reg     [      GW:0] ls_free;
+  reg     [    GW-1:0] ls_cur_rec;
+  reg     [       3:0] ls_slot_known;
+  reg     [    GW-1:0] ls_slot_granule                         [0:TN_NSLOT-1];
+
+  // pending-append queue
+  reg     [QDEPTH-1:0] ls_q_end;
+  reg     [       4:0] ls_q_line                               [  0:QDEPTH-1];
+  reg     [    GW-1:0] ls_q_rec                                [  0:QDEPTH-1];
+  reg     [    GW-1:0] ls_q_draw                               [  0:QDEPTH-1];
+  reg     [       1:0] ls_q_slot                               [  0:QDEPTH-1];
+  reg     [       3:0] ls_q_wr;
+  reg     [       3:0] ls_q_rd;
+  reg     [       4:0] ls_q_level;
+  reg     [       4:0] ls_pend_count                           [   0:NLINE-1];
+  reg     [       3:0] ls_fills_out;
+
+  // tail cache
+  wire                 lt_lookup_hit;
+  wire    [       4:0] lt_lookup_line;
+  wire                 lt_probe_hit;
+  wire    [ NLINE-1:0] lt_line_ready;
+  wire    [ NLINE-1:0] lt_line_present;
+  reg     [ NLINE-1:0] ls_line_busy;
+  wire                 lt_victim_found;
+  wire    [       4:0] lt_victim_line;
+  reg                  ls_op_valid;
+  reg     [       1:0] ls_op_kind;
+  reg     [       4:0] ls_op_line;
+  reg     [      15:0] ls_op_tile;
+  reg     [    GW-1:0] ls_op_rec;
+  reg     [    GW-1:0] ls_op_draw;
+  wire                 lt_apply_busy;
+  wire                 lt_alloc;
+  wire    [       2:0] lt_word_valid;
+  wire    [      71:0] lt_word_granule;
+  wire    [      11:0] lt_word_index;
+  wire    [      95:0] lt_word_data;
+  wire                 lt_victim_valid;
+  wire    [      15:0] lt_victim_tile;
+  wire    [      63:0] lt_victim_entry;
+  wire    [      15:0] lt_forward_tile;
+  wire                 lm_fwd_hit;
+  wire    [      63:0] lm_fwd_entry;
+  wire                 lt_forward_take;
+  wire                 lt_fill_req_valid;
+  wire    [       4:0] lt_fill_req_line;
+  wire    [      15:0] lt_fill_req_tile;
+  wire                 lm_fill_valid;
+  wire    [       4:0] lm_fill_line;
+  wire    [      63:0] lm_fill_entry;
+  wire                 lm_fill_error;
+  wire    [       1:0] lt_fill_done;
+
+  // combine buffer and memory client
+  wire                 lc_room;
+  wire                 lc_idle;
+  wire                 lc_flush = (ls_flush_state == FL_DRAIN);
+  wire                 lc_burst_valid;
+  wire    [      23:0] lc_burst_granule;
+  wire    [       1:0] lc_burst_first;
+  wire    [       1:0] lc_burst_last;
+  wire    [       1:0] lm_burst_beat;
+  wire    [     127:0] lc_burst_data;
+  wire    [      15:0] lc_burst_strb;
+  wire                 lm_burst_done;
+  wire                 lm_idle;
+  wire                 lm_rec_ready;
+  wire    [       3:0] lm_ds_pending;
+  wire                 lm_vic_room;
+
+  integer              i;
+  always @(*) begin
+    for (i = 0; i < NLINE; i = i + 1) begin
+      ls_line_busy[i] = (ls_pend_count[i] != 5'd0);
+    end
+  end
+
+  // input decode
+  wire in_live = bn_lst_valid && ls_binning && !ls_eof_seen;
+  wire in_rec = in_live && (bn_lst_kind == TN_LST_REC);
+  wire in_append = in_live && (bn_lst_kind == TN_LST_APPEND);
+  wire in_end = in_live && (bn_lst_kind == TN_LST_TRI_END);
+  wire in_eof = in_live && (bn_lst_kind == TN_LST_EOF);
+
+  // resources for one more operation in the apply stage
+  wire res_ok = lc_room && lm_vic_room;
+  wire fill_slot = (ls_fills_out < MAX_FILLS);
+  wire q_empty = (ls_q_level == 5'd0);
+  wire q_room = (ls_q_level != QFULL);
+
+  // queue head
+  wire head_end = ls_q_end[ls_q_rd];
+  wire [4:0] head_line = ls_q_line[ls_q_rd];
+  wire [1:0] head_slot = ls_q_slot[ls_q_rd];
+  wire replay_append = !q_empty && !head_end && lt_line_ready[head_line] && res_ok;
+  wire replay_end = !q_empty && head_end && !lm_ds_pending[head_slot];
+  wire q_pop = replay_append || replay_end;
+
+  // appends from the binner
+  wire port_free = !replay_append && (ls_flush_state != FL_SCAN);
+  wire hit_ready = lt_line_ready[lt_lookup_line] && !ls_line_busy[lt_lookup_line];
+  wire append_direct = in_append && lt_lookup_hit && hit_ready && port_free && res_ok;
+  wire append_queue = in_append && lt_lookup_hit && !append_direct && q_room;
+  wire append_miss = in_append && !lt_lookup_hit && port_free && res_ok && lt_victim_found
+                     && fill_slot && q_room;
+  wire append_take = append_direct || append_queue || append_miss;
+
+  wire slot_known = ls_slot_known[bn_lst_slot];
+  wire draw_alloc = append_take && !slot_known;
+
+  // triangle ends wait behind their queued appends
+  wire end_now = in_end && q_empty && !lm_ds_pending[bn_lst_slot];
+  wire end_queue = in_end && !end_now && q_room;
+  wire rec_take = in_rec && lm_rec_ready;
+
+  assign ls_bn_ready = ls_binning && !ls_eof_seen && (
+      (bn_lst_kind == TN_LST_REC) ? lm_rec_ready :
+      (bn_lst_kind == TN_LST_APPEND) ? append_take :
+      (bn_lst_kind == TN_LST_TRI_END) ? (end_now || end_queue) : 1'b1);
+
+  // early probes take a free port only
+  wire probe_live = su_probe_valid && ls_binning && !ls_eof_seen;
+  wire probe_miss = probe_live && !lt_probe_hit && port_free && !append_direct && !append_miss
+                    && res_ok && lt_victim_found && fill_slot;
+  assign ls_probe_ready = !probe_live || lt_probe_hit || probe_miss;
+
+  // end-of-pass scan
+  wire flush_line_present = lt_line_present[ls_flush_line];
+  wire flush_op = (ls_flush_state == FL_SCAN) && flush_line_present && res_ok;
+  wire flush_step = (ls_flush_state == FL_SCAN) && (!flush_line_present || res_ok);
+
+  // allocation
+  wire [GW-1:0] top_less_one = ls_top - {{(GW - 1) {1'b0}}, 1'b1};
+  wire [GW-1:0] top_less_two = ls_top - {{(GW - 2) {1'b0}}, 2'b10};
+  wire [GW-1:0] draw_granule = slot_known ? ls_slot_granule[bn_lst_slot] :
+                               lt_alloc ? top_less_two : top_less_one;
+
+  // one operation into the tail cache
+  always @(*) begin
+    ls_op_valid = 1'b0;
+    ls_op_kind  = OP_APPEND;
+    ls_op_line  = lt_lookup_line;
+    ls_op_tile  = bn_lst_tile;
+    ls_op_rec   = ls_cur_rec;
+    ls_op_draw  = draw_granule;
+    if (flush_op) begin
+      ls_op_valid = 1'b1;
+      ls_op_kind  = OP_FLUSH;
+      ls_op_line  = ls_flush_line;
+    end else if (replay_append) begin
+      ls_op_valid = 1'b1;
+      ls_op_line  = head_line;
+      ls_op_rec   = ls_q_rec[ls_q_rd];
+      ls_op_draw  = ls_q_draw[ls_q_rd];
+    end else if (append_direct) begin
+      ls_op_valid = 1'b1;
+    end else if (append_miss) begin
+      ls_op_valid = 1'b1;
+      ls_op_kind  = OP_MISS;
+      ls_op_line  = lt_victim_line;
+    end else if (probe_miss) begin
+      ls_op_valid = 1'b1;
+      ls_op_kind  = OP_MISS;
+      ls_op_line  = lt_victim_line;
+      ls_op_tile  = su_probe_tile;
+    end
+  end
+
+  // queue entry for this item
+  wire q_push = append_queue || append_miss || end_queue;
+  wire [4:0] q_push_line = append_miss ? lt_victim_line : lt_lookup_line;
+
+  always @(posedge clk) begin
+    if (q_push) begin
+      ls_q_line[ls_q_wr] <= q_push_line;
+      ls_q_rec[ls_q_wr]  <= ls_cur_rec;
+      ls_q_draw[ls_q_wr] <= draw_granule;
+      ls_q_slot[ls_q_wr] <= bn_lst_slot;
+    end
+  end
+
+  // pass control, allocation and queue state
+  wire [GW:0] table_granules = {{(GW - 13) {1'b0}}, cfg_tile_count[16:3]}
+                               + {{GW{1'b0}}, |cfg_tile_count[2:0]};
+  wire [26:0] pool_granules = {1'b0, cfg_pb_size[31:6]} - {2'b00, table_granules};
+  wire [GW-1:0] pass_granules = pool_granules[26] ? {GW{1'b0}} :
+                                (|pool_granules[25:GW]) ? GRANULE_MAX : pool_granules[GW-1:0];
+  wire [15:0] table_beats = {table_granules[13:0], 2'b00};
+  wire [1:0] fill_done_count = {1'b0, lt_fill_done[0]} + {1'b0, lt_fill_done[1]};
+  wire miss_started = append_miss || probe_miss;
+  wire [1:0] top_taken = {1'b0, lt_alloc} + {1'b0, draw_alloc};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ls_binning          <= 1'b0;
+      ls_eof_seen         <= 1'b0;
+      ls_flush_state      <= FL_IDLE;
+      ls_flush_line       <= 5'd0;
+      ls_pool_base        <= 32'd0;
+      ls_rec_next         <= {GW{1'b0}};
+      ls_top              <= {GW{1'b0}};
+      ls_free             <= {(GW + 1) {1'b0}};
+      ls_cur_rec          <= {GW{1'b0}};
+      ls_slot_known       <= 4'd0;
+      ls_q_end            <= {QDEPTH{1'b0}};
+      ls_q_wr             <= 4'd0;
+      ls_q_rd             <= 4'd0;
+      ls_q_level          <= 5'd0;
+      ls_fills_out        <= 4'd0;
+      ls_bin_done         <= 1'b0;
+      ls_cnt_binned       <= 1'b0;
+      ls_slot_release     <= 1'b0;
+      ls_slot_release_idx <= 2'd0;
+      for (i = 0; i < NLINE; i = i + 1) begin
+        ls_pend_count[i] <= 5'd0;
+      end
+    end else if (ax_bin_start) begin
+      ls_binning      <= 1'b1;
+      ls_eof_seen     <= 1'b0;
+      ls_flush_state  <= FL_IDLE;
+      ls_pool_base    <= cfg_pb_base + {2'b00, table_granules[GW-1:0], 6'd0};
+      ls_rec_next     <= {GW{1'b0}};
+      ls_top          <= pass_granules;
+      ls_free         <= {1'b0, pass_granules};
+      ls_slot_known   <= 4'd0;
+      ls_q_wr         <= 4'd0;
+      ls_q_rd         <= 4'd0;
+      ls_q_level      <= 5'd0;
+      ls_fills_out    <= 4'd0;
+      ls_bin_done     <= 1'b0;
+      ls_cnt_binned   <= 1'b0;
+      ls_slot_release <= 1'b0;
+      for (i = 0; i < NLINE; i = i + 1) begin
+        ls_pend_count[i] <= 5'd0;
+      end
+    end else begin
+      // records and granules
+      if (rec_take) begin
+        ls_cur_rec  <= ls_rec_next;
+        ls_rec_next <= ls_rec_next + {{(GW - 1) {1'b0}}, 1'b1};
+      end
+      ls_top <= ls_top - {{(GW - 2) {1'b0}}, top_taken};
+      ls_free <= ls_free - {{(GW - 1) {1'b0}}, top_taken} - {{GW{1'b0}}, rec_take};
+      ls_cnt_binned <= rec_take;
+
+      // draw-state granule per slot
+      if (su_slot_load) begin
+        ls_slot_known[su_slot_load_idx] <= 1'b0;
+      end
+      if (draw_alloc) begin
+        ls_slot_known[bn_lst_slot] <= 1'b1;
+      end
+
+      // pending queue
+      if (q_push) begin
+        ls_q_end[ls_q_wr] <= end_queue;
+        ls_q_wr <= ls_q_wr + 4'd1;
+      end
+      if (q_pop) begin
+        ls_q_rd <= ls_q_rd + 4'd1;
+      end
+      ls_q_level <= ls_q_level + {4'd0, q_push} - {4'd0, q_pop};
+      for (i = 0; i < NLINE; i = i + 1) begin
+        ls_pend_count[i] <= ls_pend_count[i]
+            + {4'd0, (append_queue || append_miss) && (q_push_line == i[4:0])}
+            - {4'd0, replay_append && (head_line == i[4:0])};
+      end
+      ls_fills_out        <= ls_fills_out + {3'd0, miss_started} - {2'd0, fill_done_count};
+
+      // slot release once a triangle's appends are in the cache
+      ls_slot_release     <= end_now || replay_end;
+      ls_slot_release_idx <= end_now ? bn_lst_slot : head_slot;
+
+      // end of the pass
+      ls_bin_done         <= 1'b0;
+      if (in_eof) begin
+        ls_eof_seen <= 1'b1;
+      end
+      case (ls_flush_state)
+        FL_IDLE: begin
+          if (ls_eof_seen) begin
+            ls_flush_state <= FL_WAIT;
+          end
+        end
+        FL_WAIT: begin
+          if (q_empty && ls_fills_out == 4'd0 && !lt_apply_busy) begin
+            ls_flush_state <= FL_SCAN;
+            ls_flush_line  <= 5'd0;
+          end
+        end
+        FL_SCAN: begin
+          if (flush_step) begin
+            ls_flush_line <= ls_flush_line + 5'd1;
+            if (ls_flush_line == 5'd31) begin
+              ls_flush_state <= FL_DRAIN;
+            end
+          end
+        end
+        default: begin
+          if (!lt_apply_busy && lc_idle && lm_idle) begin
+            ls_flush_state <= FL_IDLE;
+            ls_binning     <= 1'b0;
+            ls_eof_seen    <= 1'b0;
+            ls_bin_done    <= 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (draw_alloc) begin
+      ls_slot_granule[bn_lst_slot] <= draw_granule;
+    end
+  end
+
+  assign ls_rec_count   = ls_rec_next;
+  assign ls_top_granule = ls_top;
+
+  tn_list_tail u_tail (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .lt_clear_all     (ax_bin_start),
+      .lt_lookup_tile   (bn_lst_tile),
+      .lt_lookup_hit    (lt_lookup_hit),
+      .lt_lookup_line   (lt_lookup_line),
+      .lt_probe_tile    (su_probe_tile),
+      .lt_probe_hit     (lt_probe_hit),
+      .lt_line_ready    (lt_line_ready),
+      .lt_line_present  (lt_line_present),
+      .lt_line_busy     (ls_line_busy),
+      .lt_victim_found  (lt_victim_found),
+      .lt_victim_line   (lt_victim_line),
+      .lt_op_valid      (ls_op_valid),
+      .lt_op_kind       (ls_op_kind),
+      .lt_op_line       (ls_op_line),
+      .lt_op_tile       (ls_op_tile),
+      .lt_op_rec        (ls_op_rec),
+      .lt_op_draw       (ls_op_draw),
+      .lt_apply_busy    (lt_apply_busy),
+      .lt_alloc_granule (top_less_one),
+      .lt_alloc         (lt_alloc),
+      .lt_word_valid    (lt_word_valid),
+      .lt_word_granule  (lt_word_granule),
+      .lt_word_index    (lt_word_index),
+      .lt_word_data     (lt_word_data),
+      .lt_victim_valid  (lt_victim_valid),
+      .lt_victim_tile   (lt_victim_tile),
+      .lt_victim_entry  (lt_victim_entry),
+      .lt_forward_tile  (lt_forward_tile),
+      .lt_forward_hit   (lm_fwd_hit),
+      .lt_forward_entry (lm_fwd_entry),
+      .lt_forward_take  (lt_forward_take),
+      .lt_fill_req_valid(lt_fill_req_valid),
+      .lt_fill_req_line (lt_fill_req_line),
+      .lt_fill_req_tile (lt_fill_req_tile),
+      .lt_fill_valid    (lm_fill_valid),
+      .lt_fill_line     (lm_fill_line),
+      .lt_fill_entry    (lm_fill_entry),
+      .lt_fill_error    (lm_fill_error),
+      .lt_fill_done     (lt_fill_done)
+  );
+
+  tn_list_combine u_combine (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lc_word_valid   (lt_word_valid),
+      .lc_word_granule (lt_word_granule),
+      .lc_word_index   (lt_word_index),
+      .lc_word_data    (lt_word_data),
+      .lc_room         (lc_room),
+      .lc_flush        (lc_flush),
+      .lc_idle         (lc_idle),
+      .lc_burst_valid  (lc_burst_valid),
+      .lc_burst_granule(lc_burst_granule),
+      .lc_burst_first  (lc_burst_first),
+      .lc_burst_last   (lc_burst_last),
+      .lc_burst_beat   (lm_burst_beat),
+      .lc_burst_data   (lc_burst_data),
+      .lc_burst_strb   (lc_burst_strb),
+      .lc_burst_done   (lm_burst_done)
+  );
+
+  tn_list_mem u_mem (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .lm_start         (ax_bin_start),
+      .lm_pb_base       (cfg_pb_base),
+      .lm_pool_base     (ls_pool_base),
+      .lm_table_beats   (table_beats),
+      .lm_idle          (lm_idle),
+      .lm_rec_valid     (rec_take),
+      .lm_rec_ready     (lm_rec_ready),
+      .lm_rec_granule   (ls_rec_next),
+      .lm_rec_data      (bn_lst_record),
+      .lm_ds_valid      (draw_alloc),
+      .lm_ds_slot       (bn_lst_slot),
+      .lm_ds_granule    (draw_granule),
+      .lm_ds_pending    (lm_ds_pending),
+      .ls_slot_sel      (ls_slot_sel),
+      .su_slot_state    (su_slot_state),
+      .lm_vic_valid     (lt_victim_valid),
+      .lm_vic_tile      (lt_victim_tile),
+      .lm_vic_entry     (lt_victim_entry),
+      .lm_vic_room      (lm_vic_room),
+      .lm_fwd_tile      (lt_forward_tile),
+      .lm_fwd_hit       (lm_fwd_hit),
+      .lm_fwd_entry     (lm_fwd_entry),
+      .lm_fwd_take      (lt_forward_take),
+      .lm_fill_req_valid(lt_fill_req_valid),
+      .lm_fill_req_line (lt_fill_req_line),
+      .lm_fill_req_tile (lt_fill_req_tile),
+      .lm_fill_valid    (lm_fill_valid),
+      .lm_fill_line     (lm_fill_line),
+      .lm_fill_entry    (lm_fill_entry),
+      .lm_fill_error    (lm_fill_error),
+      .lm_burst_valid   (lc_burst_valid),
+      .lm_burst_granule (lc_burst_granule),
+      .lm_burst_first   (lc_burst_first),
+      .lm_burst_last    (lc_burst_last),
+      .lm_burst_beat    (lm_burst_beat),
+      .lm_burst_data    (lc_burst_data),
+      .lm_burst_strb    (lc_burst_strb),
+      .lm_burst_done    (lm_burst_done),
+      .ls_ar_valid      (ls_ar_valid),
+      .ax_ls_ar_ready   (ax_ls_ar_ready),
+      .ls_ar_addr       (ls_ar_addr),
+      .ls_ar_len        (ls_ar_len),
+      .ax_ls_r_valid    (ax_ls_r_valid),
+      .ls_r_ready       (ls_r_ready),
+      .ax_ls_r_data     (ax_ls_r_data),
+      .ax_ls_r_resp     (ax_ls_r_resp),
+      .ax_ls_r_last     (ax_ls_r_last),
+      .ls_aw_valid      (ls_aw_valid),
+      .ax_ls_aw_ready   (ax_ls_aw_ready),
+      .ls_aw_addr       (ls_aw_addr),
+      .ls_aw_len        (ls_aw_len),
+      .ls_w_valid       (ls_w_valid),
+      .ax_ls_w_ready    (ax_ls_w_ready),
+      .ls_w_data        (ls_w_data),
+      .ls_w_strb        (ls_w_strb),
+      .ls_w_last        (ls_w_last),
+      .ax_ls_b_valid    (ax_ls_b_valid),
+      .ls_b_ready       (ls_b_ready),
+      .ax_ls_b_resp     (ax_ls_b_resp)
+  );
+
+endmodule

@@ -1,0 +1,199 @@
+// Write-combining buffer for chunk words
+//
+// Up to three 32-bit chunk words arrive per clock and queue in flops. They
+// drain one per clock into four chunk-sized entries, so the words of one
+// chunk leave as a single burst of up to four beats with byte strobes. An
+// entry is sealed when its chunk is full, when space is needed or on flush.
+
+module tn_list_combine (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire [  2:0] lc_word_valid,
+    input  wire [ 71:0] lc_word_granule,
+    input  wire [ 11:0] lc_word_index,
+    input  wire [ 95:0] lc_word_data,
+    output wire         lc_room,
+    input  wire         lc_flush,
+    output wire         lc_idle,
+    output wire         lc_burst_valid,
+    output wire [ 23:0] lc_burst_granule,
+    output wire [  1:0] lc_burst_first,
+    output wire [  1:0] lc_burst_last,
+    input  wire [  1:0] lc_burst_beat,
+    output wire [127:0] lc_burst_data,
+    output wire [ 15:0] lc_burst_strb,
+    input  wire         lc_burst_done
+);
+
+  localparam integer QDEPTH = 12;
+  localparam integer NENT = 4;
+  localparam integer GW = 24;
+  localparam [3:0] QLAST = 4'd11;
+  localparam [4:0] QROOM_LEVEL = 5'd6;
+  localparam [3:0] LINK_WORD = 4'd15;
+
+  // word queue
+  reg [  GW-1:0] lc_q_granule[0:QDEPTH-1];
+  reg [     3:0] lc_q_index  [0:QDEPTH-1];
+  reg [    31:0] lc_q_data   [0:QDEPTH-1];
+  reg [     3:0] lc_q_wr;
+  reg [     3:0] lc_q_rd;
+  reg [     4:0] lc_q_level;
+
+  // entries
+  reg [NENT-1:0] lc_e_valid;
+  reg [NENT-1:0] lc_e_sealed;
+  reg [  GW-1:0] lc_e_granule[  0:NENT-1];
+  reg [    15:0] lc_e_mask   [  0:NENT-1];
+  reg [   511:0] lc_e_data   [  0:NENT-1];
+  reg            lc_b_active;
+  reg [     1:0] lc_b_sel;
+
+  function automatic [3:0] wrap_add;
+    input [3:0] ptr;
+    input [1:0] step;
+    reg [4:0] sum;
+    begin
+      sum = {1'b0, ptr} + {3'b000, step};
+      wrap_add = (sum > {1'b0, QLAST}) ? sum[3:0] - 4'd12 : sum[3:0];
+    end
+  endfunction
+
+  // queue push, words arrive packed from port 0
+  wire [1:0] lc_push_count = {1'b0, lc_word_valid[0]} + {1'b0, lc_word_valid[1]}
+                             + {1'b0, lc_word_valid[2]};
+  wire lc_pop;
+
+  integer j;
+  always @(posedge clk) begin
+    for (j = 0; j < 3; j = j + 1) begin
+      if (lc_word_valid[j]) begin
+        lc_q_granule[wrap_add(lc_q_wr, j[1:0])] <= lc_word_granule[j*GW+:GW];
+        lc_q_index[wrap_add(lc_q_wr, j[1:0])]   <= lc_word_index[j*4+:4];
+        lc_q_data[wrap_add(lc_q_wr, j[1:0])]    <= lc_word_data[j*32+:32];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lc_q_wr    <= 4'd0;
+      lc_q_rd    <= 4'd0;
+      lc_q_level <= 5'd0;
+    end else begin
+      lc_q_wr    <= wrap_add(lc_q_wr, lc_push_count);
+      lc_q_rd    <= wrap_add(lc_q_rd, {1'b0, lc_pop});
+      lc_q_level <= lc_q_level + {3'b000, lc_push_count} - {4'b0000, lc_pop};
+    end
+  end
+
+  // Room for one operation in the apply stage and the next one behind it
+  assign lc_room = (lc_q_level <= QROOM_LEVEL);
+
+  // head word against the entries
+  wire [GW-1:0] lc_h_granule = lc_q_granule[lc_q_rd];
+  wire [3:0] lc_h_index = lc_q_index[lc_q_rd];
+  wire [31:0] lc_h_data = lc_q_data[lc_q_rd];
+  wire lc_h_valid = (lc_q_level != 5'd0);
+
+  reg [NENT-1:0] lc_match;
+  reg [1:0] lc_match_idx;
+  reg [1:0] lc_free_idx;
+  reg [1:0] lc_open_idx;
+  reg [1:0] lc_sealed_idx;
+  integer e;
+  always @(*) begin
+    lc_match_idx  = 2'd0;
+    lc_free_idx   = 2'd0;
+    lc_open_idx   = 2'd0;
+    lc_sealed_idx = 2'd0;
+    for (e = NENT - 1; e >= 0; e = e - 1) begin
+      lc_match[e] = lc_e_valid[e] && !lc_e_sealed[e] && (lc_e_granule[e] == lc_h_granule);
+      if (lc_match[e]) lc_match_idx = e[1:0];
+      if (!lc_e_valid[e]) lc_free_idx = e[1:0];
+      if (lc_e_valid[e] && !lc_e_sealed[e]) lc_open_idx = e[1:0];
+      if (lc_e_valid[e] && lc_e_sealed[e]) lc_sealed_idx = e[1:0];
+    end
+  end
+
+  wire lc_any_match = |lc_match;
+  wire lc_any_free = !(&lc_e_valid);
+  wire lc_any_open = |(lc_e_valid & ~lc_e_sealed);
+  wire lc_any_sealed = |(lc_e_valid & lc_e_sealed);
+  wire [1:0] lc_target = lc_any_match ? lc_match_idx : lc_free_idx;
+  assign lc_pop = lc_h_valid && (lc_any_match || lc_any_free);
+  wire lc_make_room = lc_h_valid && !lc_any_match && !lc_any_free && lc_any_open;
+
+  // entry updates
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lc_e_valid  <= {NENT{1'b0}};
+      lc_e_sealed <= {NENT{1'b0}};
+      lc_b_active <= 1'b0;
+      lc_b_sel    <= 2'd0;
+    end else begin
+      if (lc_pop) begin
+        lc_e_valid[lc_target] <= 1'b1;
+        if (lc_h_index == LINK_WORD) begin
+          lc_e_sealed[lc_target] <= 1'b1;
+        end
+      end
+      if (lc_make_room) begin
+        lc_e_sealed[lc_open_idx] <= 1'b1;
+      end
+      if (lc_flush) begin
+        lc_e_sealed <= lc_e_sealed | lc_e_valid;
+      end
+      if (lc_b_active && lc_burst_done) begin
+        lc_b_active <= 1'b0;
+        lc_e_valid[lc_b_sel] <= 1'b0;
+        lc_e_sealed[lc_b_sel] <= 1'b0;
+      end else if (!lc_b_active && lc_any_sealed) begin
+        lc_b_active <= 1'b1;
+        lc_b_sel    <= lc_sealed_idx;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lc_pop) begin
+      lc_e_granule[lc_target] <= lc_h_granule;
+      if (lc_any_match) begin
+        lc_e_mask[lc_target] <= lc_e_mask[lc_target] | (16'd1 << lc_h_index);
+      end else begin
+        lc_e_mask[lc_target] <= 16'd1 << lc_h_index;
+      end
+      lc_e_data[lc_target][lc_h_index*32+:32] <= lc_h_data;
+    end
+  end
+
+  // burst out of the selected entry
+  wire [15:0] lc_b_mask = lc_e_mask[lc_b_sel];
+  wire [3:0] lc_beat_used = {|lc_b_mask[15:12], |lc_b_mask[11:8], |lc_b_mask[7:4], |lc_b_mask[3:0]};
+  reg [1:0] lc_first;
+  reg [1:0] lc_last;
+  integer b;
+  always @(*) begin
+    lc_first = 2'd0;
+    lc_last  = 2'd0;
+    for (b = 3; b >= 0; b = b - 1) begin
+      if (lc_beat_used[b]) lc_first = b[1:0];
+    end
+    for (b = 0; b < 4; b = b + 1) begin
+      if (lc_beat_used[b]) lc_last = b[1:0];
+    end
+  end
+
+  wire [3:0] lc_beat_mask = lc_b_mask[lc_burst_beat*4+:4];
+
+  assign lc_burst_valid = lc_b_active;
+  assign lc_burst_granule = lc_e_granule[lc_b_sel];
+  assign lc_burst_first = lc_first;
+  assign lc_burst_last = lc_last;
+  assign lc_burst_data = lc_e_data[lc_b_sel][lc_burst_beat*128+:128];
+  assign lc_burst_strb = {
+    {4{lc_beat_mask[3]}}, {4{lc_beat_mask[2]}}, {4{lc_beat_mask[1]}}, {4{lc_beat_mask[0]}}
+  };
+  assign lc_idle = (lc_q_level == 5'd0) && !(|lc_e_valid);
+
+endmodule

@@ -1,0 +1,379 @@
+// List tail cache: 32 lines of per-tile list tails and the apply stage
+//
+// Lines are looked up by tile index with a flop CAM and changed by one
+// operation per clock: an append, a miss (evict the old tile and start the
+// new one's fill) or a flush. An append either extends the open run or closes
+// it into the tail chunk, with a draw-state entry and a new chunk when needed,
+// and sends up to three chunk words to the combine buffer.
+
+module tn_list_tail (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        lt_clear_all,
+    // lookups
+    input  wire [15:0] lt_lookup_tile,
+    output wire        lt_lookup_hit,
+    output wire [ 4:0] lt_lookup_line,
+    input  wire [15:0] lt_probe_tile,
+    output wire        lt_probe_hit,
+    output wire [31:0] lt_line_ready,
+    output wire [31:0] lt_line_present,
+    // victim choice
+    input  wire [31:0] lt_line_busy,
+    output wire        lt_victim_found,
+    output wire [ 4:0] lt_victim_line,
+    // operation into the apply stage
+    input  wire        lt_op_valid,
+    input  wire [ 1:0] lt_op_kind,
+    input  wire [ 4:0] lt_op_line,
+    input  wire [15:0] lt_op_tile,
+    input  wire [23:0] lt_op_rec,
+    input  wire [23:0] lt_op_draw,
+    output wire        lt_apply_busy,
+    // chunk allocation
+    input  wire [23:0] lt_alloc_granule,
+    output wire        lt_alloc,
+    // chunk words
+    output wire [ 2:0] lt_word_valid,
+    output wire [71:0] lt_word_granule,
+    output wire [11:0] lt_word_index,
+    output wire [95:0] lt_word_data,
+    // table-entry write-back
+    output wire        lt_victim_valid,
+    output wire [15:0] lt_victim_tile,
+    output wire [63:0] lt_victim_entry,
+    // write-buffer forwarding
+    output wire [15:0] lt_forward_tile,
+    input  wire        lt_forward_hit,
+    input  wire [63:0] lt_forward_entry,
+    output wire        lt_forward_take,
+    // fills
+    output wire        lt_fill_req_valid,
+    output wire [ 4:0] lt_fill_req_line,
+    output wire [15:0] lt_fill_req_tile,
+    input  wire        lt_fill_valid,
+    input  wire [ 4:0] lt_fill_line,
+    input  wire [63:0] lt_fill_entry,
+    input  wire        lt_fill_error,
+    output wire [ 1:0] lt_fill_done
+);
+
+  // The shared include holds every unit's constants, so most are unused here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "tn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer NLINE = 32;
+  localparam integer GW = TN_GRANULE_W;
+
+  // operations
+  localparam [1:0] OP_APPEND = 2'd0;
+  localparam [1:0] OP_MISS = 2'd1;
+  localparam [1:0] OP_FLUSH = 2'd2;
+
+  // line states
+  localparam [1:0] LS_INVALID = 2'd0;
+  localparam [1:0] LS_FILLING = 2'd1;
+  localparam [1:0] LS_VALID = 2'd2;
+
+  // line fields
+  localparam integer F_LIST = 0;
+  localparam integer F_HEAD = 1;
+  localparam integer F_TAIL = F_HEAD + GW;
+  localparam integer F_COUNT = F_TAIL + GW;
+  localparam integer F_OPEN = F_COUNT + 4;
+  localparam integer F_FIRST = F_OPEN + 1;
+  localparam integer F_LEN = F_FIRST + GW;
+  localparam integer F_KNOWN = F_LEN + 7;
+  localparam integer F_DRAW = F_KNOWN + 1;
+  localparam integer F_DIRTY = F_DRAW + GW;
+  localparam integer LINE_W = F_DIRTY + 1;
+
+  localparam [3:0] CHUNK_LAST = 4'd14;
+  localparam [3:0] LINK_WORD = 4'd15;
+  localparam [6:0] RUN_MAX = 7'd64;
+
+  // tags and states
+  reg     [      15:0] lt_tag          [0:NLINE-1];
+  reg     [       1:0] lt_state        [0:NLINE-1];
+  reg     [ NLINE-1:0] lt_ref;
+  reg     [LINE_W-1:0] lt_line         [0:NLINE-1];
+
+  // apply stage
+  reg                  lt_valid_a;
+  reg     [       1:0] lt_kind_a;
+  reg     [       4:0] lt_line_a;
+  reg     [      15:0] lt_tile_a;
+  reg     [      15:0] lt_old_tile_a;
+  reg                  lt_old_valid_a;
+  reg     [    GW-1:0] lt_rec_a;
+  reg     [    GW-1:0] lt_draw_a;
+
+  // lookups
+  reg     [ NLINE-1:0] lt_lookup_match;
+  reg     [ NLINE-1:0] lt_probe_match;
+  reg     [ NLINE-1:0] lt_ready_vec;
+  reg     [ NLINE-1:0] lt_present_vec;
+  integer              i;
+  always @(*) begin
+    for (i = 0; i < NLINE; i = i + 1) begin
+      lt_present_vec[i]  = (lt_state[i] != LS_INVALID);
+      lt_ready_vec[i]    = (lt_state[i] == LS_VALID);
+      lt_lookup_match[i] = lt_present_vec[i] && (lt_tag[i] == lt_lookup_tile);
+      lt_probe_match[i]  = lt_present_vec[i] && (lt_tag[i] == lt_probe_tile);
+    end
+  end
+
+  reg [4:0] lt_lookup_enc;
+  always @(*) begin
+    lt_lookup_enc = 5'd0;
+    for (i = 0; i < NLINE; i = i + 1) begin
+      if (lt_lookup_match[i]) lt_lookup_enc = lt_lookup_enc | i[4:0];
+    end
+  end
+
+  assign lt_lookup_hit   = |lt_lookup_match;
+  assign lt_lookup_line  = lt_lookup_enc;
+  assign lt_probe_hit    = |lt_probe_match;
+  assign lt_line_ready   = lt_ready_vec;
+  assign lt_line_present = lt_present_vec;
+
+  // Victims prefer empty lines, then lines not touched since the last sweep.
+  // A filling line or one with queued appends is never taken.
+  reg [NLINE-1:0] lt_busy_or_filling;
+  always @(*) begin
+    for (i = 0; i < NLINE; i = i + 1) begin
+      lt_busy_or_filling[i] = lt_line_busy[i] || (lt_state[i] == LS_FILLING);
+    end
+  end
+  wire [NLINE-1:0] lt_evictable = ~lt_busy_or_filling;
+  wire [NLINE-1:0] lt_cand_empty = lt_evictable & ~lt_present_vec;
+  wire [NLINE-1:0] lt_cand_cold = lt_evictable & ~lt_ref;
+  wire [NLINE-1:0] lt_cand = (|lt_cand_empty) ? lt_cand_empty :
+                             (|lt_cand_cold) ? lt_cand_cold : lt_evictable;
+  reg [4:0] lt_victim_enc;
+  always @(*) begin
+    lt_victim_enc = 5'd0;
+    for (i = NLINE - 1; i >= 0; i = i - 1) begin
+      if (lt_cand[i]) lt_victim_enc = i[4:0];
+    end
+  end
+  assign lt_victim_found = |lt_evictable;
+  assign lt_victim_line  = lt_victim_enc;
+
+  // tags, states and reference bits
+  wire lt_op_miss = lt_op_valid && (lt_op_kind == OP_MISS);
+  wire lt_op_flush = lt_op_valid && (lt_op_kind == OP_FLUSH);
+  wire lt_forwarded = lt_valid_a && (lt_kind_a == OP_MISS) && lt_forward_hit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lt_ref <= {NLINE{1'b0}};
+      for (i = 0; i < NLINE; i = i + 1) begin
+        lt_state[i] <= LS_INVALID;
+        lt_tag[i]   <= 16'd0;
+      end
+    end else if (lt_clear_all) begin
+      lt_ref <= {NLINE{1'b0}};
+      for (i = 0; i < NLINE; i = i + 1) begin
+        lt_state[i] <= LS_INVALID;
+      end
+    end else begin
+      if (lt_op_miss) begin
+        lt_tag[lt_op_line]   <= lt_op_tile;
+        lt_state[lt_op_line] <= LS_FILLING;
+      end
+      if (lt_op_flush) begin
+        lt_state[lt_op_line] <= LS_INVALID;
+      end
+      if (lt_forwarded) begin
+        lt_state[lt_line_a] <= LS_VALID;
+      end
+      if (lt_fill_valid) begin
+        lt_state[lt_fill_line] <= LS_VALID;
+      end
+      if (lt_op_miss && !(|lt_cand_empty) && !(|lt_cand_cold)) begin
+        lt_ref <= {NLINE{1'b0}};
+      end else if (lt_op_valid) begin
+        lt_ref[lt_op_line] <= 1'b1;
+      end
+    end
+  end
+
+  // operation register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lt_valid_a <= 1'b0;
+      lt_kind_a  <= OP_APPEND;
+      lt_line_a  <= 5'd0;
+    end else begin
+      lt_valid_a <= lt_op_valid && !lt_clear_all;
+      lt_kind_a  <= lt_op_kind;
+      lt_line_a  <= lt_op_line;
+    end
+  end
+
+  always @(posedge clk) begin
+    lt_tile_a      <= lt_op_tile;
+    lt_old_tile_a  <= lt_tag[lt_op_line];
+    lt_old_valid_a <= (lt_state[lt_op_line] == LS_VALID);
+    lt_rec_a       <= lt_op_rec;
+    lt_draw_a      <= lt_op_draw;
+  end
+
+  assign lt_apply_busy = lt_valid_a;
+
+  // current line
+  wire [LINE_W-1:0] cur = lt_line[lt_line_a];
+  wire cur_list = cur[F_LIST];
+  wire [GW-1:0] cur_head = cur[F_HEAD+:GW];
+  wire [GW-1:0] cur_tail = cur[F_TAIL+:GW];
+  wire [3:0] cur_count = cur[F_COUNT+:4];
+  wire cur_open = cur[F_OPEN];
+  wire [GW-1:0] cur_first = cur[F_FIRST+:GW];
+  wire [6:0] cur_len = cur[F_LEN+:7];
+  wire cur_known = cur[F_KNOWN];
+  wire [GW-1:0] cur_draw = cur[F_DRAW+:GW];
+  wire cur_dirty = cur[F_DIRTY];
+
+  // append decision
+  wire is_append = lt_valid_a && (lt_kind_a == OP_APPEND);
+  wire is_evict = lt_valid_a && (lt_kind_a != OP_APPEND) && lt_old_valid_a && cur_dirty;
+  wire same_state = cur_known && (cur_draw == lt_draw_a);
+  wire [GW-1:0] run_next = cur_first + {{(GW - 7) {1'b0}}, cur_len};
+  wire extend = is_append && cur_open && same_state && (lt_rec_a == run_next)
+                && (cur_len != RUN_MAX);
+
+  // entries to place, run entry first
+  wire run_entry_on = cur_open && (is_evict || is_append && !extend);
+  wire state_entry_on = is_append && !extend && !same_state;
+  wire [31:0] run_entry = {TN_ENT_RUN, cur_len[5:0] - 6'd1, cur_first};
+  wire [31:0] state_entry = {TN_ENT_STATE, 6'd0, lt_draw_a};
+  wire [1:0] n_entries = {1'b0, run_entry_on} + {1'b0, state_entry_on};
+  wire [31:0] entry_0 = run_entry_on ? run_entry : state_entry;
+  wire [31:0] entry_1 = state_entry;
+
+  // chunk placement
+  wire [GW-1:0] new_chunk = lt_alloc_granule;
+  wire [31:0] link_word = {1'b1, 7'd0, new_chunk};
+  wire [4:0] count_sum = {1'b0, cur_count} + {3'd0, n_entries};
+  wire need_head = (n_entries != 2'd0) && !cur_list;
+  wire need_next = (n_entries != 2'd0) && cur_list && (count_sum > 5'd15);
+  wire fit_one = need_next && (cur_count == CHUNK_LAST);
+
+  reg [2:0] word_valid;
+  reg [71:0] word_granule;
+  reg [11:0] word_index;
+  reg [95:0] word_data;
+  reg [GW-1:0] next_head;
+  reg [GW-1:0] next_tail;
+  reg [3:0] next_count;
+  always @(*) begin
+    word_valid = 3'b000;
+    word_granule = {3{cur_tail}};
+    word_index = {4'd0, 4'd0, 4'd0};
+    word_data = {entry_1, entry_1, entry_0};
+    next_head = cur_head;
+    next_tail = cur_tail;
+    next_count = cur_count;
+    if (need_head) begin
+      word_valid = {1'b0, n_entries == 2'd2, 1'b1};
+      word_granule = {3{new_chunk}};
+      word_index = {4'd0, 4'd1, 4'd0};
+      next_head = new_chunk;
+      next_tail = new_chunk;
+      next_count = {2'b00, n_entries};
+    end else if (fit_one) begin
+      word_valid = 3'b111;
+      word_granule = {new_chunk, cur_tail, cur_tail};
+      word_index = {4'd0, LINK_WORD, CHUNK_LAST};
+      word_data = {entry_1, link_word, entry_0};
+      next_tail = new_chunk;
+      next_count = 4'd1;
+    end else if (need_next) begin
+      word_valid = {n_entries == 2'd2, 1'b1, 1'b1};
+      word_granule = {new_chunk, new_chunk, cur_tail};
+      word_index = {4'd1, 4'd0, LINK_WORD};
+      word_data = {entry_1, entry_0, link_word};
+      next_tail = new_chunk;
+      next_count = {2'b00, n_entries};
+    end else if (n_entries != 2'd0) begin
+      word_valid = {1'b0, n_entries == 2'd2, 1'b1};
+      word_index = {4'd0, cur_count + 4'd1, cur_count};
+      next_count = count_sum[3:0];
+    end
+  end
+
+  assign lt_alloc        = need_head || need_next;
+  assign lt_word_valid   = word_valid;
+  assign lt_word_granule = word_granule;
+  assign lt_word_index   = word_index;
+  assign lt_word_data    = word_data;
+
+  // table entry of the evicted tile
+  wire [63:0] evict_entry;
+  assign evict_entry[23:0]  = next_head;
+  assign evict_entry[30:24] = 7'd0;
+  assign evict_entry[31]    = cur_list || need_head;
+  assign evict_entry[55:32] = next_tail;
+  assign evict_entry[59:56] = next_count;
+  assign evict_entry[63:60] = 4'd0;
+
+  assign lt_victim_valid    = is_evict;
+  assign lt_victim_tile     = lt_old_tile_a;
+  assign lt_victim_entry    = evict_entry;
+
+  // fill or forward for a miss
+  wire is_miss = lt_valid_a && (lt_kind_a == OP_MISS);
+  assign lt_forward_tile   = lt_tile_a;
+  assign lt_forward_take   = is_miss && lt_forward_hit;
+  assign lt_fill_req_valid = is_miss && !lt_forward_hit;
+  assign lt_fill_req_line  = lt_line_a;
+  assign lt_fill_req_tile  = lt_tile_a;
+  assign lt_fill_done      = {lt_fill_valid, lt_forward_take};
+
+  // line built from a table entry
+  function automatic [LINE_W-1:0] from_entry;
+    input [63:0] entry;
+    input error;
+    begin
+      from_entry = {LINE_W{1'b0}};
+      from_entry[F_LIST] = entry[TN_LINK_VALID] && !error;
+      from_entry[F_HEAD+:GW] = entry[23:0];
+      from_entry[F_TAIL+:GW] = entry[55:32];
+      from_entry[F_COUNT+:4] = entry[59:56];
+    end
+  endfunction
+
+  // line updates
+  reg [LINE_W-1:0] updated;
+  always @(*) begin
+    updated = cur;
+    updated[F_HEAD+:GW] = next_head;
+    updated[F_TAIL+:GW] = next_tail;
+    updated[F_COUNT+:4] = next_count;
+    updated[F_LIST] = cur_list || need_head;
+    if (extend) begin
+      updated[F_LEN+:7] = cur_len + 7'd1;
+    end else begin
+      updated[F_OPEN] = 1'b1;
+      updated[F_FIRST+:GW] = lt_rec_a;
+      updated[F_LEN+:7] = 7'd1;
+      updated[F_KNOWN] = 1'b1;
+      updated[F_DRAW+:GW] = lt_draw_a;
+    end
+    updated[F_DIRTY] = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (is_append) begin
+      lt_line[lt_line_a] <= updated;
+    end else if (lt_forwarded) begin
+      lt_line[lt_line_a] <= from_entry(lt_forward_entry, 1'b0);
+    end
+    if (lt_fill_valid) begin
+      lt_line[lt_fill_line] <= from_entry(lt_fill_entry, lt_fill_error);
+    end
+  end
+
+endmodule
