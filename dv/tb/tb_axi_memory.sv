@@ -45,12 +45,15 @@ module tb_axi_memory
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   typedef struct packed {
-    logic [3:0]  id;
-    logic [31:0] addr;
-    logic [7:0]  len;
-    logic [7:0]  beat;
-    logic        error;
-    longint      due;
+    logic [3:0]   id;
+    logic [31:0]  addr;
+    logic [7:0]   len;
+    logic [7:0]   beat;
+    logic         error;
+    longint       due;
+    int           serial;
+    // writes: bytes landed per beat; reads: bytes left undefined per beat
+    logic [255:0] bytes;
   } burst_t;
 
   int unsigned seed;
@@ -85,6 +88,27 @@ module tb_axi_memory
   burst_t open_writes[$];  // AW accepted, B not yet accepted
   longint cycle;
   int read_id;  // ID of the presented R beat, -1 when none
+  int next_serial;
+
+  // A byte written while a read of it is outstanding, or read while its write
+  // awaits the response, is undefined to that read, because AXI orders
+  // neither. The model returns random data for such bytes, so a design that
+  // depends on them fails the check.
+  task automatic poison_reads(input logic [27:0] beat_addr, input logic [15:0] strobe);
+    for (int i = 0; i < NID; i++)
+      foreach (read_bursts[i][k]) begin
+        if (beat_addr >= read_bursts[i][k].addr[31:4] &&
+          beat_addr <= read_bursts[i][k].addr[31:4] + 28'(read_bursts[i][k].len))
+          read_bursts[i][k].bytes[16*int'(beat_addr-read_bursts[i][k].addr[31:4])+:16] |= strobe;
+      end
+  endtask
+
+  function automatic logic [127:0] scramble(input logic [127:0] data, input logic [15:0] mask);
+    logic [127:0] noise;
+    noise = {rng.next(), rng.next(), rng.next(), rng.next()};
+    for (int b = 0; b < 16; b++) if (mask[b]) data[8*b+:8] = data[8*b+:8] ^ (noise[8*b+:8] | 8'h01);
+    return data;
+  endfunction
 
   function automatic int outstanding_reads();
     int count;
@@ -174,7 +198,8 @@ module tb_axi_memory
       written.delete();
       idle <= 1'b1;
       read_id = -1;
-      cycle   = 0;
+      next_serial = 0;
+      cycle = 0;
       if (rng != null) rng.reseed({32'hA11E_0000, seed});
     end else begin
       cycle++;
@@ -187,25 +212,28 @@ module tb_axi_memory
             len: m_axi_awlen,
             beat: 8'd0,
             error: burst_error(m_axi_awid, m_axi_awaddr, m_axi_awlen),
-            due: 0
+            due: 0,
+            serial: next_serial,
+            bytes: '0
         };
-        for (int i = 0; i < NID; i++)
-        foreach (read_bursts[i][k])
-        if (overlaps(read_bursts[i][k].addr, read_bursts[i][k].len, m_axi_awaddr, m_axi_awlen))
-          $error("memory model: write to %08x while a read of it is outstanding", m_axi_awaddr);
+        next_serial++;
         write_bursts.push_back(burst);
         open_writes.push_back(burst);
       end
 
-      // Write data lands at once. Reads never overlap an open write, so
-      // the moment the data becomes visible cannot change a result.
+      // Write data lands at once; reads that overlap it see those bytes scrambled
       if (m_axi_wvalid && m_axi_wready) begin
         if (write_bursts.size() == 0) begin
           $error("memory model: write data without an accepted address");
         end else begin
           burst = write_bursts[0];
-          if (!burst.error)
+          if (!burst.error) begin
             write_beat(burst.addr[31:4] + 28'(burst.beat), m_axi_wdata, m_axi_wstrb);
+            poison_reads(burst.addr[31:4] + 28'(burst.beat), m_axi_wstrb);
+            foreach (open_writes[k])
+            if (open_writes[k].serial == burst.serial)
+              open_writes[k].bytes[16*int'(burst.beat)+:16] = m_axi_wstrb;
+          end
           if (m_axi_wlast != (burst.beat == burst.len))
             $error(
                 "memory model: wlast %0d on beat %0d of %0d", m_axi_wlast, burst.beat, burst.len + 1
@@ -252,19 +280,23 @@ module tb_axi_memory
 
       // read address
       if (m_axi_arvalid && m_axi_arready) begin
-        foreach (open_writes[k])
-        if (overlaps(open_writes[k].addr, open_writes[k].len, m_axi_araddr, m_axi_arlen))
-          $error(
-              "memory model: read of %08x while a write to it awaits its response", m_axi_araddr
-          );
         burst = '{
             id: m_axi_arid,
             addr: m_axi_araddr,
             len: m_axi_arlen,
             beat: 8'd0,
             error: burst_error(m_axi_arid, m_axi_araddr, m_axi_arlen),
-            due: draw_due()
+            due: draw_due(),
+            serial: 0,
+            bytes: '0
         };
+        foreach (open_writes[k])
+        for (int b = 0; b <= int'(open_writes[k].len); b++) begin
+          if (open_writes[k].addr[31:4] + 28'(b) >= m_axi_araddr[31:4] &&
+              open_writes[k].addr[31:4] + 28'(b) <= m_axi_araddr[31:4] + 28'(m_axi_arlen))
+            burst.bytes[16*int'(open_writes[k].addr[31:4]+28'(b)-m_axi_araddr[31:4])+:16] |=
+                open_writes[k].bytes[16*b+:16];
+        end
         read_bursts[m_axi_arid].push_back(burst);
       end
 
@@ -298,8 +330,8 @@ module tb_axi_memory
           m_axi_rid <= 4'(pick);
           m_axi_rlast <= (burst.beat == burst.len);
           m_axi_rresp <= burst.error ? RESP_SLVERR : RESP_OKAY;
-          m_axi_rdata <= burst.error ? {rng.next(), rng.next(), rng.next(), rng.next()} : read_beat(
-              burst.addr[31:4] + 28'(burst.beat)
+          m_axi_rdata <= burst.error ? {rng.next(), rng.next(), rng.next(), rng.next()} : scramble(
+              read_beat(burst.addr[31:4] + 28'(burst.beat)), burst.bytes[16*int'(burst.beat)+:16]
           );
         end
       end

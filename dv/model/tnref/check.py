@@ -136,12 +136,16 @@ def _walk_chain(memory, pool, granules, head, tail, used, where, report):
         if granule >= granules:
             report.fail("lists", "%s: chunk granule %d outside the pool" % (where, granule))
             return decoded
-        chunk = memory.read(pool + 64 * granule, 64)
-        if chunk is None:
-            report.fail("lists", "%s: chunk %d not fully written" % (where, granule))
-            return decoded
-        words = [int.from_bytes(chunk[4 * i:4 * i + 4], "little") for i in range(16)]
+        # only the entries in use and a non-tail chunk's link must have been written
         count = used if granule == tail else 15
+        needed = list(range(count)) + ([] if granule == tail else [15])
+        words = [0] * 16
+        for index in needed:
+            word = memory.read_int(pool + 64 * granule + 4 * index, 4)
+            if word is None:
+                report.fail("lists", "%s: chunk %d word %d not written" % (where, granule, index))
+                return decoded
+            words[index] = word
         for word in words[:count]:
             kind = word >> 30
             if kind == 1:
