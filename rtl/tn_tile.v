@@ -1,4 +1,4 @@
-// Tile unit: depth buffer, color ping-pong and writeback
+// Tile unit: depth buffer, color ping-pong, writeback, save and reload
 
 module tn_tile (
     input  wire         clk,
@@ -14,10 +14,7 @@ module tn_tile (
     input  wire [ 31:0] cfg_save_base,
     input  wire [ 31:0] cfg_clear_color,
     input  wire [ 31:0] cfg_clear_depth,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Depth save at frame end is not built yet, so these inputs have no load.
     input  wire         cfg_depth_store,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire         ax_render_start,
     input  wire         rs_zt_valid,
     output wire         tl_zr_ready,
@@ -53,21 +50,14 @@ module tn_tile (
     output wire         tl_tok_ready,
     input  wire [ 19:0] od_tok_tile,
     output wire         tl_ar_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Reload reads are not built yet; read responses are taken and dropped.
     input  wire         ax_tl_ar_ready,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire [ 31:0] tl_ar_addr,
     output wire [  7:0] tl_ar_len,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire         ax_tl_r_valid,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire         tl_r_ready,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [127:0] ax_tl_r_data,
     input  wire [  1:0] ax_tl_r_resp,
     input  wire         ax_tl_r_last,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire         tl_aw_valid,
     input  wire         ax_tl_aw_ready,
     output wire [ 31:0] tl_aw_addr,
@@ -92,19 +82,68 @@ module tn_tile (
   wire         wb_rd_en;
   wire [  6:0] wb_rd_pair;
   wire [255:0] wb_rd_data;
+  wire         tok_allow;
+  wire         wb_busy;
+  wire         wb_idle;
 
-  // no reload traffic
-  assign tl_ar_valid = 1'b0;
-  assign tl_ar_addr  = 32'd0;
-  assign tl_ar_len   = 8'd0;
-  assign tl_r_ready  = tl_b_ready;
+  // writeback bursts on their way to the arbiter
+  wire         wb_aw_valid;
+  wire         wb_aw_ready;
+  wire [ 31:0] wb_aw_addr;
+  wire [  7:0] wb_aw_len;
+  wire         wb_w_valid;
+  wire         wb_w_ready;
+  wire [127:0] wb_w_data;
+  wire [ 15:0] wb_w_strb;
+  wire         wb_w_last;
+
+  // depth handover, save and reload
+  wire         tile_allow;
+  wire         tile_wait;
+  wire [ 19:0] tile_wait_desc;
+  wire         own_valid;
+  wire [ 19:0] own_desc;
+  wire         commit_new;
+  wire [ 19:0] commit_desc;
+  wire         last_save;
+  wire         save_start;
+  wire         save_active;
+  wire [  8:0] save_ptr;
+  wire         sv_valid;
+  wire         sv_ready;
+  wire [127:0] sv_data;
+  wire         fill_busy;
+  wire         rl_z_valid;
+  wire         rl_c_valid;
+  wire         rl_c_cur;
+  wire [  7:0] rl_c_word;
+  wire         rl_err;
 
   tn_tile_depth u_depth (
       .clk            (clk),
       .rst_n          (rst_n),
       .cfg_depth_fmt  (cfg_depth_fmt),
       .cfg_clear_depth(cfg_clear_depth),
+      .cfg_depth_store(cfg_depth_store),
       .ax_render_start(ax_render_start),
+      .tile_allow     (tile_allow),
+      .tile_wait      (tile_wait),
+      .tile_wait_desc (tile_wait_desc),
+      .own_valid      (own_valid),
+      .own_desc       (own_desc),
+      .commit_new     (commit_new),
+      .commit_desc    (commit_desc),
+      .last_save      (last_save),
+      .save_start     (save_start),
+      .save_active    (save_active),
+      .save_ptr       (save_ptr),
+      .sv_valid       (sv_valid),
+      .sv_ready       (sv_ready),
+      .sv_data        (sv_data),
+      .rl_z_valid     (rl_z_valid),
+      .rl_z_data      (ax_tl_r_data),
+      .rl_z_err       (rl_err),
+      .fill_busy      (fill_busy),
       .rs_zt_valid    (rs_zt_valid),
       .tl_zr_ready    (tl_zr_ready),
       .rs_zt_kind     (rs_zt_kind),
@@ -144,6 +183,11 @@ module tn_tile (
       .od_ct_wr_word  (od_ct_wr_word),
       .od_ct_wr_data  (od_ct_wr_data),
       .od_ct_wr_lanes (od_ct_wr_lanes),
+      .rl_c_valid     (rl_c_valid),
+      .rl_c_cur       (rl_c_cur),
+      .rl_c_word      (rl_c_word),
+      .rl_c_data      (ax_tl_r_data),
+      .rl_c_err       (rl_err),
       .wb_rd_en       (wb_rd_en),
       .wb_rd_pair     (wb_rd_pair),
       .wb_rd_data     (wb_rd_data)
@@ -162,24 +206,87 @@ module tn_tile (
       .cfg_save_base (cfg_save_base),
       .od_tok_valid  (od_tok_valid),
       .tl_tok_ready  (tl_tok_ready),
+      .tok_allow     (tok_allow),
       .od_tok_tile   (od_tok_tile),
       .swap          (swap),
       .spare_clear   (spare_clear),
       .wb_rd_en      (wb_rd_en),
       .wb_rd_pair    (wb_rd_pair),
       .wb_rd_data    (wb_rd_data),
-      .tl_aw_valid   (tl_aw_valid),
-      .ax_tl_aw_ready(ax_tl_aw_ready),
-      .tl_aw_addr    (tl_aw_addr),
-      .tl_aw_len     (tl_aw_len),
-      .tl_w_valid    (tl_w_valid),
-      .ax_tl_w_ready (ax_tl_w_ready),
-      .tl_w_data     (tl_w_data),
-      .tl_w_strb     (tl_w_strb),
-      .tl_w_last     (tl_w_last),
-      .ax_tl_b_valid (ax_tl_b_valid),
-      .tl_b_ready    (tl_b_ready),
-      .tl_render_done(tl_render_done)
+      .wb_busy       (wb_busy),
+      .wb_idle       (wb_idle),
+      .wb_aw_valid   (wb_aw_valid),
+      .wb_aw_ready   (wb_aw_ready),
+      .wb_aw_addr    (wb_aw_addr),
+      .wb_aw_len     (wb_aw_len),
+      .wb_w_valid    (wb_w_valid),
+      .wb_w_ready    (wb_w_ready),
+      .wb_w_data     (wb_w_data),
+      .wb_w_strb     (wb_w_strb),
+      .wb_w_last     (wb_w_last)
+  );
+
+  tn_tile_move u_move (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_tiles_x_m1 (cfg_tiles_x_m1),
+      .cfg_save_base  (cfg_save_base),
+      .cfg_depth_store(cfg_depth_store),
+      .ax_render_start(ax_render_start),
+      .tile_allow     (tile_allow),
+      .tile_wait      (tile_wait),
+      .tile_wait_desc (tile_wait_desc),
+      .own_valid      (own_valid),
+      .own_desc       (own_desc),
+      .commit_new     (commit_new),
+      .commit_desc    (commit_desc),
+      .last_save      (last_save),
+      .save_start     (save_start),
+      .save_active    (save_active),
+      .save_ptr       (save_ptr),
+      .sv_valid       (sv_valid),
+      .sv_ready       (sv_ready),
+      .sv_data        (sv_data),
+      .fill_busy      (fill_busy),
+      .rl_z_valid     (rl_z_valid),
+      .rl_c_valid     (rl_c_valid),
+      .rl_c_cur       (rl_c_cur),
+      .rl_c_word      (rl_c_word),
+      .rl_err         (rl_err),
+      .tok_take       (swap),
+      .od_tok_tile    (od_tok_tile),
+      .tok_allow      (tok_allow),
+      .wb_busy        (wb_busy),
+      .wb_idle        (wb_idle),
+      .wb_aw_valid    (wb_aw_valid),
+      .wb_aw_ready    (wb_aw_ready),
+      .wb_aw_addr     (wb_aw_addr),
+      .wb_aw_len      (wb_aw_len),
+      .wb_w_valid     (wb_w_valid),
+      .wb_w_ready     (wb_w_ready),
+      .wb_w_data      (wb_w_data),
+      .wb_w_strb      (wb_w_strb),
+      .wb_w_last      (wb_w_last),
+      .tl_ar_valid    (tl_ar_valid),
+      .ax_tl_ar_ready (ax_tl_ar_ready),
+      .tl_ar_addr     (tl_ar_addr),
+      .tl_ar_len      (tl_ar_len),
+      .ax_tl_r_valid  (ax_tl_r_valid),
+      .tl_r_ready     (tl_r_ready),
+      .ax_tl_r_resp   (ax_tl_r_resp),
+      .ax_tl_r_last   (ax_tl_r_last),
+      .tl_aw_valid    (tl_aw_valid),
+      .ax_tl_aw_ready (ax_tl_aw_ready),
+      .tl_aw_addr     (tl_aw_addr),
+      .tl_aw_len      (tl_aw_len),
+      .tl_w_valid     (tl_w_valid),
+      .ax_tl_w_ready  (ax_tl_w_ready),
+      .tl_w_data      (tl_w_data),
+      .tl_w_strb      (tl_w_strb),
+      .tl_w_last      (tl_w_last),
+      .ax_tl_b_valid  (ax_tl_b_valid),
+      .tl_b_ready     (tl_b_ready),
+      .tl_render_done (tl_render_done)
   );
 
 endmodule

@@ -3,7 +3,9 @@
 // Release reads and writes the current buffer while writeback reads the
 // spare one, two words per clock from its two banks. Every word has a clear
 // bit, and a cleared word reads as the clear color. A write to a cleared word
-// fills its disabled lanes with the clear color.
+// fills its disabled lanes with the clear color. Reload data is written whole
+// into the spare buffer, or into the current one before the first tile of a
+// render starts.
 
 module tn_tile_color (
     input  wire         clk,
@@ -20,6 +22,11 @@ module tn_tile_color (
     input  wire [  7:0] od_ct_wr_word,
     input  wire [127:0] od_ct_wr_data,
     input  wire [  3:0] od_ct_wr_lanes,
+    input  wire         rl_c_valid,
+    input  wire         rl_c_cur,
+    input  wire [  7:0] rl_c_word,
+    input  wire [127:0] rl_c_data,
+    input  wire         rl_c_err,
     input  wire         wb_rd_en,
     input  wire [  6:0] wb_rd_pair,
     output wire [255:0] wb_rd_data
@@ -43,7 +50,10 @@ module tn_tile_color (
     end
   end
 
-  // clear bits
+  // reload target
+  wire rl_buffer = rl_c_cur ? cur_q : ~cur_q;
+
+  // clear bits, kept set by an errored reload beat
   reg [NWORD-1:0] clear_q[0:1];
   wire [TN_WORD_W-1:0] clear_word = {4{cfg_clear_color}};
   wire wr_cleared = clear_q[cur_q][od_ct_wr_word];
@@ -56,8 +66,13 @@ module tn_tile_color (
           clear_q[buffer] <= {NWORD{1'b1}};
         end else if (ax_render_start || (spare_clear && (cur_q != buffer))) begin
           clear_q[buffer] <= {NWORD{1'b1}};
-        end else if (od_ct_wr_valid && (cur_q == buffer)) begin
-          clear_q[buffer][od_ct_wr_word] <= 1'b0;
+        end else begin
+          if (od_ct_wr_valid && (cur_q == buffer)) begin
+            clear_q[buffer][od_ct_wr_word] <= 1'b0;
+          end
+          if (rl_c_valid && (rl_buffer == buffer)) begin
+            clear_q[buffer][rl_c_word] <= rl_c_err;
+          end
         end
       end
     end
@@ -81,16 +96,17 @@ module tn_tile_color (
     for (buffer = 0; buffer < 2; buffer = buffer + 1) begin : g_buffer
       for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
         wire is_cur = (cur_q == buffer);
+        wire reload = rl_c_valid && (rl_buffer == buffer) && (rl_c_word[0] == bank);
         tn_ram_1r1w #(
             .DEPTH (NWORD / 2),
             .WIDTH (TN_WORD_W),
             .ADDR_W(BANK_AW)
         ) u_ram (
             .clk    (clk),
-            .wr_en  (od_ct_wr_valid && is_cur && (od_ct_wr_word[0] == bank)),
-            .wr_addr(od_ct_wr_word[TN_WADDR_W-1:1]),
-            .wr_data(wr_data),
-            .wr_mask(wr_mask),
+            .wr_en  (reload || (od_ct_wr_valid && is_cur && (od_ct_wr_word[0] == bank))),
+            .wr_addr(reload ? rl_c_word[TN_WADDR_W-1:1] : od_ct_wr_word[TN_WADDR_W-1:1]),
+            .wr_data(reload ? rl_c_data : wr_data),
+            .wr_mask(reload ? {TN_WORD_W{1'b1}} : wr_mask),
             .rd_en  (is_cur ? (od_ct_rd_valid && (od_ct_rd_word[0] == bank)) : wb_rd_en),
             .rd_addr(is_cur ? od_ct_rd_word[TN_WADDR_W-1:1] : wb_rd_pair),
             .rd_data(ram_data[2*buffer+bank])

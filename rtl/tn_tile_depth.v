@@ -1,45 +1,60 @@
-// Depth buffer with its read-modify-write pipeline
+// Depth buffer with its read-modify-write pipeline and tile handover
 //
 // Requests from release (od_zt) and the rasterizer (rs_zt) are merged with
-// release first and run through read, select, test and write stages. The
-// test stage takes its old word from the RAM, the clear value, or a write
-// still in flight, so any request sees every older request's update. A
-// request to the same word as the one just ahead of it waits one clock, which
-// keeps the test logic out of the forwarding loop.
+// release first and run through read, select, test and write stages, with
+// forwarding so any request sees every older request's update. When depth
+// ownership passes to a new tile, the old words are read out for a save in
+// word order and the new tile's words are cleared or filled from reload data,
+// also in word order. A save pointer and a fill pointer per bank mark which
+// words are still pending, and only a test of a pending word waits.
 
 module tn_tile_depth (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        cfg_depth_fmt,
-    input  wire [31:0] cfg_clear_depth,
-    input  wire        ax_render_start,
-    input  wire        rs_zt_valid,
-    output wire        tl_zr_ready,
-    input  wire        rs_zt_kind,
-    input  wire [ 7:0] rs_zt_word,
-    input  wire [ 3:0] rs_zt_mask,
-    input  wire [95:0] rs_zt_depth,
-    input  wire [85:0] rs_zt_zs,
-    input  wire        rs_zt_facing,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the tile position names the owner; the descriptor flags are not needed.
-    input  wire [19:0] rs_zt_tile,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output wire        tl_zr_valid,
-    output wire [ 3:0] tl_zr_pass,
-    input  wire        od_zt_valid,
-    output wire        tl_zo_ready,
-    input  wire        od_zt_kind,
-    input  wire [ 7:0] od_zt_word,
-    input  wire [ 3:0] od_zt_mask,
-    input  wire [95:0] od_zt_depth,
-    input  wire [85:0] od_zt_zs,
-    input  wire        od_zt_facing,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [19:0] od_zt_tile,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output wire        tl_zo_valid,
-    output wire [ 3:0] tl_zo_pass
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         cfg_depth_fmt,
+    input  wire [ 31:0] cfg_clear_depth,
+    input  wire         cfg_depth_store,
+    input  wire         ax_render_start,
+    input  wire         tile_allow,
+    output wire         tile_wait,
+    output wire [ 19:0] tile_wait_desc,
+    output wire         own_valid,
+    output wire [ 19:0] own_desc,
+    output wire         commit_new,
+    output wire [ 19:0] commit_desc,
+    input  wire         last_save,
+    output wire         save_start,
+    output wire         save_active,
+    output wire [  8:0] save_ptr,
+    output wire         sv_valid,
+    input  wire         sv_ready,
+    output wire [127:0] sv_data,
+    input  wire         rl_z_valid,
+    input  wire [127:0] rl_z_data,
+    input  wire         rl_z_err,
+    output wire         fill_busy,
+    input  wire         rs_zt_valid,
+    output wire         tl_zr_ready,
+    input  wire         rs_zt_kind,
+    input  wire [  7:0] rs_zt_word,
+    input  wire [  3:0] rs_zt_mask,
+    input  wire [ 95:0] rs_zt_depth,
+    input  wire [ 85:0] rs_zt_zs,
+    input  wire         rs_zt_facing,
+    input  wire [ 19:0] rs_zt_tile,
+    output wire         tl_zr_valid,
+    output wire [  3:0] tl_zr_pass,
+    input  wire         od_zt_valid,
+    output wire         tl_zo_ready,
+    input  wire         od_zt_kind,
+    input  wire [  7:0] od_zt_word,
+    input  wire [  3:0] od_zt_mask,
+    input  wire [ 95:0] od_zt_depth,
+    input  wire [ 85:0] od_zt_zs,
+    input  wire         od_zt_facing,
+    input  wire [ 19:0] od_zt_tile,
+    output wire         tl_zo_valid,
+    output wire [  3:0] tl_zo_pass
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -47,13 +62,16 @@ module tn_tile_depth (
   `include "tn_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // request kinds and compact draw-state fields
-  localparam [0:0] ZT_TEST = 1'b0;
-  localparam [0:0] ZT_TILE = 1'b1;
+  // request layout and compact draw-state fields
   localparam integer NWORD = 256;
   localparam integer BANK_AW = TN_WADDR_W - 1;
+  localparam integer BANK_WORDS = NWORD / 2;
   localparam integer CTL_W = 6;  // depth enable, write, function, stencil enable
   localparam integer REQ_W = TN_WADDR_W + 4 + 4 * TN_Z_W + CTL_W + TN_DS_FACE_W;
+  localparam integer SAVE_FIFO = 4;
+  localparam integer LAND_DEPTH = 4;
+  localparam integer LAND_STOP = 2;
+  localparam integer LAND_W = TN_WORD_W + 1;
 
   // zs slice offsets
   localparam integer ZS_DEPTH_EN = TN_DS_DEPTH_EN - TN_ZS_LSB;
@@ -77,24 +95,24 @@ module tn_tile_depth (
   reg zt_valid_s1;
   reg zt_order_s1;
   reg zt_kind_s1;
-  reg [TN_TILE_XY_W*2-1:0] zt_tile_s1;
+  reg [TN_TD_W-1:0] zt_tile_s1;
   reg [REQ_W-1:0] zt_req_s1;
   reg zt_valid_s2;
   reg zt_order_s2;
   reg zt_kind_s2;
-  reg [TN_TILE_XY_W*2-1:0] zt_tile_s2;
+  reg [TN_TD_W-1:0] zt_tile_s2;
   reg [REQ_W-1:0] zt_req_s2;
   reg zt_clear_s2;
   reg zt_valid_s3;
   reg zt_order_s3;
   reg zt_kind_s3;
-  reg [TN_TILE_XY_W*2-1:0] zt_tile_s3;
+  reg [TN_TD_W-1:0] zt_tile_s3;
   reg [REQ_W-1:0] zt_req_s3;
   reg [TN_WORD_W-1:0] zt_old_s3;
   reg zt_valid_s4;
   reg zt_order_s4;
   reg zt_kind_s4;
-  reg [TN_TILE_XY_W*2-1:0] zt_tile_s4;
+  reg [TN_TD_W-1:0] zt_tile_s4;
   reg [TN_WADDR_W-1:0] zt_word_s4;
   reg [TN_WORD_W-1:0] zt_new_s4;
   reg [3:0] zt_pass_s4;
@@ -102,24 +120,82 @@ module tn_tile_depth (
   reg [TN_WADDR_W-1:0] zt_word_s5;
   reg [TN_WORD_W-1:0] zt_new_s5;
 
+  // ownership, save and fill state
+  reg own_valid_q;
+  reg [TN_TD_W-1:0] own_desc_q;
+  reg save_active_q;
+  reg [TN_WADDR_W:0] save_ptr_q;
+  reg fill_active_q;
+  reg [BANK_AW:0] fill_count_q[0:1];
+  reg [2:0] land_count_q[0:1];
+
   // request fields at stage 1
   wire [TN_WADDR_W-1:0] word_s1 = zt_req_s1[REQ_W-1-:TN_WADDR_W];
 
   // same word as the request just ahead: hold it one clock
   wire [TN_WADDR_W-1:0] word_s2 = zt_req_s2[REQ_W-1-:TN_WADDR_W];
-  wire hazard_s1 = zt_valid_s1 && zt_valid_s2 && (zt_kind_s1 == ZT_TEST) &&
-      (zt_kind_s2 == ZT_TEST) && (word_s1 == word_s2);
+  wire hazard_s1 = zt_valid_s1 && zt_valid_s2 && (zt_kind_s1 == TN_ZT_TEST) &&
+      (zt_kind_s2 == TN_ZT_TEST) && (word_s1 == word_s2);
   wire hold_s1 = hazard_s1;
 
   // a tile handover drains the pipeline before anything follows it
-  wire tile_busy = (zt_valid_s1 && zt_kind_s1 == ZT_TILE) ||
-      (zt_valid_s2 && zt_kind_s2 == ZT_TILE) || (zt_valid_s3 && zt_kind_s3 == ZT_TILE);
+  wire tile_busy = (zt_valid_s1 && zt_kind_s1 == TN_ZT_TILE) ||
+      (zt_valid_s2 && zt_kind_s2 == TN_ZT_TILE) || (zt_valid_s3 && zt_kind_s3 == TN_ZT_TILE);
+  wire tile_commit = zt_valid_s4 && (zt_kind_s4 == TN_ZT_TILE);
+  wire tile_new = !own_valid_q || (own_desc_q[TN_TD_TX+:16] != zt_tile_s4[TN_TD_TX+:16]);
+  wire commit_save = own_valid_q && (own_desc_q[TN_TD_SAVE] || cfg_depth_store);
+  wire commit_go = tile_commit && tile_new;
 
-  // arbitration, release first
-  wire accept_open = run_q && !hold_s1 && !tile_busy;
-  assign tl_zo_ready = accept_open;
-  assign tl_zr_ready = accept_open && !od_zt_valid;
-  wire take_order = od_zt_valid && accept_open;
+  // Tests accepted in the clock of a handover would miss the new pending
+  // state, so they wait one clock whenever the handover leaves words pending.
+  wire commit_block = commit_go && (commit_save || zt_tile_s4[TN_TD_RELOAD]);
+
+  // reload landing queues are nearly full: let the pipeline drain
+  wire land_stop = (land_count_q[0] >= LAND_STOP[2:0]) || (land_count_q[1] >= LAND_STOP[2:0]);
+
+  // pending words
+  function pending;
+    input [TN_WADDR_W-1:0] word;
+    input save_on;
+    input [TN_WADDR_W:0] save_at;
+    input fill_on;
+    input [BANK_AW:0] fill_even;
+    input [BANK_AW:0] fill_odd;
+    begin
+      pending = (save_on && ({1'b0, word} >= save_at)) ||
+          (fill_on && ({1'b0, word[TN_WADDR_W-1:1]} >= (word[0] ? fill_odd : fill_even)));
+    end
+  endfunction
+
+  wire order_pending = pending(
+      od_zt_word, save_active_q, save_ptr_q, fill_active_q, fill_count_q[0], fill_count_q[1]
+  );
+  wire rast_pending = pending(
+      rs_zt_word, save_active_q, save_ptr_q, fill_active_q, fill_count_q[0], fill_count_q[1]
+  );
+
+  // handover requests: a new tile needs the engines free, a repeat passes
+  wire engines_free = !save_active_q && !fill_active_q && (land_count_q[0] == 3'd0) &&
+      (land_count_q[1] == 3'd0);
+  wire order_new = !own_valid_q || (own_desc_q[TN_TD_TX+:16] != od_zt_tile[TN_TD_TX+:16]);
+  wire rast_new = !own_valid_q || (own_desc_q[TN_TD_TX+:16] != rs_zt_tile[TN_TD_TX+:16]);
+  wire tile_gate_open = !tile_commit && (!order_new || (tile_allow && engines_free));
+  wire rast_tile_gate = !tile_commit && (!rast_new || (tile_allow && engines_free));
+
+  // A waiting rasterizer handover goes ahead of release, because every
+  // release test behind it belongs to the new tile.
+  wire rast_tile_wait = rs_zt_valid && (rs_zt_kind == TN_ZT_TILE);
+  wire order_tile_wait = od_zt_valid && (od_zt_kind == TN_ZT_TILE);
+  assign tile_wait = rast_tile_wait || order_tile_wait;
+  assign tile_wait_desc = rast_tile_wait ? rs_zt_tile : od_zt_tile;
+
+  // arbitration
+  wire accept_open = run_q && !hold_s1 && !tile_busy && !land_stop;
+  wire order_ok = (od_zt_kind == TN_ZT_TEST) ? (!order_pending && !commit_block) : tile_gate_open;
+  wire rast_ok = (rs_zt_kind == TN_ZT_TEST) ? (!rast_pending && !commit_block) : rast_tile_gate;
+  assign tl_zo_ready = accept_open && !rast_tile_wait && order_ok;
+  wire take_order = od_zt_valid && tl_zo_ready;
+  assign tl_zr_ready = accept_open && !take_order && rast_ok;
   wire take_rast = rs_zt_valid && tl_zr_ready;
 
   // compact request
@@ -150,37 +226,159 @@ module tn_tile_depth (
       rs_zt_word, rs_zt_mask, rs_zt_depth, rs_zt_zs, rs_zt_facing
   );
 
-  // fast-clear bits
-  reg [NWORD-1:0] zt_clear_q;
-  wire tile_commit = zt_valid_s4 && (zt_kind_s4 == ZT_TILE);
-
-  // ownership: a handover for the tile that already owns the buffer is dropped
-  reg own_valid_q;
-  reg [TN_TILE_XY_W*2-1:0] own_tile_q;
-  wire tile_new = !own_valid_q || (own_tile_q != zt_tile_s4);
-  wire clear_all = ax_render_start || (tile_commit && tile_new);
-
+  // ownership
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       own_valid_q <= 1'b0;
-      own_tile_q  <= {TN_TILE_XY_W * 2{1'b0}};
+      own_desc_q  <= {TN_TD_W{1'b0}};
     end else if (ax_render_start) begin
       own_valid_q <= 1'b0;
-    end else if (tile_commit) begin
+    end else if (commit_go) begin
       own_valid_q <= 1'b1;
-      own_tile_q  <= zt_tile_s4;
+      own_desc_q  <= zt_tile_s4;
     end
   end
 
+  assign own_valid   = own_valid_q;
+  assign own_desc    = own_desc_q;
+  assign commit_new  = commit_go;
+  assign commit_desc = zt_tile_s4;
+
+  // save reads: one word per clock on the bank the pipeline leaves free
+  wire rd_en_s1 = zt_valid_s1 && (zt_kind_s1 == TN_ZT_TEST);
+  wire rd_bank_s1 = word_s1[0];
+  reg [2:0] sv_count_q;
+  reg sv_rd_s1;
+  reg sv_bank_s1;
+  reg sv_clear_s1;
+  wire [TN_WADDR_W-1:0] sv_word = save_ptr_q[TN_WADDR_W-1:0];
+  wire sv_room = ({1'b0, sv_count_q} + {3'd0, sv_rd_s1}) < SAVE_FIFO[3:0];
+  wire sv_rd = save_active_q && !save_ptr_q[TN_WADDR_W] && sv_room &&
+      !(rd_en_s1 && (rd_bank_s1 == sv_word[0]));
+  wire sv_take = sv_valid && sv_ready;
+  wire save_go = (commit_go && commit_save) || last_save;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      save_active_q <= 1'b0;
+      save_ptr_q    <= {(TN_WADDR_W + 1) {1'b0}};
+      sv_rd_s1      <= 1'b0;
+    end else begin
+      sv_rd_s1 <= sv_rd;
+      if (save_go) begin
+        save_active_q <= 1'b1;
+        save_ptr_q    <= {(TN_WADDR_W + 1) {1'b0}};
+      end else begin
+        if (sv_rd) begin
+          save_ptr_q <= save_ptr_q + 1'b1;
+        end
+        if (save_ptr_q[TN_WADDR_W] && !sv_rd_s1 && (sv_count_q == 3'd0)) begin
+          save_active_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign save_start  = save_go;
+  assign save_active = save_active_q;
+  assign save_ptr    = save_ptr_q;
+
+  // fast-clear bits
+  reg [NWORD-1:0] zt_clear_q;
+  reg [LAND_W-1:0] land_q[0:1][0:LAND_DEPTH-1];
+  reg [1:0] land_rd_q[0:1];
+  reg [1:0] land_wr_q[0:1];
+  wire [1:0] land_write;
+  wire [LAND_W-1:0] land_head[0:1];
+  wire s4_write = zt_valid_s4 && (zt_kind_s4 == TN_ZT_TEST);
+
+  // A handover with a save keeps the old clear bits, and each save read
+  // then turns its word over to the new tile.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       zt_clear_q <= {NWORD{1'b1}};
-    end else if (clear_all) begin
+    end else if (ax_render_start || (commit_go && !commit_save)) begin
       zt_clear_q <= {NWORD{1'b1}};
-    end else if (zt_valid_s4 && zt_kind_s4 == ZT_TEST) begin
-      zt_clear_q[zt_word_s4] <= 1'b0;
+    end else begin
+      if (s4_write) begin
+        zt_clear_q[zt_word_s4] <= 1'b0;
+      end
+      if (sv_rd) begin
+        zt_clear_q[sv_word] <= 1'b1;
+      end
+      if (land_write[0]) begin
+        zt_clear_q[{fill_count_q[0][BANK_AW-1:0], 1'b0}] <= land_head[0][TN_WORD_W];
+      end
+      if (land_write[1]) begin
+        zt_clear_q[{fill_count_q[1][BANK_AW-1:0], 1'b1}] <= land_head[1][TN_WORD_W];
+      end
     end
   end
+
+  // reload landing, one queue per bank; beats arrive in word order
+  reg [TN_WADDR_W-1:0] land_word_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      land_word_q <= {TN_WADDR_W{1'b0}};
+    end else if (commit_go) begin
+      land_word_q <= {TN_WADDR_W{1'b0}};
+    end else if (rl_z_valid) begin
+      land_word_q <= land_word_q + 1'b1;
+    end
+  end
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_land
+      wire push = rl_z_valid && (land_word_q[0] == bank);
+      assign land_head[bank] = land_q[bank][land_rd_q[bank]];
+      assign land_write[bank] = (land_count_q[bank] != 3'd0) &&
+          !(s4_write && (zt_word_s4[0] == bank));
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          land_count_q[bank] <= 3'd0;
+          land_rd_q[bank]    <= 2'd0;
+          land_wr_q[bank]    <= 2'd0;
+          fill_count_q[bank] <= {(BANK_AW + 1) {1'b0}};
+        end else begin
+          land_count_q[bank] <= land_count_q[bank] + {2'd0, push} - {2'd0, land_write[bank]};
+          if (push) begin
+            land_wr_q[bank] <= land_wr_q[bank] + 2'd1;
+          end
+          if (land_write[bank]) begin
+            land_rd_q[bank] <= land_rd_q[bank] + 2'd1;
+          end
+          if (commit_go) begin
+            fill_count_q[bank] <= {(BANK_AW + 1) {1'b0}};
+          end else if (land_write[bank]) begin
+            fill_count_q[bank] <= fill_count_q[bank] + 1'b1;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (push) begin
+          land_q[bank][land_wr_q[bank]] <= {rl_z_err, rl_z_data};
+        end
+      end
+    end
+  endgenerate
+
+  wire fill_done = fill_count_q[0][BANK_AW] && fill_count_q[1][BANK_AW];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_active_q <= 1'b0;
+    end else if (commit_go) begin
+      fill_active_q <= zt_tile_s4[TN_TD_RELOAD];
+    end else if (fill_done) begin
+      fill_active_q <= 1'b0;
+    end
+  end
+
+  assign fill_busy = fill_active_q;
 
   // stage 1: request register and RAM read
   always @(posedge clk or negedge rst_n) begin
@@ -195,35 +393,71 @@ module tn_tile_depth (
     if (!hold_s1 && (take_order || take_rast)) begin
       zt_order_s1 <= take_order;
       zt_kind_s1  <= take_order ? od_zt_kind : rs_zt_kind;
-      zt_tile_s1  <= take_order ? od_zt_tile[TN_TD_TX+:16] : rs_zt_tile[TN_TD_TX+:16];
+      zt_tile_s1  <= take_order ? od_zt_tile : rs_zt_tile;
       zt_req_s1   <= take_order ? order_req : rast_req;
     end
   end
 
-  wire                 rd_bank_s1 = word_s1[0];
-  wire                 rd_en_s1 = zt_valid_s1 && (zt_kind_s1 == ZT_TEST);
-  wire [TN_WORD_W-1:0] bank_data                                         [0:1];
+  wire [TN_WORD_W-1:0] bank_data  [0:1];
   reg                  rd_bank_s2;
 
-  genvar bank;
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+      wire pipe_write = s4_write && (zt_word_s4[0] == bank);
+      wire pipe_read = rd_en_s1 && (rd_bank_s1 == bank);
       tn_ram_1r1w #(
-          .DEPTH (NWORD / 2),
+          .DEPTH (BANK_WORDS),
           .WIDTH (TN_WORD_W),
           .ADDR_W(BANK_AW)
       ) u_ram (
           .clk    (clk),
-          .wr_en  (zt_valid_s4 && (zt_kind_s4 == ZT_TEST) && (zt_word_s4[0] == bank)),
-          .wr_addr(zt_word_s4[TN_WADDR_W-1:1]),
-          .wr_data(zt_new_s4),
+          .wr_en  (pipe_write || land_write[bank]),
+          .wr_addr(pipe_write ? zt_word_s4[TN_WADDR_W-1:1] : fill_count_q[bank][BANK_AW-1:0]),
+          .wr_data(pipe_write ? zt_new_s4 : land_head[bank][TN_WORD_W-1:0]),
           .wr_mask({TN_WORD_W{1'b1}}),
-          .rd_en  (rd_en_s1 && (rd_bank_s1 == bank)),
-          .rd_addr(word_s1[TN_WADDR_W-1:1]),
+          .rd_en  (pipe_read || (sv_rd && (sv_word[0] == bank))),
+          .rd_addr(pipe_read ? word_s1[TN_WADDR_W-1:1] : sv_word[TN_WADDR_W-1:1]),
           .rd_data(bank_data[bank])
       );
     end
   endgenerate
+
+  // save data queue
+  wire [31:0] clear_lane = (cfg_depth_fmt == TN_ZFMT_D16) ?
+      {16'd0, cfg_clear_depth[23:8]} : cfg_clear_depth;
+  wire [TN_WORD_W-1:0] clear_word = {4{clear_lane}};
+  reg [TN_WORD_W-1:0] sv_q[0:SAVE_FIFO-1];
+  reg [1:0] sv_wr_q;
+  reg [1:0] sv_rd_q;
+
+  always @(posedge clk) begin
+    if (sv_rd) begin
+      sv_bank_s1  <= sv_word[0];
+      sv_clear_s1 <= zt_clear_q[sv_word];
+    end
+    if (sv_rd_s1) begin
+      sv_q[sv_wr_q] <= sv_clear_s1 ? clear_word : bank_data[sv_bank_s1];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sv_count_q <= 3'd0;
+      sv_wr_q    <= 2'd0;
+      sv_rd_q    <= 2'd0;
+    end else begin
+      sv_count_q <= sv_count_q + {2'd0, sv_rd_s1} - {2'd0, sv_take};
+      if (sv_rd_s1) begin
+        sv_wr_q <= sv_wr_q + 2'd1;
+      end
+      if (sv_take) begin
+        sv_rd_q <= sv_rd_q + 2'd1;
+      end
+    end
+  end
+
+  assign sv_valid = (sv_count_q != 3'd0);
+  assign sv_data  = sv_q[sv_rd_q];
 
   // stage 2: old word from RAM, clear value or a write in flight
   always @(posedge clk or negedge rst_n) begin
@@ -245,10 +479,7 @@ module tn_tile_depth (
     end
   end
 
-  wire [31:0] clear_lane = (cfg_depth_fmt == TN_ZFMT_D16) ?
-      {16'd0, cfg_clear_depth[23:8]} : cfg_clear_depth;
-  wire [TN_WORD_W-1:0] clear_word = {4{clear_lane}};
-  wire hit_s4 = zt_valid_s4 && (zt_kind_s4 == ZT_TEST) && (zt_word_s4 == word_s2);
+  wire hit_s4 = s4_write && (zt_word_s4 == word_s2);
   wire hit_s5 = zt_wr_s5 && (zt_word_s5 == word_s2);
   wire [TN_WORD_W-1:0] old_word_s2 = hit_s4 ? zt_new_s4 :
       hit_s5 ? zt_new_s5 : zt_clear_s2 ? clear_word : bank_data[rd_bank_s2];
@@ -306,7 +537,7 @@ module tn_tile_depth (
       zt_wr_s5    <= 1'b0;
     end else begin
       zt_valid_s4 <= zt_valid_s3;
-      zt_wr_s5    <= zt_valid_s4 && (zt_kind_s4 == ZT_TEST);
+      zt_wr_s5    <= s4_write;
     end
   end
 
@@ -325,8 +556,8 @@ module tn_tile_depth (
     end
   end
 
-  assign tl_zo_valid = zt_valid_s4 && (zt_kind_s4 == ZT_TEST) && zt_order_s4;
-  assign tl_zr_valid = zt_valid_s4 && (zt_kind_s4 == ZT_TEST) && !zt_order_s4;
+  assign tl_zo_valid = s4_write && zt_order_s4;
+  assign tl_zr_valid = s4_write && !zt_order_s4;
   assign tl_zo_pass  = zt_pass_s4;
   assign tl_zr_pass  = zt_pass_s4;
 

@@ -5,7 +5,9 @@
 // issues one burst per row, split at 4 KiB, while the reader streams word
 // pairs out of the spare buffer, gathers each row into beats, resolves 4x
 // samples and packs RGB565. Beats wait in a small FIFO and each burst length
-// is queued at its address handshake, which sets wlast on the data side.
+// is queued at its address handshake, which sets wlast on the data side. The
+// token waits for tok_allow, which says the spare buffer is ready for the
+// next tile.
 
 module tn_tile_wb (
     input  wire         clk,
@@ -20,24 +22,24 @@ module tn_tile_wb (
     input  wire [ 31:0] cfg_save_base,
     input  wire         od_tok_valid,
     output wire         tl_tok_ready,
+    input  wire         tok_allow,
     input  wire [ 19:0] od_tok_tile,
     output wire         swap,
     output wire         spare_clear,
     output wire         wb_rd_en,
     output wire [  6:0] wb_rd_pair,
     input  wire [255:0] wb_rd_data,
-    output wire         tl_aw_valid,
-    input  wire         ax_tl_aw_ready,
-    output wire [ 31:0] tl_aw_addr,
-    output wire [  7:0] tl_aw_len,
-    output wire         tl_w_valid,
-    input  wire         ax_tl_w_ready,
-    output wire [127:0] tl_w_data,
-    output wire [ 15:0] tl_w_strb,
-    output wire         tl_w_last,
-    input  wire         ax_tl_b_valid,
-    output wire         tl_b_ready,
-    output wire         tl_render_done
+    output wire         wb_busy,
+    output wire         wb_idle,
+    output wire         wb_aw_valid,
+    input  wire         wb_aw_ready,
+    output wire [ 31:0] wb_aw_addr,
+    output wire [  7:0] wb_aw_len,
+    output wire         wb_w_valid,
+    input  wire         wb_w_ready,
+    output wire [127:0] wb_w_data,
+    output wire [ 15:0] wb_w_strb,
+    output wire         wb_w_last
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -49,7 +51,6 @@ module tn_tile_wb (
   localparam integer FIFO_AW = 2;
   localparam integer BEAT_W = TN_AXI_DATA_W + TN_AXI_STRB_W;
   localparam integer BLEN_DEPTH = 4;
-  localparam integer OUTST_W = 10;
   localparam integer SAVE_TILE_SHIFT = 13;  // 8 KiB of save area per tile
   localparam integer RAW_ROWS = 16;
   localparam integer RAW_ROW_BYTES = 256;
@@ -78,7 +79,7 @@ module tn_tile_wb (
   wire       job_active = rd_active_q || (ag_state_q != AG_IDLE) || rd_valid_s1 || rd_valid_s2;
   wire       tok_take = od_tok_valid && tl_tok_ready;
 
-  assign tl_tok_ready = run_q && !job_active;
+  assign tl_tok_ready = run_q && !job_active && tok_allow;
   assign swap = tok_take;
 
   // job parameters
@@ -140,11 +141,11 @@ module tn_tile_wb (
   reg [2:0] blen_count_q;
   wire blen_full = (blen_count_q == BLEN_DEPTH[2:0]);
   wire ag_emit = (ag_state_q == AG_FIRST) || (ag_state_q == AG_SECOND);
-  assign tl_aw_valid = ag_emit && !blen_full;
-  assign tl_aw_addr  = (ag_state_q == AG_SECOND) ? next_4k : ag_addr_q;
+  assign wb_aw_valid = ag_emit && !blen_full;
+  assign wb_aw_addr  = (ag_state_q == AG_SECOND) ? next_4k : ag_addr_q;
   wire [4:0] aw_beats = (ag_state_q == AG_SECOND) ? second_len : first_len;
-  assign tl_aw_len = {3'd0, aw_beats - 5'd1};
-  wire aw_take = tl_aw_valid && ax_tl_aw_ready;
+  assign wb_aw_len = {3'd0, aw_beats - 5'd1};
+  wire aw_take = wb_aw_valid && wb_aw_ready;
   wire row_end = aw_take && ((ag_state_q == AG_SECOND) || !ag_split);
   wire rows_none = (job_rows_q == 6'd0) || (job_nbeats_q == 5'd0);
 
@@ -207,7 +208,7 @@ module tn_tile_wb (
   reg  [1:0] blen_wr_q;
   reg  [1:0] blen_rd_q;
   reg  [3:0] w_beat_q;
-  wire       w_take = tl_w_valid && ax_tl_w_ready;
+  wire       w_take = wb_w_valid && wb_w_ready;
   wire [4:0] blen_head = blen_q[blen_rd_q];
   wire       burst_end = w_take && ({1'b0, w_beat_q} + 5'd1 == blen_head);
 
@@ -453,39 +454,13 @@ module tn_tile_wb (
   end
 
   wire [BEAT_W-1:0] fifo_head = fifo_q[fifo_rd_q];
-  assign tl_w_valid = (fifo_count_q != 3'd0) && (blen_count_q != 3'd0);
-  assign tl_w_data  = fifo_head[TN_AXI_DATA_W-1:0];
-  assign tl_w_strb  = fifo_head[BEAT_W-1-:TN_AXI_STRB_W];
-  assign tl_w_last  = ({1'b0, w_beat_q} + 5'd1 == blen_head);
+  assign wb_w_valid = (fifo_count_q != 3'd0) && (blen_count_q != 3'd0);
+  assign wb_w_data = fifo_head[TN_AXI_DATA_W-1:0];
+  assign wb_w_strb = fifo_head[BEAT_W-1-:TN_AXI_STRB_W];
+  assign wb_w_last = ({1'b0, w_beat_q} + 5'd1 == blen_head);
 
-  // write responses and render done
-  reg [OUTST_W-1:0] outstanding_q;
-  reg last_pending_q;
-  wire b_take = ax_tl_b_valid && tl_b_ready;
-  wire              drained = !job_active && (fifo_count_q == 3'd0) &&
-      (blen_count_q == 3'd0) && (outstanding_q == {OUTST_W{1'b0}});
-  reg done_q;
-
-  assign tl_b_ready = run_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      outstanding_q  <= {OUTST_W{1'b0}};
-      last_pending_q <= 1'b0;
-      done_q         <= 1'b0;
-    end else begin
-      outstanding_q <= outstanding_q + {{(OUTST_W - 1) {1'b0}}, aw_take} -
-          {{(OUTST_W - 1) {1'b0}}, b_take};
-      done_q <= 1'b0;
-      if (tok_take) begin
-        last_pending_q <= od_tok_tile[TN_TD_LAST];
-      end else if (last_pending_q && drained) begin
-        last_pending_q <= 1'b0;
-        done_q         <= 1'b1;
-      end
-    end
-  end
-
-  assign tl_render_done = done_q;
+  // job status for the handover control
+  assign wb_busy = job_active;
+  assign wb_idle = !job_active && (fifo_count_q == 3'd0) && (blen_count_q == 3'd0);
 
 endmodule

@@ -1,4 +1,4 @@
-// Bound checkers of tn_tile and its depth pipeline and writeback
+// Bound checkers of tn_tile and its depth pipeline, writeback and handover control
 
 module tn_tile_sva (
     input logic         clk,
@@ -29,6 +29,11 @@ module tn_tile_sva (
     input logic         tl_tok_ready,
     input logic [ 19:0] od_tok_tile,
     input logic         tl_ar_valid,
+    input logic         ax_tl_ar_ready,
+    input logic [ 31:0] tl_ar_addr,
+    input logic [  7:0] tl_ar_len,
+    input logic         ax_tl_r_valid,
+    input logic         ax_tl_r_last,
     input logic         tl_r_ready,
     input logic         tl_aw_valid,
     input logic         ax_tl_aw_ready,
@@ -69,7 +74,11 @@ module tn_tile_sva (
 
   // release has priority at the depth port
   a_order_first :
-  assert property (od_zt_valid |-> !tl_zr_ready);
+  assert property (od_zt_valid && tl_zo_ready |-> !tl_zr_ready);
+
+  // a waiting rasterizer handover is not passed by release
+  a_tile_first :
+  assert property (rs_zt_valid && rs_zt_kind |-> !tl_zo_ready);
 
   // one response per test request, at most four in flight
   logic [2:0] zo_pending;
@@ -103,6 +112,36 @@ module tn_tile_sva (
   assert property (od_ct_rd_valid |-> ##2 tl_ct_rd_valid);
   a_color_data :
   assert property (tl_ct_rd_valid |-> $past(od_ct_rd_valid, 2));
+
+  // reload reads: held addresses, burst rules, data never refused
+  a_ar_hold :
+  assert property (tl_ar_valid && !ax_tl_ar_ready |=> tl_ar_valid && $stable(
+      {tl_ar_addr, tl_ar_len}
+  ));
+  a_ar_len :
+  assert property (tl_ar_valid |-> tl_ar_len <= 8'd15);
+  a_ar_align :
+  assert property (tl_ar_valid |-> tl_ar_addr[3:0] == 4'd0);
+  a_ar_4k :
+  assert property (tl_ar_valid |->
+      ({1'b0, tl_ar_addr[11:0]} + ({5'd0, tl_ar_len} + 13'd1) * 13'd16) <= 13'h1000);
+  a_r_ready :
+  assert property ($past(rst_n) |-> tl_r_ready);
+
+  // read beats match the bursts asked for
+  int unsigned read_beats;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_beats <= 0;
+    end else begin
+      read_beats <= read_beats + ((tl_ar_valid && ax_tl_ar_ready) ? 32'(tl_ar_len) + 1 : 0) -
+          32'(ax_tl_r_valid && tl_r_ready);
+    end
+  end
+  a_r_expected :
+  assert property (ax_tl_r_valid |-> read_beats != 0);
+  a_reload_bound :
+  assert property (read_beats <= 512);
 
   // write channel handshakes and burst rules
   a_aw_hold :
@@ -178,9 +217,27 @@ module tn_tile_depth_sva (
     input logic [  7:0] word_s3,
     input logic         hold_s1,
     input logic         tl_zo_ready,
-    input logic         tile_commit,
-    input logic         tile_new,
-    input logic [255:0] zt_clear_q
+    input logic         tl_zr_ready,
+    input logic         take_order,
+    input logic         take_rast,
+    input logic         od_zt_kind,
+    input logic         rs_zt_kind,
+    input logic         order_pending,
+    input logic         rast_pending,
+    input logic         commit_go,
+    input logic         commit_save,
+    input logic         s4_write,
+    input logic [  7:0] zt_word_s4,
+    input logic [255:0] zt_clear_q,
+    input logic         save_active_q,
+    input logic [  8:0] save_ptr_q,
+    input logic         sv_rd,
+    input logic [  7:0] sv_word,
+    input logic [  2:0] sv_count_q,
+    input logic         fill_active_q,
+    input logic [  1:0] land_write,
+    input logic         rl_z_valid,
+    input logic [  7:0] land_word_q
 );
 
   default clocking @(posedge clk);
@@ -198,11 +255,33 @@ module tn_tile_depth_sva (
   // nothing passes a handover
   a_tile_drain :
   assert property ((zt_valid_s1 && zt_kind_s1) || (zt_valid_s2 && zt_kind_s2) ||
-      (zt_valid_s3 && zt_kind_s3) |-> !tl_zo_ready);
+      (zt_valid_s3 && zt_kind_s3) |-> !tl_zo_ready && !tl_zr_ready);
 
-  // a handover to a new tile clears every word
+  // a handover without a save clears every word at once
   a_tile_clear :
-  assert property (tile_commit && tile_new |=> &zt_clear_q);
+  assert property (commit_go && !commit_save |=> &zt_clear_q);
+
+  // a test of a pending word is never taken
+  a_pending_order :
+  assert property (take_order && !od_zt_kind |-> !order_pending);
+  a_pending_rast :
+  assert property (take_rast && !rs_zt_kind |-> !rast_pending);
+
+  // the save runs in word order and reads each word before it is reused
+  a_save_ptr :
+  assert property (save_active_q && !$rose(save_active_q) |-> save_ptr_q >= $past(save_ptr_q));
+  a_save_read_word :
+  assert property (sv_rd |-> {1'b0, sv_word} == save_ptr_q);
+  a_save_not_written :
+  assert property (sv_rd && s4_write |-> zt_word_s4 != sv_word);
+  a_save_queue :
+  assert property (sv_count_q <= 3'd4);
+  a_save_fill_order :
+  assert property (rl_z_valid && save_active_q |-> {1'b0, land_word_q} < save_ptr_q);
+
+  // reload beats only while a fill is open
+  a_fill_open :
+  assert property (rl_z_valid || land_write != 2'b00 |-> fill_active_q);
 
 endmodule
 
@@ -216,7 +295,7 @@ module tn_tile_wb_sva (
     input logic       tok_take,
     input logic       job_active,
     input logic       rd_go,
-    input logic       tl_w_valid
+    input logic       wb_w_valid
 );
 
   default clocking @(posedge clk);
@@ -231,7 +310,7 @@ module tn_tile_wb_sva (
   a_blen_bound :
   assert property (blen_count_q <= 3'd4);
   a_w_after_aw :
-  assert property (tl_w_valid |-> blen_count_q != 3'd0);
+  assert property (wb_w_valid |-> blen_count_q != 3'd0);
 
   // buffers swap only between jobs
   a_swap_idle :
@@ -241,6 +320,74 @@ module tn_tile_wb_sva (
 
 endmodule
 
+module tn_tile_move_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [1:0] bal_q,
+    input logic       own_valid,
+    input logic [19:0] own_desc,
+    input logic [3:0] own_count_q,
+    input logic       tok_take,
+    input logic       commit_new,
+    input logic       rl_active_q,
+    input logic       rl_pending_q,
+    input logic       base_busy_q,
+    input logic       ax_tl_r_valid,
+    input logic       ax_tl_r_last,
+    input logic [9:0] rl_r_count_q,
+    input logic       wb_w_valid,
+    input logic       wb_w_ready,
+    input logic       wb_w_last,
+    input logic       tl_w_last,
+    input logic       rl_c_valid,
+    input logic       rl_c_cur,
+    input logic       wb_busy,
+    input logic       save_start,
+    input logic       save_active,
+    input logic       sa_active_q
+);
+
+  `include "tn_defs.vh"
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // a reloading render keeps at most two handovers ahead of its tokens
+  a_balance :
+  assert property (own_valid && own_desc[TN_TD_RELOAD] |-> bal_q <= 2'd2);
+  a_balance_token :
+  assert property (tok_take && own_valid && own_desc[TN_TD_RELOAD] |-> bal_q != 2'd0);
+
+  // address order queue
+  a_owner_bound :
+  assert property (own_count_q <= 4'd8);
+
+  // writeback beats close where the arbiter counts the burst end
+  a_wb_last :
+  assert property (wb_w_valid && wb_w_ready |-> wb_w_last == tl_w_last);
+
+  // read beats only for a running reload, last flag every 16 or at 4 KiB
+  a_r_in_job :
+  assert property (ax_tl_r_valid |-> rl_active_q);
+  a_r_job_end :
+  assert property (ax_tl_r_valid && rl_r_count_q == 10'd511 |-> ax_tl_r_last);
+
+  // color reload into the spare never meets a writeback read
+  a_color_spare :
+  assert property (rl_c_valid && !rl_c_cur |-> !wb_busy);
+
+  // one save at a time
+  a_save_single :
+  assert property (save_start |-> !save_active && !sa_active_q);
+
+  // one base computation and one reload job at a time
+  a_job_single :
+  assert property (commit_new && own_valid |-> !rl_active_q && !rl_pending_q && !base_busy_q);
+
+endmodule
+
 bind tn_tile tn_tile_sva u_sva (.*);
 bind tn_tile_depth tn_tile_depth_sva u_depth_sva (.*);
 bind tn_tile_wb tn_tile_wb_sva u_wb_sva (.*);
+bind tn_tile_move tn_tile_move_sva u_move_sva (.*);

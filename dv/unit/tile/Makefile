@@ -6,7 +6,7 @@ VERILATOR ?= verilator
 SEEDS     ?= 1 2 3 4 5
 
 RTL := $(addprefix $(ROOT)/rtl/,tn_tile.v tn_tile_depth.v tn_tile_color.v tn_tile_wb.v \
-       tn_zs_test.v tn_ram_1r1w.v)
+       tn_tile_move.v tn_zs_test.v tn_ram_1r1w.v)
 SRC := tb_tile.sv $(ROOT)/dv/sva/tn_tile_sva.sv $(RTL)
 
 .PHONY: build run clean
