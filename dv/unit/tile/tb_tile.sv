@@ -99,8 +99,13 @@ module tb_tile;
   bit          zclear     [NWORD];
   bit          zown_valid;
   logic [15:0] zown_tile;
+  logic [19:0] zown_desc;
+  logic [19:0] hand_q     [    $];
+  int          hand_done = 0;
   logic [ 3:0] exp_zo     [    $];
   logic [ 3:0] exp_zr     [    $];
+  logic [ 7:0] word_zo    [    $];
+  logic [ 7:0] word_zr    [    $];
 
   function automatic bit cmp_fn(input logic [2:0] fn, input logic [23:0] a, input logic [23:0] b);
     case (fn)
@@ -162,16 +167,61 @@ module tb_tile;
     return cfg_depth_fmt ? {16'd0, cfg_clear_depth[23:8]} : cfg_clear_depth;
   endfunction
 
+  // save area: reads return what was written, or a fixed pattern
+  logic [ 7:0] mem               [longint];
+  bit          bad_beat          [longint];
+
+  function automatic logic [7:0] mem_byte(input longint a);
+    if (mem.exists(a)) return mem[a];
+    return 8'(a * 37 + (a >> 8) * 11 + 5);
+  endfunction
+
+  function automatic longint save_tile_base(input logic [19:0] desc);
+    return longint'(cfg_save_base) + 8192 * (desc[15:8] * (cfg_tiles_x_m1 + 1) + desc[7:0]);
+  endfunction
+
+  function automatic logic [127:0] saved_word(input longint a);
+    logic [127:0] v;
+    for (int k = 0; k < 16; k++) v[8*k+:8] = mem_byte(a + k);
+    return v;
+  endfunction
+
+  task automatic load_depth(input logic [19:0] desc);
+    longint base = save_tile_base(desc) + 4096;
+    for (int w = 0; w < NWORD; w++) begin
+      logic [127:0] v = saved_word(base + 16 * w);
+      if (bad_beat.exists(base + 16 * w)) continue;
+      for (int l = 0; l < 4; l++) zmodel[w][l] = v[32*l+:32];
+      zclear[w] = 0;
+    end
+  endtask
+
+  task automatic expect_depth_save(input logic [19:0] desc);
+    longint base = save_tile_base(desc) + 4096;
+    for (int w = 0; w < NWORD; w++) begin
+      for (int l = 0; l < 4; l++) begin
+        logic [31:0] v = zclear[w] ? depth_clear_lane() : zmodel[w][l];
+        for (int k = 0; k < 4; k++) expect_mem[base+16*w+4*l+k] = v[8*k+:8];
+      end
+    end
+  endtask
+
   task automatic model_depth(input bit kind, input logic [7:0] word, input logic [3:0] mask,
                              input logic [95:0] depth, input logic [85:0] zs, input bit facing,
                              input logic [19:0] tile, output logic [3:0] pass);
     pass = 0;
     if (kind) begin
       if (!zown_valid || zown_tile != tile[15:0]) begin
+        if (zown_valid && (zown_desc[18] || cfg_depth_store)) expect_depth_save(zown_desc);
         for (int w = 0; w < NWORD; w++) zclear[w] = 1;
+        if (tile[17]) load_depth(tile);
+        if (hand_q.size() == 0 && tile[17]) load_color(ccur, tile);
+        hand_q.push_back(tile);
+        hand_done++;
       end
       zown_valid = 1;
       zown_tile  = tile[15:0];
+      zown_desc  = tile;
       return;
     end
     if (zclear[word]) begin
@@ -191,22 +241,32 @@ module tb_tile;
   always @(posedge clk) begin
     logic [3:0] pass;
     logic [3:0] e;
+    logic [7:0] w;
     if (rst_n) begin
       if (od_zt_valid && tl_zo_ready) begin
         model_depth(od_zt_kind, od_zt_word, od_zt_mask, od_zt_depth, od_zt_zs, od_zt_facing,
                     od_zt_tile, pass);
-        if (!od_zt_kind) exp_zo.push_back(pass);
+        if (!od_zt_kind) begin
+          exp_zo.push_back(pass);
+          word_zo.push_back(od_zt_word);
+        end
       end else if (rs_zt_valid && tl_zr_ready) begin
         model_depth(rs_zt_kind, rs_zt_word, rs_zt_mask, rs_zt_depth, rs_zt_zs, rs_zt_facing,
                     rs_zt_tile, pass);
-        if (!rs_zt_kind) exp_zr.push_back(pass);
+        if (!rs_zt_kind) begin
+          exp_zr.push_back(pass);
+          word_zr.push_back(rs_zt_word);
+        end
       end
       if (tl_zo_valid) begin
         checks++;
         if (exp_zo.size() == 0) fail("release response with nothing pending");
         else begin
           e = exp_zo.pop_front();
-          if (e !== tl_zo_pass) fail($sformatf("release pass %h expected %h", tl_zo_pass, e));
+          w = word_zo.pop_front();
+          if (e !== tl_zo_pass)
+            fail($sformatf("release pass %h expected %h, word %0d of tile %h", tl_zo_pass, e, w,
+                           zown_desc));
         end
       end
       if (tl_zr_valid) begin
@@ -214,7 +274,10 @@ module tb_tile;
         if (exp_zr.size() == 0) fail("rasterizer response with nothing pending");
         else begin
           e = exp_zr.pop_front();
-          if (e !== tl_zr_pass) fail($sformatf("rasterizer pass %h expected %h", tl_zr_pass, e));
+          w = word_zr.pop_front();
+          if (e !== tl_zr_pass)
+            fail($sformatf("rasterizer pass %h expected %h, word %0d of tile %h", tl_zr_pass, e,
+                           w, zown_desc));
         end
       end
     end
@@ -310,9 +373,19 @@ module tb_tile;
   logic [127:0] exp_rd   [$];
   int           rd_pipe  [$];
 
+  int           tokens_done = 0;
+
   function automatic logic [127:0] color_word(input int b, input int w);
     return cclear[b][w] ? {4{cfg_clear_color}} : cmodel[b][w];
   endfunction
+
+  task automatic load_color(input int b, input logic [19:0] desc);
+    longint base = save_tile_base(desc);
+    for (int w = 0; w < NWORD; w++) begin
+      cclear[b][w] = bad_beat.exists(base + 16 * w);
+      cmodel[b][w] = saved_word(base + 16 * w);
+    end
+  endtask
 
   always @(posedge clk) begin
     logic [127:0] e;
@@ -335,11 +408,17 @@ module tb_tile;
         cmodel[ccur][od_ct_wr_word] = old;
         cclear[ccur][od_ct_wr_word] = 0;
       end
-      // the ended tile is written back and its buffer comes back cleared
+      // The ended tile is written back, and the other buffer comes in cleared
+      // or reloaded for the next handover's tile.
       if (od_tok_valid && tl_tok_ready) begin
         expect_tile(ccur, od_tok_tile);
+        if (od_tok_tile[16] && zown_valid && (zown_desc[18] || cfg_depth_store))
+          expect_depth_save(zown_desc);
         for (int w = 0; w < NWORD; w++) cclear[ccur][w] = 1;
         ccur = 1 - ccur;
+        tokens_done++;
+        if (hand_q.size() > tokens_done && hand_q[tokens_done][17])
+          load_color(ccur, hand_q[tokens_done]);
       end
     end
   end
@@ -363,8 +442,8 @@ module tb_tile;
   // ---------------------------------------------------------------------
   // memory model for the write channels
 
-  logic [ 7:0] mem               [longint];
   logic [ 7:0] expect_mem        [longint];
+  bit          written           [longint];
   logic [31:0] aw_addr_q         [$];
   int          aw_len_q          [$];
   int          b_delay_q         [$];
@@ -392,7 +471,10 @@ module tb_tile;
       if (tl_w_valid && ax_tl_w_ready) begin
         base = aw_addr_q[0] + 16 * w_beat;
         for (int b = 0; b < 16; b++) begin
-          if (tl_w_strb[b]) mem[longint'(base)+b] = tl_w_data[8*b+:8];
+          if (tl_w_strb[b]) begin
+            mem[longint'(base)+b] = tl_w_data[8*b+:8];
+            written[longint'(base)+b] = 1;
+          end
         end
         if (tl_w_last != (w_beat == aw_len_q[0])) fail("wlast misplaced");
         if (w_beat == aw_len_q[0]) begin
@@ -418,6 +500,70 @@ module tb_tile;
       end else begin
         b_timer++;
       end
+    end
+  end
+
+  // read channel: bursts answered in order after a random latency
+  int          ar_ready_pct = 70;
+  int          r_gap_pct = 20;
+  longint      rd_addr_q         [$];
+  int          rd_len_q          [$];
+  longint      rd_due_q          [$];
+  int          rd_beat = 0;
+  longint      cycle = 0;
+  int          read_bursts = 0;
+  int          read_errors = 0;
+  int          rd_latency_min = 6;
+  int          rd_latency_max = 60;
+
+  always @(posedge clk) cycle++;
+
+  always @(negedge clk) begin
+    ax_tl_ar_ready = rst_n && ($urandom_range(0, 99) < ar_ready_pct);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_addr_q.delete();
+      rd_len_q.delete();
+      rd_due_q.delete();
+      rd_beat = 0;
+    end else begin
+      if (tl_ar_valid && ax_tl_ar_ready) begin
+        checks++;
+        if (tl_ar_len > 15) fail("read burst longer than 16 beats");
+        if (tl_ar_addr[3:0] != 0) fail("unaligned read burst");
+        if ((tl_ar_addr & 32'hFFF) + (tl_ar_len + 1) * 16 > 4096) fail("read burst crosses 4 KiB");
+        rd_addr_q.push_back(tl_ar_addr);
+        rd_len_q.push_back(tl_ar_len);
+        rd_due_q.push_back(cycle + $urandom_range(rd_latency_min, rd_latency_max));
+        read_bursts++;
+      end
+      if (ax_tl_r_valid) begin
+        if (!tl_r_ready) fail("read data refused");
+        if (ax_tl_r_resp != 0) read_errors++;
+        if (rd_beat == rd_len_q[0]) begin
+          void'(rd_addr_q.pop_front());
+          void'(rd_len_q.pop_front());
+          void'(rd_due_q.pop_front());
+          rd_beat = 0;
+        end else begin
+          rd_beat++;
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    longint a;
+    ax_tl_r_valid = 0;
+    if (rst_n && rd_addr_q.size() != 0 && cycle >= rd_due_q[0] &&
+        $urandom_range(0, 99) >= r_gap_pct) begin
+      a = rd_addr_q[0] + 16 * rd_beat;
+      ax_tl_r_valid = 1;
+      ax_tl_r_data = saved_word(a);
+      ax_tl_r_resp = bad_beat.exists(a) ? 2'b10 : 2'b00;
+      ax_tl_r_last = (rd_beat == rd_len_q[0]);
     end
   end
 
@@ -494,20 +640,20 @@ module tb_tile;
     int bad = 0;
     foreach (expect_mem[a]) begin
       checks++;
-      if (!mem.exists(a)) begin
+      if (!written.exists(a)) begin
         if (bad++ < 5) fail($sformatf("%s: byte %h not written", name, a));
       end else if (mem[a] !== expect_mem[a]) begin
         if (bad++ < 5)
           fail($sformatf("%s: byte %h = %h expected %h", name, a, mem[a], expect_mem[a]));
       end
     end
-    foreach (mem[a]) begin
+    foreach (written[a]) begin
       if (!expect_mem.exists(a)) begin
         if (bad++ < 5) fail($sformatf("%s: stray byte written at %h", name, a));
       end
     end
     $display("%s: %0d bytes, %0d bursts, %0d mismatches", name, expect_mem.size(), bursts, bad);
-    mem.delete();
+    written.delete();
     expect_mem.delete();
     bursts = 0;
   endtask
@@ -520,6 +666,9 @@ module tb_tile;
     for (int b = 0; b < 2; b++) for (int w = 0; w < NWORD; w++) cclear[b][w] = 1;
     for (int w = 0; w < NWORD; w++) zclear[w] = 1;
     zown_valid = 0;
+    hand_q.delete();
+    hand_done   = 0;
+    tokens_done = 0;
   endtask
 
   // two tiles in ping-pong; the second is filled while the first drains
@@ -550,6 +699,110 @@ module tb_tile;
   endtask
 
   // ---------------------------------------------------------------------
+  // renders with depth handovers, saves and reloads
+
+  localparam logic [19:0] TD_LAST = 20'h1_0000;
+  localparam logic [19:0] TD_RELOAD = 20'h2_0000;
+  localparam logic [19:0] TD_SAVE = 20'h4_0000;
+
+  int stall_cycles = 0;
+  always @(posedge clk) begin
+    if (rst_n && ((od_zt_valid && !od_zt_kind && !tl_zo_ready) ||
+                  (rs_zt_valid && !rs_zt_kind && !tl_zr_ready)))
+      stall_cycles++;
+  end
+
+  task automatic rast_tile(input logic [19:0] desc);
+    @(negedge clk);
+    while (rs_zt_valid) @(negedge clk);
+    rs_zt_valid = 1;
+    rs_zt_kind  = 1;
+    rs_zt_tile  = desc;
+    rs_zt_word  = 0;
+    rs_zt_mask  = 0;
+    wait (!rs_zt_valid);
+  endtask
+
+  task automatic rast_test(input logic [7:0] word);
+    @(negedge clk);
+    while (rs_zt_valid) @(negedge clk);
+    rs_zt_valid  = 1;
+    rs_zt_kind   = 0;
+    rs_zt_word   = word;
+    rs_zt_mask   = 4'hF;
+    rs_zt_depth  = random_depth();
+    rs_zt_zs     = random_zs(1);
+    rs_zt_facing = 1;
+    wait (!rs_zt_valid);
+  endtask
+
+  // tiles of one render: depth traffic per tile, color traffic and a token
+  task automatic render_tiles(input string name, input logic [19:0] descs[$], input int tests,
+                              input int span, input int color_cycles);
+    int tested = 0;
+    render_start();
+    fork
+      begin
+        foreach (descs[i]) begin
+          rast_tile(descs[i]);
+          run_depth(tests, span, 0, 0);
+          tested++;
+        end
+      end
+      begin
+        foreach (descs[i]) begin
+          wait (hand_done > i);
+          color_traffic(color_cycles, NWORD, 0);
+          wait (tested > i);
+          send_token(descs[i] | ((i == descs.size() - 1) ? TD_LAST : 20'd0));
+        end
+      end
+    join
+    wait (done_pulses != 0);
+    done_pulses = 0;
+    repeat (5) @(posedge clk);
+    compare_memory(name);
+  endtask
+
+  function automatic void tiles_with(ref logic [19:0] descs[$], input logic [19:0] flags);
+    foreach (descs[i]) descs[i] = {flags[19:16], descs[i][15:0]};
+  endfunction
+
+  // Handover cost: clocks from presenting a tile's handover to its acceptance,
+  // then to the first test on word 0 and to one on word 255.
+  task automatic measure_render(input string name, input logic [19:0] descs[$]);
+    int tested = 0;
+    render_start();
+    fork
+      begin
+        foreach (descs[i]) begin
+          longint t0, t1, t2, t3;
+          t0 = cycle;
+          rast_tile(descs[i]);
+          t1 = cycle;
+          rast_test(8'd0);
+          t2 = cycle;
+          rast_test(8'd255);
+          t3 = cycle;
+          repeat (8) @(posedge clk);
+          tested++;
+          $display("handover %s tile %0d: taken %0d, word 0 after %0d, word 255 after %0d", name, i,
+                   t1 - t0, t2 - t1, t3 - t1);
+        end
+      end
+      begin
+        foreach (descs[i]) begin
+          wait (hand_done > i);
+          wait (tested > i);
+          send_token(descs[i] | ((i == descs.size() - 1) ? TD_LAST : 20'd0));
+        end
+      end
+    join
+    wait (done_pulses != 0);
+    done_pulses = 0;
+    repeat (5) @(posedge clk);
+    compare_memory(name);
+  endtask
 
   initial begin
     int seed;
@@ -607,6 +860,8 @@ module tb_tile;
         rst_n = 0;
         exp_zo.delete();
         exp_zr.delete();
+        word_zo.delete();
+        word_zr.delete();
         exp_rd.delete();
         for (int w = 0; w < NWORD; w++) zclear[w] = 1;
         for (int b = 0; b < 2; b++) for (int w = 0; w < NWORD; w++) cclear[b][w] = 1;
@@ -635,9 +890,96 @@ module tb_tile;
     if (256 * 100 < 90 * ((beat_last - beat_first) / 2 + 1))
       fail("writeback below 0.9 beats per clock");
 
+    save_reload_cases();
+
     $display("%0d passed, %0d failed", checks - errors, errors);
     $finish;
   end
+
+  task automatic save_reload_cases();
+    logic [19:0] tiles[$];
+    int stalls;
+
+    cfg_msaa = 0;
+    cfg_color_fmt = 0;
+    cfg_depth_fmt = 0;
+    cfg_width_m1 = 255;
+    cfg_height_m1 = 255;
+    cfg_tiles_x_m1 = 7;
+    cfg_fb_pitch = 1024;
+    cfg_fb_base = 32'h1000_0000;
+    cfg_save_base = 32'h2000_0040;
+    cfg_clear_depth = 32'h5A_FFFFFF;
+    aw_ready_pct = 60;
+    w_ready_pct = 70;
+    ar_ready_pct = 60;
+    r_gap_pct = 20;
+
+    // partial render, then a resumed partial render, then the final render
+    tiles = '{20'h0_0000, 20'h0_0001, 20'h0_0203, 20'h0_0700, 20'h0_0107};
+    stalls = stall_cycles;
+    tiles_with(tiles, TD_SAVE);
+    render_tiles("partial render, SAVE", tiles, 1500, 256, 300);
+    bad_beat[save_tile_base(tiles[1]) + 16 * 7] = 1;
+    bad_beat[save_tile_base(tiles[1]) + 4096 + 16 * 9] = 1;
+    bad_beat[save_tile_base(tiles[2]) + 4096 + 16 * 255] = 1;
+    tiles_with(tiles, TD_RELOAD | TD_SAVE);
+    render_tiles("resumed render, RELOAD and SAVE, read errors", tiles, 1500, 256, 300);
+    bad_beat.delete();
+    tiles_with(tiles, TD_RELOAD);
+    cfg_depth_store = 1;
+    render_tiles("final render, RELOAD and ZSTORE", tiles, 1500, 256, 300);
+    $display("stalled test clocks on pending words: %0d", stall_cycles - stalls);
+    checks++;
+    if (stall_cycles == stalls) fail("no test ever waited on a pending word");
+
+    // depth store at a final render without reload, slow memory
+    aw_ready_pct = 25;
+    w_ready_pct = 30;
+    tiles = '{20'h0_0505, 20'h0_0506, 20'h0_0605};
+    render_tiles("final render, ZSTORE, write backpressure", tiles, 800, 16, 200);
+    cfg_depth_store = 0;
+
+    // 4x D16 RGB565 round trip, slow reads
+    cfg_msaa = 1;
+    cfg_color_fmt = 2;
+    cfg_depth_fmt = 1;
+    cfg_clear_depth = 32'h00_8123_45;
+    cfg_width_m1 = 99;
+    cfg_height_m1 = 63;
+    cfg_tiles_x_m1 = 6;
+    aw_ready_pct = 80;
+    w_ready_pct = 80;
+    ar_ready_pct = 20;
+    r_gap_pct = 60;
+    tiles = '{20'h0_0000, 20'h0_0306, 20'h0_0102};
+    tiles_with(tiles, TD_SAVE);
+    render_tiles("4x partial render", tiles, 1000, 256, 200);
+    tiles_with(tiles, TD_RELOAD);
+    render_tiles("4x final render, RELOAD, read backpressure", tiles, 1000, 256, 200);
+
+    // handover cost with the memory always ready and 100 clocks of read latency
+    cfg_msaa = 0;
+    cfg_color_fmt = 0;
+    cfg_depth_fmt = 0;
+    cfg_width_m1 = 255;
+    cfg_height_m1 = 255;
+    cfg_tiles_x_m1 = 7;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    ar_ready_pct = 100;
+    r_gap_pct = 0;
+    rd_latency_min = 100;
+    rd_latency_max = 100;
+    tiles = '{20'h0_0300, 20'h0_0301, 20'h0_0302};
+    measure_render("clear", tiles);
+    tiles_with(tiles, TD_SAVE);
+    measure_render("SAVE", tiles);
+    tiles_with(tiles, TD_RELOAD | TD_SAVE);
+    measure_render("RELOAD and SAVE", tiles);
+    rd_latency_min = 6;
+    rd_latency_max = 60;
+  endtask
 
   // beat rate
   longint beat_first = 0;
