@@ -237,7 +237,9 @@ module tn_tile_depth_sva (
     input logic         fill_active_q,
     input logic [  1:0] land_write,
     input logic         rl_z_valid,
-    input logic [  7:0] land_word_q
+    input logic [  7:0] land_word_q,
+    input logic [  2:0] land_count_q[0:1],
+    input logic         land_stop
 );
 
   default clocking @(posedge clk);
@@ -278,6 +280,17 @@ module tn_tile_depth_sva (
   assert property (sv_count_q <= 3'd4);
   a_save_fill_order :
   assert property (rl_z_valid && save_active_q |-> {1'b0, land_word_q} < save_ptr_q);
+
+  // Landing queues: a full queue never takes a beat, and the stop level
+  // leaves room for what the pipeline still writes.
+  a_land_bound_even :
+  assert property (land_count_q[0] <= 3'd4);
+  a_land_bound_odd :
+  assert property (land_count_q[1] <= 3'd4);
+  a_land_push_even :
+  assert property (rl_z_valid && !land_word_q[0] |-> land_count_q[0] != 3'd4 || land_write[0]);
+  a_land_push_odd :
+  assert property (rl_z_valid && land_word_q[0] |-> land_count_q[1] != 3'd4 || land_write[1]);
 
   // reload beats only while a fill is open
   a_fill_open :

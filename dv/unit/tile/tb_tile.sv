@@ -306,6 +306,7 @@ module tb_tile;
 
   int depth_cycles_left = 0;
   int depth_word_span = 4;
+  logic [7:0] depth_word_mask = 8'hFF;
   int depth_tile_rate = 0;
   bit depth_simple = 0;
   logic [15:0] depth_tile_pos = 0;
@@ -317,7 +318,7 @@ module tb_tile;
       if (!od_zt_valid && $urandom_range(0, 2) != 0) begin
         od_zt_valid  = 1;
         od_zt_kind   = 0;
-        od_zt_word   = 8'($urandom_range(0, depth_word_span - 1));
+        od_zt_word   = 8'($urandom_range(0, depth_word_span - 1)) & depth_word_mask;
         od_zt_mask   = 4'($urandom);
         od_zt_depth  = random_depth();
         od_zt_zs     = random_zs(depth_simple);
@@ -332,7 +333,7 @@ module tb_tile;
       if (!rs_zt_valid && $urandom_range(0, 1) != 0) begin
         rs_zt_valid  = 1;
         rs_zt_kind   = 0;
-        rs_zt_word   = 8'($urandom_range(0, depth_word_span - 1));
+        rs_zt_word   = 8'($urandom_range(0, depth_word_span - 1)) & depth_word_mask;
         rs_zt_mask   = 4'($urandom);
         rs_zt_depth  = random_depth();
         rs_zt_zs     = random_zs(depth_simple);
@@ -658,6 +659,40 @@ module tb_tile;
     bursts = 0;
   endtask
 
+  task automatic reset_models();
+    @(negedge clk);
+    rst_n = 0;
+    od_zt_valid = 0;
+    rs_zt_valid = 0;
+    od_tok_valid = 0;
+    od_ct_rd_valid = 0;
+    od_ct_wr_valid = 0;
+    depth_cycles_left = 0;
+    ax_tl_b_valid = 0;
+    b_delay_q.delete();
+    aw_addr_q.delete();
+    aw_len_q.delete();
+    w_beat = 0;
+    exp_zo.delete();
+    exp_zr.delete();
+    word_zo.delete();
+    word_zr.delete();
+    exp_rd.delete();
+    for (int w = 0; w < NWORD; w++) zclear[w] = 1;
+    for (int b = 0; b < 2; b++) for (int w = 0; w < NWORD; w++) cclear[b][w] = 1;
+    zown_valid = 0;
+    ccur = 0;
+    hand_q.delete();
+    hand_done = 0;
+    tokens_done = 0;
+    done_pulses = 0;
+    repeat (3) @(negedge clk);
+    checks++;
+    if (tl_zr_ready || tl_zo_ready || tl_tok_ready || tl_ar_valid || tl_aw_valid || tl_w_valid)
+      fail("port open during reset");
+    rst_n = 1;
+  endtask
+
   task automatic render_start();
     @(negedge clk);
     ax_render_start = 1;
@@ -932,6 +967,44 @@ module tb_tile;
     $display("stalled test clocks on pending words: %0d", stall_cycles - stalls);
     checks++;
     if (stall_cycles == stalls) fail("no test ever waited on a pending word");
+
+    // Tests on one bank only, so reload beats keep meeting pipeline writes.
+    // Reads come back at full rate to fill the landing queues.
+    ar_ready_pct = 100;
+    r_gap_pct = 0;
+    depth_word_mask = 8'hFE;
+    tiles = '{20'h0_0404, 20'h0_0405, 20'h0_0406};
+    tiles_with(tiles, TD_SAVE);
+    render_tiles("partial render, even words", tiles, 1200, 256, 200);
+    tiles_with(tiles, TD_RELOAD);
+    render_tiles("final render, RELOAD, even words", tiles, 1200, 256, 200);
+    depth_word_mask = 8'hFF;
+    ar_ready_pct = 60;
+    r_gap_pct = 20;
+
+    // Reset in the middle of a resumed render, with preload, reload reads and
+    // a depth save in flight, then a render at once.
+    for (int cut = 150; cut < 1200; cut += 350) begin
+      tiles_with(tiles, TD_RELOAD | TD_SAVE);
+      render_start();
+      fork
+        begin
+          rast_tile(tiles[0]);
+          run_depth(300, 256, 0, 0);
+          rast_tile(tiles[1]);
+          run_depth(300, 256, 0, 0);
+        end
+        begin
+          repeat (cut) @(posedge clk);
+          reset_models();
+        end
+      join
+      repeat (1500) @(posedge clk);
+      written.delete();
+      expect_mem.delete();
+    end
+    tiles_with(tiles, TD_RELOAD);
+    render_tiles("final render after reset, RELOAD", tiles, 600, 256, 200);
 
     // depth store at a final render without reload, slow memory
     aw_ready_pct = 25;
