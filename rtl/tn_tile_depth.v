@@ -150,7 +150,7 @@ module tn_tile_depth (
   // state, so they wait one clock whenever the handover leaves words pending.
   wire commit_block = commit_go && (commit_save || zt_tile_s4[TN_TD_RELOAD]);
 
-  // reload landing queues are nearly full: let the pipeline drain
+  // stop taking requests while a landing queue fills up
   wire land_stop = (land_count_q[0] >= LAND_STOP[2:0]) || (land_count_q[1] >= LAND_STOP[2:0]);
 
   // pending words
@@ -174,7 +174,7 @@ module tn_tile_depth (
       rs_zt_word, save_active_q, save_ptr_q, fill_active_q, fill_count_q[0], fill_count_q[1]
   );
 
-  // handover requests: a new tile needs the engines free, a repeat passes
+  // a handover to a new tile needs idle engines, a repeated one passes
   wire engines_free = !save_active_q && !fill_active_q && (land_count_q[0] == 3'd0) &&
       (land_count_q[1] == 3'd0);
   wire order_new = !own_valid_q || (own_desc_q[TN_TD_TX+:16] != od_zt_tile[TN_TD_TX+:16]);
@@ -244,7 +244,7 @@ module tn_tile_depth (
   assign commit_new  = commit_go;
   assign commit_desc = zt_tile_s4;
 
-  // save reads: one word per clock on the bank the pipeline leaves free
+  // save reads, one word per clock on the bank the pipeline leaves free
   wire rd_en_s1 = zt_valid_s1 && (zt_kind_s1 == TN_ZT_TEST);
   wire rd_bank_s1 = word_s1[0];
   reg [2:0] sv_count_q;
@@ -315,7 +315,7 @@ module tn_tile_depth (
     end
   end
 
-  // reload landing, one queue per bank; beats arrive in word order
+  // reload landing queues, one per bank, filled in word order
   reg [TN_WADDR_W-1:0] land_word_q;
 
   always @(posedge clk or negedge rst_n) begin

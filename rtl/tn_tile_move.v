@@ -1,4 +1,4 @@
-// Tile handover control: save-area traffic and write arbitration
+// Tile handover control, save-area traffic and write arbitration
 //
 // Each new depth owner gets its save-area base by shift and add. A RELOAD
 // tile then reads its 8 KiB back, depth words into the depth buffer behind the
@@ -49,7 +49,7 @@ module tn_tile_move (
     input  wire [127:0] wb_w_data,
     input  wire [ 15:0] wb_w_strb,
     /* verilator lint_off UNUSEDSIGNAL */
-    // The arbiter counts beats itself; the checker compares this with its own.
+    // The arbiter counts beats itself, and the checker compares the two.
     input  wire         wb_w_last,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire         tl_ar_valid,
@@ -167,7 +167,7 @@ module tn_tile_move (
     end
   end
 
-  // reload job: two phases of 256 beats, color first only for a preload
+  // reload job of two 256-beat phases, color first only for a preload
   reg rl_color_first_q;
   reg rl_phase_q;
   reg [8:0] rl_ar_word_q;
@@ -365,7 +365,7 @@ module tn_tile_move (
     end
   end
 
-  // tokens: the spare buffer must be ready for the tile after the token's
+  // a token waits until the spare buffer is ready for the following tile
   reg  last_pending_q;
   wire save_busy = save_active || sa_active_q;
   wire last_ok = !last_pending_q && !base_busy_q && !save_busy;
@@ -374,7 +374,7 @@ module tn_tile_move (
   assign last_save = tok_take && od_tok_tile[TN_TD_LAST] && own_valid &&
       (own_desc[TN_TD_SAVE] || cfg_depth_store);
 
-  // handovers: a new tile waits for the engines and for a free spare buffer
+  // a new tile's handover waits for idle engines and a free spare buffer
   wire engines_idle = !base_busy_q && !rl_pending_q && !rl_active_q;
   wire first_ok = tile_wait_desc[TN_TD_RELOAD] ? (preload_q && color_loaded_q) : engines_idle;
   wire next_tile_ok = (!tile_wait_desc[TN_TD_RELOAD] || (bal_q <= 2'd1)) && engines_idle &&

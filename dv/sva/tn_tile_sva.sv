@@ -113,7 +113,7 @@ module tn_tile_sva (
   a_color_data :
   assert property (tl_ct_rd_valid |-> $past(od_ct_rd_valid, 2));
 
-  // reload reads: held addresses, burst rules, data never refused
+  // reload reads hold their address, keep the burst rules and are never refused
   a_ar_hold :
   assert property (tl_ar_valid && !ax_tl_ar_ready |=> tl_ar_valid && $stable(
       {tl_ar_addr, tl_ar_len}
@@ -281,8 +281,8 @@ module tn_tile_depth_sva (
   a_save_fill_order :
   assert property (rl_z_valid && save_active_q |-> {1'b0, land_word_q} < save_ptr_q);
 
-  // Landing queues: a full queue never takes a beat, and the stop level
-  // leaves room for what the pipeline still writes.
+  // A full landing queue never takes a beat, because the stop level leaves
+  // room for what the pipeline still writes.
   a_land_bound_even :
   assert property (land_count_q[0] <= 3'd4);
   a_land_bound_odd :
@@ -380,7 +380,7 @@ module tn_tile_move_sva (
   a_wb_last :
   assert property (wb_w_valid && wb_w_ready |-> wb_w_last == tl_w_last);
 
-  // read beats only for a running reload, last flag every 16 or at 4 KiB
+  // read beats only for a running reload, and its last beat ends a burst
   a_r_in_job :
   assert property (ax_tl_r_valid |-> rl_active_q);
   a_r_job_end :
