@@ -238,7 +238,7 @@ module tn_tile_depth_sva (
     input logic [  1:0] land_write,
     input logic         rl_z_valid,
     input logic [  7:0] land_word_q,
-    input logic [  2:0] land_count_q[0:1],
+    input logic [  2:0] land_count_q [0:1],
     input logic         land_stop
 );
 
@@ -334,30 +334,30 @@ module tn_tile_wb_sva (
 endmodule
 
 module tn_tile_move_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic [1:0] bal_q,
-    input logic       own_valid,
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 1:0] bal_q,
+    input logic        own_valid,
     input logic [19:0] own_desc,
-    input logic [3:0] own_count_q,
-    input logic       tok_take,
-    input logic       commit_new,
-    input logic       rl_active_q,
-    input logic       rl_pending_q,
-    input logic       base_busy_q,
-    input logic       ax_tl_r_valid,
-    input logic       ax_tl_r_last,
-    input logic [9:0] rl_r_count_q,
-    input logic       wb_w_valid,
-    input logic       wb_w_ready,
-    input logic       wb_w_last,
-    input logic       tl_w_last,
-    input logic       rl_c_valid,
-    input logic       rl_c_cur,
-    input logic       wb_busy,
-    input logic       save_start,
-    input logic       save_active,
-    input logic       sa_active_q
+    input logic [ 3:0] own_count_q,
+    input logic        tok_take,
+    input logic        commit_new,
+    input logic        rl_active_q,
+    input logic        rl_pending_q,
+    input logic        base_busy_q,
+    input logic        ax_tl_r_valid,
+    input logic        ax_tl_r_last,
+    input logic [ 9:0] rl_r_count_q,
+    input logic        wb_w_valid,
+    input logic        wb_w_ready,
+    input logic        wb_w_last,
+    input logic        tl_w_last,
+    input logic        rl_c_valid,
+    input logic        rl_c_cur,
+    input logic        wb_busy,
+    input logic        save_start,
+    input logic        save_active,
+    input logic        sa_active_q
 );
 
   `include "tn_defs.vh"

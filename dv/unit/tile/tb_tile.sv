@@ -95,17 +95,17 @@ module tb_tile;
   // ---------------------------------------------------------------------
   // depth model
 
-  logic [31:0] zmodel     [NWORD] [4];
-  bit          zclear     [NWORD];
+  logic [31:0] zmodel        [NWORD] [4];
+  bit          zclear        [NWORD];
   bit          zown_valid;
   logic [15:0] zown_tile;
   logic [19:0] zown_desc;
-  logic [19:0] hand_q     [    $];
+  logic [19:0] hand_q        [    $];
   int          hand_done = 0;
-  logic [ 3:0] exp_zo     [    $];
-  logic [ 3:0] exp_zr     [    $];
-  logic [ 7:0] word_zo    [    $];
-  logic [ 7:0] word_zr    [    $];
+  logic [ 3:0] exp_zo        [    $];
+  logic [ 3:0] exp_zr        [    $];
+  logic [ 7:0] word_zo       [    $];
+  logic [ 7:0] word_zr       [    $];
 
   function automatic bit cmp_fn(input logic [2:0] fn, input logic [23:0] a, input logic [23:0] b);
     case (fn)
@@ -168,8 +168,8 @@ module tb_tile;
   endfunction
 
   // save area: reads return what was written, or a fixed pattern
-  logic [ 7:0] mem               [longint];
-  bit          bad_beat          [longint];
+  logic [7:0] mem     [longint];
+  bit         bad_beat[longint];
 
   function automatic logic [7:0] mem_byte(input longint a);
     if (mem.exists(a)) return mem[a];
@@ -265,8 +265,8 @@ module tb_tile;
           e = exp_zo.pop_front();
           w = word_zo.pop_front();
           if (e !== tl_zo_pass)
-            fail($sformatf("release pass %h expected %h, word %0d of tile %h", tl_zo_pass, e, w,
-                           zown_desc));
+            fail($sformatf(
+                 "release pass %h expected %h, word %0d of tile %h", tl_zo_pass, e, w, zown_desc));
         end
       end
       if (tl_zr_valid) begin
@@ -276,8 +276,9 @@ module tb_tile;
           e = exp_zr.pop_front();
           w = word_zr.pop_front();
           if (e !== tl_zr_pass)
-            fail($sformatf("rasterizer pass %h expected %h, word %0d of tile %h", tl_zr_pass, e,
-                           w, zown_desc));
+            fail($sformatf(
+                 "rasterizer pass %h expected %h, word %0d of tile %h", tl_zr_pass, e, w, zown_desc
+                 ));
         end
       end
     end
@@ -368,11 +369,11 @@ module tb_tile;
   // ---------------------------------------------------------------------
   // color model
 
-  logic [127:0] cmodel   [2] [NWORD];
-  bit           cclear   [2] [NWORD];
+  logic [127:0] cmodel          [2] [NWORD];
+  bit           cclear          [2] [NWORD];
   int           ccur = 0;
-  logic [127:0] exp_rd   [$];
-  int           rd_pipe  [$];
+  logic [127:0] exp_rd          [$];
+  int           rd_pipe         [$];
 
   int           tokens_done = 0;
 
@@ -505,17 +506,17 @@ module tb_tile;
   end
 
   // read channel: bursts answered in order after a random latency
-  int          ar_ready_pct = 70;
-  int          r_gap_pct = 20;
-  longint      rd_addr_q         [$];
-  int          rd_len_q          [$];
-  longint      rd_due_q          [$];
-  int          rd_beat = 0;
-  longint      cycle = 0;
-  int          read_bursts = 0;
-  int          read_errors = 0;
-  int          rd_latency_min = 6;
-  int          rd_latency_max = 60;
+  int     ar_ready_pct = 70;
+  int     r_gap_pct = 20;
+  longint rd_addr_q           [$];
+  int     rd_len_q            [$];
+  longint rd_due_q            [$];
+  int     rd_beat = 0;
+  longint cycle = 0;
+  int     read_bursts = 0;
+  int     read_errors = 0;
+  int     rd_latency_min = 6;
+  int     rd_latency_max = 60;
 
   always @(posedge clk) cycle++;
 
@@ -558,8 +559,9 @@ module tb_tile;
   always @(negedge clk) begin
     longint a;
     ax_tl_r_valid = 0;
-    if (rst_n && rd_addr_q.size() != 0 && cycle >= rd_due_q[0] &&
-        $urandom_range(0, 99) >= r_gap_pct) begin
+    if (rst_n && rd_addr_q.size() != 0 && cycle >= rd_due_q[0] && $urandom_range(
+            0, 99
+        ) >= r_gap_pct) begin
       a = rd_addr_q[0] + 16 * rd_beat;
       ax_tl_r_valid = 1;
       ax_tl_r_data = saved_word(a);
@@ -683,7 +685,7 @@ module tb_tile;
     zown_valid = 0;
     ccur = 0;
     hand_q.delete();
-    hand_done = 0;
+    hand_done   = 0;
     tokens_done = 0;
     done_pulses = 0;
     repeat (3) @(negedge clk);
@@ -821,8 +823,8 @@ module tb_tile;
           t3 = cycle;
           repeat (8) @(posedge clk);
           tested++;
-          $display("handover %s tile %0d: taken %0d, word 0 after %0d, word 255 after %0d", name, i,
-                   t1 - t0, t2 - t1, t3 - t1);
+          $display("handover %s tile %0d: taken %0d, word 0 after %0d, word 255 after %0d", name,
+                   i, t1 - t0, t2 - t1, t3 - t1);
         end
       end
       begin
@@ -955,9 +957,9 @@ module tb_tile;
     stalls = stall_cycles;
     tiles_with(tiles, TD_SAVE);
     render_tiles("partial render, SAVE", tiles, 1500, 256, 300);
-    bad_beat[save_tile_base(tiles[1]) + 16 * 7] = 1;
-    bad_beat[save_tile_base(tiles[1]) + 4096 + 16 * 9] = 1;
-    bad_beat[save_tile_base(tiles[2]) + 4096 + 16 * 255] = 1;
+    bad_beat[save_tile_base(tiles[1])+16*7] = 1;
+    bad_beat[save_tile_base(tiles[1])+4096+16*9] = 1;
+    bad_beat[save_tile_base(tiles[2])+4096+16*255] = 1;
     tiles_with(tiles, TD_RELOAD | TD_SAVE);
     render_tiles("resumed render, RELOAD and SAVE, read errors", tiles, 1500, 256, 300);
     bad_beat.delete();
