@@ -166,8 +166,8 @@ go ahead and stall only on words not yet ready. tn_rast sends ``TILE`` at
 is low. A ``TILE`` request gets no response, and one for the tile that
 already owns the buffer changes nothing, so tn_rast and tn_order may both send
 one per tile change. ``TEST`` responses come four clocks after acceptance. In
-D16 mode the requester still sends 24-bit depths and tn_tile compares and
-stores ``z >> 8``.
+D16 mode the requester sends ``z >> 8`` in bits 15:0 of each lane depth, and
+tn_tile compares and stores those 16 bits.
 
 Color port and tile token
 ^^^^^^^^^^^^^^^^^^^^^^^^^

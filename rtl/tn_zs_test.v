@@ -72,7 +72,7 @@ module tn_zs_test (
 
   // depth compare
   wire [23:0] stored_z = is_d16 ? {8'd0, stored[15:0]} : stored[23:0];
-  wire [23:0] new_z = is_d16 ? {8'd0, sample_z[23:8]} : sample_z;
+  wire [23:0] new_z = is_d16 ? {8'd0, sample_z[15:0]} : sample_z;
   wire        z_lt = new_z < stored_z;
   wire        z_eq = new_z == stored_z;
   wire        z_ok = ~depth_en | cmp_true(depth_fn, z_lt, z_eq);
@@ -99,7 +99,7 @@ module tn_zs_test (
 
   assign pass = lane_pass;
   assign result = is_d16 ?
-      {stored[31:16], z_write ? sample_z[23:8] : stored[15:0]} :
+      {stored[31:16], z_write ? sample_z[15:0] : stored[15:0]} :
       {s_out, z_write ? sample_z : stored[23:0]};
 
 endmodule

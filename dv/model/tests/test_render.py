@@ -39,8 +39,9 @@ def loop_render(scene, binned):
                     if d16:
                         z >>= 8
                     key = x, y, s
+                    zs_state = dict(state, stencil_test=0) if d16 else state
                     passed, new_z, new_s = arith.depth_stencil(
-                        state, rec["facing"], z, depth[key], stencil[key])
+                        zs_state, rec["facing"], z, depth[key], stencil[key])
                     depth[key] = int(new_z)
                     if not d16:
                         stencil[key] = int(new_s)

@@ -69,7 +69,9 @@ def _draw(scene, rec, state, color, depth, stencil, has_stencil):
         zbuf = depth[sample, y0:y1, x0:x1]
         sbuf = stencil[sample, y0:y1, x0:x1]
         cbuf = color[sample, y0:y1, x0:x1]
-        passed, new_z, new_s = arith.depth_stencil(state, rec["facing"], z, zbuf, sbuf)
+        # D16 has no stencil, so its stencil test always passes
+        zs_state = state if has_stencil else dict(state, stencil_test=0)
+        passed, new_z, new_s = arith.depth_stencil(zs_state, rec["facing"], z, zbuf, sbuf)
         zbuf[...] = np.where(tested, new_z, zbuf)
         if has_stencil:
             sbuf[...] = np.where(tested, new_s, sbuf)

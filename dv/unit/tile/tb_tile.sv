@@ -145,7 +145,7 @@ module tb_tile;
     logic [7:0] ref_value = face[19:12], rmask = face[27:20], wmask = face[35:28];
     logic [ 7:0] s = slot[31:24];
     logic [23:0] stored_z = d16 ? {8'd0, slot[15:0]} : slot[23:0];
-    logic [23:0] zv = d16 ? {8'd0, z[23:8]} : z;
+    logic [23:0] zv = d16 ? {8'd0, z[15:0]} : z;
     if (d16) sen = 0;
     if (sen && !cmp_fn(face[2:0], {16'd0, ref_value & rmask}, {16'd0, s & rmask})) begin
       slot[31:24] = apply_op(face[5:3], s, ref_value, wmask);
@@ -157,7 +157,7 @@ module tb_tile;
     end
     if (sen) slot[31:24] = apply_op(face[11:9], s, ref_value, wmask);
     if (den && dwr) begin
-      if (d16) slot[15:0] = z[23:8];
+      if (d16) slot[15:0] = z[15:0];
       else slot[23:0] = z;
     end
     return 1;
