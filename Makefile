@@ -39,9 +39,11 @@ test: test-unit test-top
 test-unit:
 	$(MAKE) -C dv/unit/setup BUILD=$(BUILD)/unit_setup run
 	$(MAKE) -C dv/unit/order BUILD=$(BUILD)/unit_order run
+	$(MAKE) -C dv/unit/tile BUILD=$(BUILD)/unit_tile run
 
 test-top:
-	PYTHONPATH=$(ROOT)/dv/model $(PYTHON) dv/run_tests.py --build $(BUILD)/top --jobs $(JOBS)
+	PYTHONPATH=$(ROOT)/dv/model $(PYTHON) dv/model/tests/test_arith.py
+	$(PYTHON) dv/run_tests.py $(BUILD)/top --jobs $(JOBS)
 
 # Murphi models of the list and depth protocols (outside CI)
 model:

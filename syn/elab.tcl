@@ -13,12 +13,12 @@ foreach line [split [read $listing] "\n"] {
 }
 close $listing
 
-read_slang -Irtl/include --top tn_top {*}$files
-hierarchy -check -top tn_top
-proc
-flatten
-opt_clean
+yosys read_slang -Irtl/include --top tn_top {*}$files
+yosys hierarchy -check -top tn_top
+yosys proc
+yosys flatten
+yosys opt_clean
 
 # every latch is unintended here
-select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
-check -assert
+yosys select -assert-none {t:$dlatch t:$adlatch t:$dlatchsr t:$sr}
+yosys check -assert
