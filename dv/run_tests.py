@@ -85,11 +85,14 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per simulation")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--build-only", action="store_true", help="build the simulation and stop")
     args = parser.parse_args()
 
     build_dir = args.build_dir.resolve()
     build_dir.mkdir(parents=True, exist_ok=True)
-    rtl_files = args.rtl if args.rtl else sorted((ROOT / "rtl").glob("*.v"))
+    rtl_files = args.rtl if args.rtl else [
+        ROOT / line.strip() for line in (ROOT / "rtl" / "tn.f").read_text().splitlines()
+        if line.strip() and not line.strip().startswith(("//", "+"))]
     sva_files = args.sva if args.sva is not None else sorted((ROOT / "dv" / "sva").glob("*.sv"))
     env = dict(os.environ, PYTHONPATH=str(ROOT / "dv" / "model"))
 
@@ -107,6 +110,8 @@ def main():
     if sim is None:
         print(f"0 passed, {len(scenes)} failed")
         return 1
+    if args.build_only:
+        return 0
 
     known = read_known_failures()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:

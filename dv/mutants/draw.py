@@ -12,7 +12,8 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 UNITS = ["setup", "bin", "list", "walk", "rast", "order", "tile", "axi"]
-TESTS = {"setup": "unit_setup", "order": "unit_order"}
+TESTS = {"setup": "unit_setup", "order": "unit_order", "tile": "unit_tile"}
+EXTRA = {"setup": ["tn_mul18.v"], "order": ["tn_blend.v"], "tile": ["tn_zs_test.v"]}
 PER_CLASS = 15
 
 # (name, pattern, replacement), applied to the code part of the line
@@ -36,16 +37,29 @@ CONTROL = re.compile(r"\b(if|case|valid|ready|state|busy|full|empty|last|done|gr
 DECL = re.compile(r"^\s*(input|output|wire|reg|localparam|parameter|module|endmodule|genvar|integer|`include|//)")
 
 
+def mutate(code, pattern, replacement):
+    """Apply the operator at its first match outside bit selects and replications."""
+    for match in re.finditer(pattern, code):
+        before = code[:match.start()]
+        if before.count("[") > before.count("]") or before.count("{") > before.count("}"):
+            continue
+        return code[:match.start()] + re.sub(pattern, replacement, match.group(0)) + code[match.end():]
+    return None
+
+
 def candidates(unit):
     rows = []
-    for path in sorted((ROOT / "rtl").glob(f"tn_{unit}*.v")):
+    paths = sorted((ROOT / "rtl").glob(f"tn_{unit}*.v")) + [ROOT / "rtl" / name for name in EXTRA.get(unit, [])]
+    for path in paths:
         for number, text in enumerate(path.read_text().splitlines(), 1):
             code = text.split("//")[0]
             if not code.strip() or DECL.match(text) or "assert" in code:
                 continue
+            if "rst_n" in code:
+                continue
             for name, pattern, replacement in OPERATORS:
-                new_code, hits = re.subn(pattern, replacement, code, count=1)
-                if hits and new_code != code:
+                new_code = mutate(code, pattern, replacement)
+                if new_code is not None:
                     new = new_code + (text[len(code):] if "//" in text else "")
                     kind = "control" if CONTROL.search(code) else "data"
                     rows.append((unit, path.relative_to(ROOT), number, kind, name, text, new))

@@ -28,6 +28,10 @@ lines[number - 1] = text
 open(path, "w").write("\n".join(lines))
 PY
 
+# top-level scenes that every top mutant runs against
+TOP_SCENES="one_triangle depth_overlap tile_edges blend_modes stencil_ops msaa_4x_depth \
+mesh_256x128 discard_late cull_and_drop late_then_early_backpressure"
+
 case $test in
   unit_*)
     target=${test#unit_}
@@ -36,13 +40,19 @@ case $test in
     make -s -C "$work/dv/unit/$target" BUILD="$work/build" run >"$work/test.log" 2>&1
     ;;
   top)
-    (cd "$work" && PYTHONPATH="$work/dv/model" python3 dv/run_tests.py --build "$work/build" \
-      --jobs 1 --build-only) >"$work/build.log" 2>&1 || { echo "$id: no-build"; exit 4; }
-    (cd "$work" && PYTHONPATH="$work/dv/model" python3 dv/run_tests.py --build "$work/build" \
-      --jobs 1 --mutant-set) >"$work/test.log" 2>&1
+    (cd "$work" && python3 dv/run_tests.py "$work/build" --jobs 1 --build-only) \
+      >"$work/build.log" 2>&1 || { echo "$id: no-build"; exit 4; }
+    (cd "$work" && python3 dv/run_tests.py "$work/build" --jobs 2 --scenes $TOP_SCENES) \
+      >"$work/test.log" 2>&1
     ;;
 esac
-if [ $? -ne 0 ]; then
+status=$?
+# a wall-clock time-out is no kill; the testbench's cycle watchdog is
+if grep -qs "timed out after" "$work"/build/runs/*/sim.log; then
+  echo "$id: timeout"
+  exit 5
+fi
+if [ $status -ne 0 ]; then
   echo "$id: killed"
   exit 0
 fi
