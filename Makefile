@@ -70,3 +70,12 @@ synth:
 
 clean:
 	rm -rf $(BUILD)
+
+# Mutants: each deliberate fault of dv/mutants/mutants.tsv on its own copy of the tree
+MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )))
+mutants:
+	@mkdir -p $(BUILD)/mutants
+	@cut -f1 dv/mutants/mutants.tsv | tail -n +2 | \
+	  xargs -P $(MUTANT_JOBS) -I{} bash dv/mutants/run.sh {} $(BUILD)/mutants \
+	  | sort | tee $(BUILD)/mutants/results.txt
+	@bash dv/mutants/summary.sh $(BUILD)/mutants/results.txt
