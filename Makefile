@@ -15,9 +15,12 @@ SLANG      ?= slang
 YOSYS      ?= yosys
 RUMUR      ?= rumur
 
-.PHONY: all lint elab test test-unit test-top model synth mutants clean
+.PHONY: all ci lint elab test test-unit test-top model synth mutants clean
 
 all: lint elab test
+
+# What CI runs on every landing
+ci: lint elab test mutants
 
 # Lint: Verilator -Wall and slang on the behavioral and the ASAP7 build
 lint:
@@ -43,6 +46,7 @@ test-unit:
 
 test-top:
 	PYTHONPATH=$(ROOT)/dv/model $(PYTHON) dv/model/tests/test_arith.py
+	PYTHONPATH=$(ROOT)/dv/model $(PYTHON) -m tnref.accuracy
 	$(PYTHON) dv/run_tests.py $(BUILD)/top --jobs $(JOBS)
 
 # Murphi models of the list and depth protocols (outside CI)

@@ -129,8 +129,33 @@ def main():
         else:
             failed += 1
             print(f"FAIL  {scene}: failed in {stage}, see {log_dir}/{stage}.log")
+    print_figures(build_dir, [scene for scene, stage in results if stage is None])
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
+
+
+# Figures of the requirements' targets, from the registers and cycle counts of a passing run
+FIGURES = {
+    "bin_rate_mesh": ("clocks per triangle binned, 1920x1080 mesh", "cycles_binning", "CNT_TRI_IN"),
+    "bin_rate_scattered": ("clocks per triangle binned, scattered", "cycles_binning", "CNT_TRI_IN"),
+    "quad_rate": ("quads released per render clock, 8-16 px boxes", "CNT_RELEASED",
+                  "cycles_rendering"),
+    "quad_rate_small": ("quads released per render clock, smaller triangles", "CNT_RELEASED",
+                        "cycles_rendering"),
+    "tile_change": ("quads released per render clock, heavy tiles", "CNT_RELEASED",
+                    "cycles_rendering"),
+}
+
+
+def print_figures(build_dir, passed):
+    for scene, (label, top, bottom) in FIGURES.items():
+        if scene not in passed:
+            continue
+        values = {}
+        for line in (build_dir / "runs" / scene / "result.txt").read_text().splitlines():
+            name, _, value = line.partition(" ")
+            values[name] = int(value, 0)
+        print(f"figure {scene}: {label}: {values[top] / values[bottom]:.3f}")
 
 
 if __name__ == "__main__":

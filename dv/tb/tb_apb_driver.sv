@@ -20,6 +20,7 @@ module tb_apb_driver (
     input logic irq_frame_done,
     input int unsigned stray_count,
     input int unsigned request_count,
+    input int unsigned error_responses,
 
     output logic frame_done,
     output logic finished
@@ -138,6 +139,7 @@ module tb_apb_driver (
     $fdisplay(fd, "cycles_frame %0d", frame_cycles);
     $fdisplay(fd, "quads_requested %0d", request_count);
     $fdisplay(fd, "stray_returns %0d", stray_count);
+    $fdisplay(fd, "error_responses %0d", error_responses);
     $fclose(fd);
   endtask
 

@@ -9,6 +9,7 @@ module tb_axi_memory
 (
     input logic clk,
     input logic rst_n,
+    output int unsigned error_responses,
 
     input  logic [  3:0] m_axi_awid,
     input  logic [ 31:0] m_axi_awaddr,
@@ -199,6 +200,7 @@ module tb_axi_memory
       idle <= 1'b1;
       read_id = -1;
       next_serial = 0;
+      error_responses = 0;
       cycle = 0;
       if (rng != null) rng.reseed({32'hA11E_0000, seed});
     end else begin
@@ -251,6 +253,7 @@ module tb_axi_memory
 
       // write response
       if (m_axi_bvalid && m_axi_bready) begin
+        if (m_axi_bresp != RESP_OKAY) error_responses++;
         burst = write_responses[m_axi_bid].pop_front();
         foreach (open_writes[k]) begin
           if (open_writes[k].id == burst.id) begin
@@ -302,6 +305,7 @@ module tb_axi_memory
 
       // Read data, interleaved across IDs beat by beat, in order within an ID
       if (m_axi_rvalid && m_axi_rready) begin
+        if (m_axi_rresp != RESP_OKAY) error_responses++;
         burst = read_bursts[read_id][0];
         if (burst.beat == burst.len) begin
           void'(read_bursts[read_id].pop_front());

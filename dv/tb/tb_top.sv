@@ -86,6 +86,7 @@ module tb_top;
   logic dump;
   int unsigned stray_count;
   int unsigned request_count;
+  int unsigned error_responses;
 
   // Clock and reset
   initial begin
@@ -204,6 +205,7 @@ module tb_top;
       .irq_frame_done(irq_frame_done),
       .stray_count(stray_count),
       .request_count(request_count),
+      .error_responses(error_responses),
       .frame_done(frame_done),
       .finished(finished)
   );
@@ -234,6 +236,7 @@ module tb_top;
   tb_axi_memory u_memory (
       .clk(clk),
       .rst_n(rst_n),
+      .error_responses(error_responses),
       .m_axi_awid(m_axi_awid),
       .m_axi_awaddr(m_axi_awaddr),
       .m_axi_awlen(m_axi_awlen),

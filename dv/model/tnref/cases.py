@@ -38,3 +38,10 @@ def summary(name):
     """First line of a scene's docstring."""
     text = (module(name).__doc__ or "").strip()
     return text.splitlines()[0] if text else ""
+
+
+def derive(base, name, seed):
+    """Another scene's content under a new name, for a scene that differs only in its plusargs."""
+    scene = load(base, seed)
+    scene.name = name
+    return scene

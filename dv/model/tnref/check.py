@@ -87,15 +87,21 @@ class Report:
         return total == 0
 
 
+TESTBENCH_COUNTS = ("stray_returns", "error_responses", "quads_requested")
+
+
 def read_results(path):
     values = {}
     with open(path) as handle:
         for line in handle:
             words = line.replace("=", " ").replace(":", " ").split()
-            if len(words) < 2 or words[0].upper() not in REGISTER_NAMES:
+            if len(words) < 2:
                 continue
             try:
-                values[words[0].upper()] = int(words[1], 16)
+                if words[0].upper() in REGISTER_NAMES:
+                    values[words[0].upper()] = int(words[1], 16)
+                elif words[0] in TESTBENCH_COUNTS:
+                    values[words[0]] = int(words[1], 10)
             except ValueError:
                 continue
     return values
@@ -228,7 +234,7 @@ def check_records(scene, memory, binned, report):
 
 # Framebuffer and stray writes
 
-def check_framebuffer(scene, memory, rendered, report):
+def check_framebuffer(scene, memory, rendered, report, values=True):
     width_bytes = scene.width * scene.bytes_per_pixel
     bpp = scene.bytes_per_pixel
     for y, (address, want) in enumerate(render.framebuffer_rows(scene, rendered.pixels)):
@@ -246,6 +252,8 @@ def check_framebuffer(scene, memory, rendered, report):
         for x in np.nonzero(~pixel_valid)[0]:
             report.fail("framebuffer", "pixel (%d, %d) not written, expected %0*X"
                         % (x, y, 2 * bpp, want_pixels[x]))
+        if not values:
+            continue
         for x in np.nonzero(pixel_valid & (want_pixels != seen_pixels))[0]:
             report.fail("framebuffer", "pixel (%d, %d): expected %0*X, seen %0*X"
                         % (x, y, 2 * bpp, want_pixels[x], 2 * bpp, seen_pixels[x]))
@@ -265,13 +273,24 @@ def check_regions(scene, memory, save_allowed, report):
         report.fail("stray writes", "byte %08X written outside every buffer" % byte)
 
 
+ERROR_AXI_READ = 1 << 0
+ERROR_AXI_WRITE = 1 << 1
+ERROR_STRAY = 1 << 7
+
+
 def check_registers(scene, binned, results, report):
+    strays = results.get("stray_returns", 0)
     expected = {
         "CNT_TRI_IN": binned.triangles_in,
         "CNT_CULLED": binned.culled,
-        "CNT_STRAY": 0,
-        "ERROR": binned.errors | scene.expect_error,
+        "CNT_STRAY": strays,
+        "ERROR": binned.errors | scene.expect_error | (ERROR_STRAY if strays else 0),
     }
+    if results.get("error_responses", 0):
+        # injected AXI errors: the frame must still end, flagged; its contents are not defined
+        del expected["ERROR"]
+        if not results.get("ERROR", 0) & (ERROR_AXI_READ | ERROR_AXI_WRITE):
+            report.fail("registers", "AXI error responses sent but ERROR shows none")
     if not scene.expect_overflow:
         expected["CNT_BINNED"] = len(binned.records)
         expected["CNT_PARTIAL"] = 0
@@ -328,8 +347,14 @@ def run(name, outdir, seed=None):
     partial = results.get("CNT_PARTIAL", 0)
     check_registers(scene, binned, results, report)
     check_regions(scene, memory, partial > 0 or scene.zstore, report)
-    check_framebuffer(scene, memory, rendered, report)
-    if partial and scene.expect_overflow:
+    injected = results.get("error_responses", 0)
+    # a write answered with an error may be lost, so then no pixel has to have landed
+    if not results.get("ERROR", 0) & ERROR_AXI_WRITE:
+        check_framebuffer(scene, memory, rendered, report, values=not injected)
+    if injected:
+        report.note("%d AXI error responses injected, lists, records and pixel values not checked"
+                    % injected)
+    elif partial and scene.expect_overflow:
         report.note("%d partial renders, lists and records of earlier passes not checked"
                     % partial)
     else:
