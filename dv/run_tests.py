@@ -86,6 +86,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per simulation")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--build-only", action="store_true", help="build the simulation and stop")
+    parser.add_argument("--no-build", action="store_true", help="run the simulation already built")
     args = parser.parse_args()
 
     build_dir = args.build_dir.resolve()
@@ -106,7 +107,12 @@ def main():
             return 1
         scenes = [line.split()[0] for line in listing.stdout.splitlines() if line.strip()]
 
-    sim = build(build_dir, rtl_files, sva_files, args.jobs)
+    if args.no_build:
+        sim = build_dir / "obj" / "tb_sim"
+        if not sim.exists():
+            sim = None
+    else:
+        sim = build(build_dir, rtl_files, sva_files, args.jobs)
     if sim is None:
         print(f"0 passed, {len(scenes)} failed")
         return 1

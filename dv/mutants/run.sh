@@ -40,9 +40,9 @@ case $test in
     make -s -C "$work/dv/unit/$target" BUILD="$work/build" run >"$work/test.log" 2>&1
     ;;
   top)
-    (cd "$work" && python3 dv/run_tests.py "$work/build" --jobs 1 --build-only) \
+    (cd "$work" && python3 dv/run_tests.py "$work/build" --jobs 2 --build-only) \
       >"$work/build.log" 2>&1 || { echo "$id: no-build"; exit 4; }
-    (cd "$work" && python3 dv/run_tests.py "$work/build" --jobs 2 --scenes $TOP_SCENES) \
+    (cd "$work" && python3 dv/run_tests.py "$work/build" --jobs 2 --no-build --scenes $TOP_SCENES) \
       >"$work/test.log" 2>&1
     ;;
 esac
