@@ -28,7 +28,7 @@ the current tree; ``make test`` runs the top-level tests.
      - Murphi model ``depth_port.m``; top-level test
        ``late_then_early_backpressure``; SVA and proof that no early depth
        write hits P while an older late quad at P is pending
-     - model passes; test not yet written
+     - model and test pass; proof not yet written
    * - 2
      - The last quad of tile N is late and blends word W. The boundary
        releases a clock later and starts writeback and depth clear before
@@ -38,7 +38,7 @@ the current tree; ``make test`` runs the top-level tests.
        swap, writeback, clear and ownership happen when it leaves the last
        write stage, and forwarding never crosses it.
      - top-level test ``last_quad_late_blend``
-     - not yet written
+     - passes
    * - 3
      - Triangle T covers tiles A and B; A misses, B hits and takes the last
        granule, and A's fill finds the pool empty. Resuming appends T to B
@@ -48,7 +48,7 @@ the current tree; ``make test`` runs the top-level tests.
        every in-flight append; a triangle larger than the reserve appends
        strictly in tile order.
      - top-level test ``overflow_misses_pending``
-     - not yet written
+     - overflow not built; test not yet written
    * - 4
      - Overflow hits the last triangle of draw A while draw B is already
        captured; the resumed pass renders A's remaining tiles with B's
@@ -58,7 +58,7 @@ the current tree; ``make test`` runs the top-level tests.
        referenced is written again after a pool reset, states travel as
        list entries and the walker's state cache is emptied per render.
      - top-level test ``overflow_draw_boundary``
-     - not yet written
+     - overflow not built; test not yet written
    * - 5
      - A partial render must save tile N's depth, but the boundary clears
        the single depth buffer; saving serially stalls release for about
@@ -68,22 +68,23 @@ the current tree; ``make test`` runs the top-level tests.
        engine; only accesses to pending words wait.
      - top-level test ``overflow_depth_split``; tile-change idle figure for
        resumed renders
-     - not yet written
+     - save and reload engine unit-tested; top-level test not yet written
    * - 6
      - After reset or a change of buffer base or target size, the tile table
        holds stale entries and the walker follows a stale head.
      - data corruption or hang
      - The tile table is cleared at the start of every binning phase.
      - top-level tests ``random_memory_frame`` and ``target_size_change``
-     - not yet written
+     - ``random_memory_frame`` passes; target-size change not yet tested
    * - 7
      - A chunk read returns SLVERR with a link to itself; the walker loops
        and frame-done never rises.
      - hang, wild writes
      - An errored read ends the list or drops the record, every pointer is
        bounds-checked and chain walks are bounded.
-     - top-level test ``axi_error_injection``
-     - not yet written
+     - top-level tests ``axi_error_table``, ``axi_error_records``,
+       ``axi_error_writes`` and ``axi_error_writeback``
+     - ``axi_error_table``, ``axi_error_records``, ``axi_error_writes`` and ``axi_error_writeback`` pass
    * - 8
      - A tag is at the shaders when the block resets; the first new quad
        gets the same tag and the old return is blended into it.
@@ -91,7 +92,7 @@ the current tree; ``make test`` runs the top-level tests.
      - The shader cluster and interconnect reset with the block; stray
        returns are dropped and counted.
      - top-level tests ``reset_in_flight`` and ``stray_return``
-     - not yet written
+     - both pass
    * - 9
      - A chunk link costs a memory latency, so dense tiles yield at most 15
        primitives per 104 clocks and small triangles reach 0.3 to 0.6 quads
@@ -100,7 +101,7 @@ the current tree; ``make test`` runs the top-level tests.
      - Run-length entries over a sequential record region, state entries
        fetched in parallel, and the rate workload of 8 to 16-pixel boxes.
      - quad-rate measurement at 100-cycle memory latency
-     - not yet written
+     - measured, target missed (see the README)
    * - 10
      - With tags tied to queue entries, a returned quad holds its tag until
        every older quad returns, giving 0.83 to 0.88 quads per clock.
@@ -109,7 +110,7 @@ the current tree; ``make test`` runs the top-level tests.
        order.
      - quad-rate measurement; unit test of tn_order with all 64 returns in
        reverse order
-     - not yet written
+     - unit test and ``returns_reversed`` pass; rate target missed at the top level
    * - 11
      - Two consecutive blends to one word need the first result as the
        second's destination within 1.67 ns.
@@ -117,7 +118,7 @@ the current tree; ``make test`` runs the top-level tests.
      - A three-stage blend; a same-word blending pair waits two clocks.
      - ``make synth`` timing report; directed same-word blends in the
        tn_order unit test
-     - not yet written
+     - same-word blends pass in the unit test; synthesis timing not yet closed
    * - 12
      - A mesh enters a new tile every few triangles; a blocking miss stalls
        setup for about 80 clocks, and a 1920-wide row has more tiles than
@@ -127,7 +128,7 @@ the current tree; ``make test`` runs the top-level tests.
        several misses in flight.
      - bin-rate measurement on a 1920x1080 mesh; Murphi model
        ``tail_cache.m`` for the refill ordering
-     - model passes; measurement not yet written
+     - model and ``tail_refill_race`` pass; rate target missed (see the README)
    * - 13
      - The plan claimed 34-bit gradients, but one reciprocal limb and one
        residual correction give about 31.
@@ -135,11 +136,11 @@ the current tree; ``make test`` runs the top-level tests.
      - The Arithmetic document states the algorithm, its accuracy and the
        gradient limit.
      - depth-accuracy measurement
-     - not yet written
+     - passes, worst error one LSB
    * - 14
      - The small-triangle class of 64 pixels left out triangles touching
        four tiles in a row.
      - minor
      - Small means within 128 pixels of the anchor, still one limb.
      - bin-rate measurement including one-by-four-tile triangles
-     - not yet written
+     - measured, target missed (see the README)
