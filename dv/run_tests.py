@@ -10,7 +10,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TB_FILES = ["tb_pkg.sv", "tb_apb_driver.sv", "tb_packet_driver.sv", "tb_shader_model.sv",
-            "tb_axi_memory.sv", "tb_watchdog.sv", "tb_top.sv"]
+            "tb_axi_memory.sv", "tb_watchdog.sv", "tb_perf_monitor.sv", "tb_top.sv"]
 
 
 def run(cmd, log, env=None, timeout=None):
@@ -140,28 +140,38 @@ def main():
     return 1 if failed else 0
 
 
-# Figures of the requirements' targets, from the registers and cycle counts of a passing run
+# Figures of the requirements' targets, from the registers, cycle counts and monitor lines
+# of a passing run: (label, numerator, denominator, offset), figure = numerator / (denominator - offset)
 FIGURES = {
-    "bin_rate_mesh": ("clocks per triangle binned, 1920x1080 mesh", "cycles_binning", "CNT_TRI_IN"),
-    "bin_rate_scattered": ("clocks per triangle binned, scattered", "cycles_binning", "CNT_TRI_IN"),
-    "quad_rate": ("quads released per render clock, 8-16 px boxes", "CNT_RELEASED",
-                  "cycles_rendering"),
-    "quad_rate_small": ("quads released per render clock, smaller triangles", "CNT_RELEASED",
-                        "cycles_rendering"),
-    "tile_change": ("quads released per render clock, heavy tiles", "CNT_RELEASED",
-                    "cycles_rendering"),
+    "bin_rate_mesh": ("clocks per triangle binned, 1920x1080 mesh, steady state",
+                      "bin_span_clocks", "bin_triangles", 1),
+    "bin_rate_scattered": ("clocks per triangle binned, scattered, steady state",
+                           "bin_span_clocks", "bin_triangles", 1),
+    "quad_rate": ("quads issued per rasterizer clock, 8-16 px boxes", "raster_quads",
+                  "raster_clocks", 0),
+    "quad_rate_small": ("quads issued per rasterizer clock, smaller triangles", "raster_quads",
+                        "raster_clocks", 0),
+    "tile_change": ("most idle rasterizer clocks at a 1x tile change", "tile_change_idle_max",
+                    None, 0),
 }
 
 
 def print_figures(build_dir, passed):
-    for scene, (label, top, bottom) in FIGURES.items():
+    for scene, (label, top, bottom, offset) in FIGURES.items():
         if scene not in passed:
             continue
         values = {}
         for line in (build_dir / "runs" / scene / "result.txt").read_text().splitlines():
             name, _, value = line.partition(" ")
-            values[name] = int(value, 0)
-        print(f"figure {scene}: {label}: {values[top] / values[bottom]:.3f}")
+            try:
+                values[name] = int(value, 0)
+            except ValueError:
+                continue
+        if top not in values or (bottom and bottom not in values):
+            print(f"figure {scene}: {label}: missing from result.txt")
+            continue
+        figure = values[top] / (values[bottom] - offset) if bottom else values[top]
+        print(f"figure {scene}: {label}: {figure:.3f}")
 
 
 if __name__ == "__main__":
