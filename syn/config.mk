@@ -13,7 +13,7 @@ export SDC_FILE            = $(TN_ROOT)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
 export ADDER_MAP_FILE      =
-export SYNTH_HIERARCHICAL  = 0
+export SYNTH_HIERARCHICAL  = 1
 
 export CORNER              = WC
 export CORNERS             = WC BC
