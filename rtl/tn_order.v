@@ -92,9 +92,16 @@ module tn_order (
   `include "tn_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer QIDX_W = TN_SEQ_W - 1;
+  // The formal proofs shrink the tag pool, the queue (both powers of two) and
+  // the scoreboard.
+  parameter integer NTAG = TN_NTAG;
+  parameter integer NSEQ = TN_NSEQ;
+  parameter integer NPOS = 256;
+
+  localparam integer SEQ_W = $clog2(NSEQ) + 1;
+  localparam integer QIDX_W = SEQ_W - 1;
   localparam integer NPIX = 4;
-  localparam integer REF_W = TN_SEQ_W;
+  localparam integer REF_W = SEQ_W;
 
   // request entry fields
   localparam integer RQ_TILE = 0;
@@ -124,8 +131,8 @@ module tn_order (
   // ---------------------------------------------------------------------------
   // Allocation
 
-  reg [TN_SEQ_W-1:0] alloc_ptr_q;
-  reg [TN_SEQ_W-1:0] head_ptr_q;
+  reg [SEQ_W-1:0] alloc_ptr_q;
+  reg [SEQ_W-1:0] head_ptr_q;
 
   wire [QIDX_W-1:0] alloc_idx = alloc_ptr_q[QIDX_W-1:0];
   wire [QIDX_W-1:0] head_idx = head_ptr_q[QIDX_W-1:0];
@@ -151,7 +158,7 @@ module tn_order (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc_ptr_q <= {TN_SEQ_W{1'b0}};
+      alloc_ptr_q <= {SEQ_W{1'b0}};
     end else if (alloc) begin
       alloc_ptr_q <= alloc_ptr_q + 1'b1;
     end
@@ -308,7 +315,10 @@ module tn_order (
   wire ret_stray;
   wire ret_late_error;
 
-  tn_order_tags u_tags (
+  tn_order_tags #(
+      .NTAG  (NTAG),
+      .QIDX_W(QIDX_W)
+  ) u_tags (
       .clk           (clk),
       .rst_n         (rst_n),
       .take          (alloc_quad),
@@ -329,12 +339,12 @@ module tn_order (
   // ---------------------------------------------------------------------------
   // Queue: ready bits in flops, entries in two RAMs
 
-  reg  [TN_NSEQ-1:0] ready_q;
-  wire               r0_fire;
+  reg  [NSEQ-1:0] ready_q;
+  wire            r0_fire;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ready_q <= {TN_NSEQ{1'b0}};
+      ready_q <= {NSEQ{1'b0}};
     end else begin
       if (alloc_tile) begin
         ready_q[alloc_idx] <= 1'b1;
@@ -352,7 +362,7 @@ module tn_order (
   wire [RT_W-1:0] rt_read;
 
   tn_ram_1r1w #(
-      .DEPTH (TN_NSEQ),
+      .DEPTH (NSEQ),
       .WIDTH (RQ_W),
       .ADDR_W(QIDX_W)
   ) u_request_ram (
@@ -367,7 +377,7 @@ module tn_order (
   );
 
   tn_ram_1r1w #(
-      .DEPTH (TN_NSEQ),
+      .DEPTH (NSEQ),
       .WIDTH (RT_W),
       .ADDR_W(QIDX_W)
   ) u_return_ram (
@@ -392,7 +402,7 @@ module tn_order (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_ptr_q <= {TN_SEQ_W{1'b0}};
+      head_ptr_q <= {SEQ_W{1'b0}};
       r1_valid_q <= 1'b0;
     end else begin
       if (r0_fire) begin
@@ -619,7 +629,9 @@ module tn_order (
       .sb_dec_drop_pos(sb_dec_drop_pos)
   );
 
-  tn_order_sb u_sb (
+  tn_order_sb #(
+      .NPOS(NPOS)
+  ) u_sb (
       .clk         (clk),
       .rst_n       (rst_n),
       .inc         (rs_sb_inc),

@@ -1,6 +1,8 @@
 // Per-position scoreboard of pending late quads
 
-module tn_order_sb (
+module tn_order_sb #(
+    parameter integer NPOS = 256
+) (
     input  wire       clk,
     input  wire       rst_n,
     input  wire       inc,
@@ -14,10 +16,13 @@ module tn_order_sb (
     output wire       any
 );
 
-  localparam integer NPOS = 256;
   localparam integer COUNT_W = 8;
+  localparam integer POS_SPACE = 256;
 
   wire [NPOS-1:0] pending;
+
+  // positions above a cut-down scoreboard never count
+  wire [POS_SPACE-1:0] pending_all = POS_SPACE'(pending);
 
   genvar pos;
   generate
@@ -42,7 +47,7 @@ module tn_order_sb (
     end
   endgenerate
 
-  assign busy = pending[query_pos];
+  assign busy = pending_all[query_pos];
   assign any  = |pending;
 
 endmodule

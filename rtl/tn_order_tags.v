@@ -1,23 +1,26 @@
 // Shader tag pool and tag-to-sequence table
 
-module tn_order_tags (
-    input  wire       clk,
-    input  wire       rst_n,
+module tn_order_tags #(
+    parameter integer NTAG   = 64,
+    parameter integer QIDX_W = 7
+) (
+    input  wire              clk,
+    input  wire              rst_n,
     // take a tag for a new queue entry
-    input  wire       take,
-    input  wire [6:0] take_seq,
-    input  wire       take_late,
-    output wire       tag_avail,
-    output wire [5:0] take_tag,
+    input  wire              take,
+    input  wire [QIDX_W-1:0] take_seq,
+    input  wire              take_late,
+    output wire              tag_avail,
+    output wire [       5:0] take_tag,
     // registered shader return
-    input  wire       ret_valid,
-    input  wire [5:0] ret_tag,
-    input  wire       ret_late,
-    output wire       ret_hit,
-    output wire [6:0] ret_seq,
-    output wire       ret_entry_late,
-    output wire       ret_stray,
-    output wire       ret_late_error
+    input  wire              ret_valid,
+    input  wire [       5:0] ret_tag,
+    input  wire              ret_late,
+    output wire              ret_hit,
+    output wire [QIDX_W-1:0] ret_seq,
+    output wire              ret_entry_late,
+    output wire              ret_stray,
+    output wire              ret_late_error
 );
 
   // The shared include holds every unit's constants, so most are unused here.
@@ -25,28 +28,33 @@ module tn_order_tags (
   `include "tn_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer QIDX_W = TN_SEQ_W - 1;
-  localparam integer LEVEL_W = TN_TAG_W + 1;
-  localparam [LEVEL_W-1:0] FULL_LEVEL = LEVEL_W'(TN_NTAG);
+  // The pool can be cut to a power of two below 64 for the formal proofs.
+  localparam integer POOL_W = $clog2(NTAG);
+  localparam integer TAG_SPACE = 1 << TN_TAG_W;
+  localparam integer LEVEL_W = POOL_W + 1;
+  localparam [LEVEL_W-1:0] FULL_LEVEL = LEVEL_W'(NTAG);
 
   // free list, a FIFO of tags that starts holding every tag
-  reg  [TN_TAG_W-1:0] free_tag_q   [TN_NTAG];
-  reg  [TN_TAG_W-1:0] free_head_q;
-  reg  [TN_TAG_W-1:0] free_tail_q;
-  reg  [ LEVEL_W-1:0] free_level_q;
+  reg  [ TN_TAG_W-1:0] free_tag_q                               [NTAG];
+  reg  [   POOL_W-1:0] free_head_q;
+  reg  [   POOL_W-1:0] free_tail_q;
+  reg  [  LEVEL_W-1:0] free_level_q;
 
   // tags at the shaders
-  reg  [ TN_NTAG-1:0] in_flight_q;
-  reg  [  QIDX_W-1:0] tag_seq_q    [TN_NTAG];
-  reg  [ TN_NTAG-1:0] tag_late_q;
+  reg  [     NTAG-1:0] in_flight_q;
+  reg  [   QIDX_W-1:0] tag_seq_q                                [NTAG];
+  reg  [     NTAG-1:0] tag_late_q;
 
-  wire                give_back;
+  // tags above a cut-down pool are never in flight
+  wire [TAG_SPACE-1:0] in_flight_tags = TAG_SPACE'(in_flight_q);
+
+  wire                 give_back;
 
   assign tag_avail = (free_level_q != {LEVEL_W{1'b0}});
   assign take_tag = free_tag_q[free_head_q];
 
-  assign ret_hit = ret_valid && in_flight_q[ret_tag];
-  assign ret_stray = ret_valid && !in_flight_q[ret_tag];
+  assign ret_hit = ret_valid && in_flight_tags[ret_tag];
+  assign ret_stray = ret_valid && !in_flight_tags[ret_tag];
   assign ret_seq = tag_seq_q[ret_tag];
   assign ret_entry_late = tag_late_q[ret_tag];
   assign ret_late_error = ret_hit && (ret_late != tag_late_q[ret_tag]);
@@ -55,8 +63,8 @@ module tn_order_tags (
   // free list pointers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_head_q  <= {TN_TAG_W{1'b0}};
-      free_tail_q  <= {TN_TAG_W{1'b0}};
+      free_head_q  <= {POOL_W{1'b0}};
+      free_tail_q  <= {POOL_W{1'b0}};
       free_level_q <= FULL_LEVEL;
     end else begin
       if (take) begin
@@ -76,11 +84,11 @@ module tn_order_tags (
   // free list contents
   genvar slot;
   generate
-    for (slot = 0; slot < TN_NTAG; slot = slot + 1) begin : g_free
+    for (slot = 0; slot < NTAG; slot = slot + 1) begin : g_free
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           free_tag_q[slot] <= TN_TAG_W'(slot);
-        end else if (give_back && (free_tail_q == TN_TAG_W'(slot))) begin
+        end else if (give_back && (free_tail_q == POOL_W'(slot))) begin
           free_tag_q[slot] <= ret_tag;
         end
       end
@@ -90,7 +98,7 @@ module tn_order_tags (
   // in-flight bits
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_flight_q <= {TN_NTAG{1'b0}};
+      in_flight_q <= {NTAG{1'b0}};
     end else begin
       if (give_back) begin
         in_flight_q[ret_tag] <= 1'b0;

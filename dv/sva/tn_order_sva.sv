@@ -34,7 +34,28 @@ module tn_order_sva (
     input logic         r0_fire,
     input logic         ret_hit,
     input logic [  6:0] ret_seq,
-    input logic [127:0] ready_q
+    input logic [127:0] ready_q,
+    input logic         cfg_msaa,
+    input logic         rs_od_late,
+    input logic [ 11:0] rs_od_x,
+    input logic [ 11:0] rs_od_y,
+    input logic [ 15:0] rs_od_mask,
+    input logic         alloc,
+    input logic         in_tile,
+    input logic [  6:0] alloc_idx,
+    input logic [  5:0] take_tag,
+    input logic         ret_valid_q,
+    input logic [  5:0] ret_tag_q,
+    input logic [  3:0] ret_discard_q,
+    input logic         r1_advance,
+    input logic [ 89:0] rq_read,
+    input logic [163:0] rt_read,
+    input logic         rs_sb_inc,
+    input logic [  7:0] rs_sb_inc_pos,
+    input logic [  7:0] rs_sb_query_pos,
+    input logic         od_sb_busy,
+    input logic         od_zt_kind,
+    input logic         tl_zo_valid
 );
 
   localparam int NTAG = 64;
@@ -140,6 +161,182 @@ module tn_order_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
                    rs_od_valid && od_rs_ready && rs_od_kind == 2'd0 |-> u_tags.free_level_q != 0)
   else $error("quad accepted with the tag pool empty");
+
+  // every tag is free exactly once or in flight, never both
+  logic [6:0] tag_copies[NTAG];
+
+  always_comb begin
+    for (int t = 0; t < NTAG; t++) begin
+      tag_copies[t] = 7'(u_tags.in_flight_q[t]);
+      for (int i = 0; i < NTAG; i++) begin
+        if (i < int'(u_tags.free_level_q) && u_tags.free_tag_q[6'(u_tags.free_head_q + 6'(i))] == 6'(t)) begin
+          tag_copies[t] += 7'd1;
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NTAG; t++) begin : g_tag
+    a_tag_once :
+    assert property (@(posedge clk) disable iff (!rst_n) tag_copies[t] == 7'd1)
+    else $error("tag %0d free or in flight more than once, or lost", t);
+  end
+
+  a_free_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_tags.free_tail_q == 6'(u_tags.free_head_q + 6'(u_tags.free_level_q)))
+  else $error("tag free list pointers disagree with its level");
+
+  // shadow of the ordered queue, filled from the rasterizer and shader ports
+  typedef struct {
+    logic        tile;
+    logic        late;
+    logic [3:0]  qx;
+    logic [3:0]  qy;
+    logic [15:0] mask;
+    logic [5:0]  tag;
+    logic [6:0]  seq;
+    logic        returned;
+    logic [3:0]  discard;
+    longint      born;
+  } shadow_t;
+
+  shadow_t    shadow       [$];
+  longint     cycle;
+  logic       shadow_hit;
+  logic       steer_match;
+  logic       release_match;
+  logic       release_returned;
+  logic       head_in_time;
+  logic       late_there;
+
+  localparam longint RELEASE_LIMIT = 4096;
+
+  // pending late quads per position, and late depth words still to answer
+  int         late_pending [256];
+  logic [8:0] words_waiting[$];
+  logic [8:0] words_asked  [$];
+
+  function automatic logic [7:0] position(input logic [3:0] qx, input logic [3:0] qy);
+    return cfg_msaa ? {2'b00, qy[2:0], qx[2:0]} : {qy, qx};
+  endfunction
+
+  // The shadow moves on the falling edge, when this clock's handshakes are
+  // settled. The flags it leaves are what the assertions sample at the next
+  // rising edge.
+  always @(negedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow.delete();
+      words_waiting.delete();
+      words_asked.delete();
+      foreach (late_pending[p]) late_pending[p] = 0;
+      cycle            <= 0;
+      shadow_hit       <= 1'b0;
+      steer_match      <= 1'b1;
+      release_match    <= 1'b1;
+      release_returned <= 1'b1;
+      head_in_time     <= 1'b1;
+      late_there       <= 1'b0;
+    end else begin
+      automatic logic hit = 1'b0;
+      automatic logic steer = 1'b1;
+
+      // checks against the state before this clock
+      foreach (shadow[i]) begin
+        if (!hit && !shadow[i].tile && !shadow[i].returned && shadow[i].tag == ret_tag_q) begin
+          hit   = ret_valid_q;
+          steer = !ret_valid_q || ret_seq == shadow[i].seq;
+        end
+      end
+      shadow_hit  <= hit;
+      steer_match <= steer;
+      late_there  <= late_pending[rs_sb_query_pos] != 0;
+      if (shadow.size() != 0) begin
+        release_match <= rq_read[0] == shadow[0].tile && rq_read[8+:4] == shadow[0].qx
+            && rq_read[12+:4] == shadow[0].qy
+            && (shadow[0].tile || (rq_read[1] == shadow[0].late && rq_read[16+:16] == shadow[0].mask));
+        release_returned <= shadow[0].tile || (shadow[0].returned && rt_read[160+:4] == shadow[0].discard);
+        head_in_time <= cycle - shadow[0].born < RELEASE_LIMIT;
+      end else begin
+        release_match    <= !r1_advance;
+        release_returned <= 1'b1;
+        head_in_time     <= 1'b1;
+      end
+      cycle <= cycle + 1;
+
+      // then this clock's events
+      if (rs_sb_inc) late_pending[rs_sb_inc_pos]++;
+      if (hit) begin
+        foreach (shadow[i]) begin
+          if (!shadow[i].tile && !shadow[i].returned && shadow[i].tag == ret_tag_q) begin
+            shadow[i].returned = 1'b1;
+            shadow[i].discard  = ret_discard_q;
+            break;
+          end
+        end
+      end
+      if (r1_advance && shadow.size() != 0) begin
+        automatic shadow_t gone = shadow.pop_front();
+        automatic logic [3:0] live = '0;
+        automatic int words = 0;
+        if (!gone.tile && gone.late) begin
+          for (int p = 0; p < 4; p++) begin
+            for (int smp = 0; smp < 4; smp++) begin
+              if (cfg_msaa ? (gone.mask[4*p+smp] && !gone.discard[p])
+                           : (smp == 0 && gone.mask[p] && !gone.discard[p])) live[smp] = 1'b1;
+            end
+          end
+          for (int smp = 0; smp < 4; smp++) begin
+            if (live[smp]) begin
+              words++;
+              words_waiting.push_back({1'b0, position(gone.qx, gone.qy)});
+            end
+          end
+          if (words == 0) late_pending[position(gone.qx, gone.qy)]--;
+          else words_waiting[words_waiting.size()-1][8] = 1'b1;
+        end
+      end
+      if (od_zt_valid && tl_zo_ready && od_zt_kind == 1'b0 && words_waiting.size() != 0) begin
+        words_asked.push_back(words_waiting.pop_front());
+      end
+      if (tl_zo_valid && words_asked.size() != 0) begin
+        automatic logic [8:0] answered = words_asked.pop_front();
+        if (answered[8]) late_pending[answered[7:0]]--;
+      end
+      if (alloc) begin
+        shadow.push_back('{tile: in_tile, late: rs_od_late, qx: rs_od_x[4:1], qy: rs_od_y[4:1],
+                           mask: rs_od_mask, tag: take_tag, seq: alloc_idx, returned: 1'b0,
+                           discard: 4'd0, born: cycle});
+      end
+    end
+  end
+
+  // returns steer to the entry their tag was taken for
+  a_return_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) ret_valid_q |-> ret_hit == shadow_hit)
+  else $error("return hit disagrees with the tags in flight");
+  a_return_steer :
+  assert property (@(posedge clk) disable iff (!rst_n) ret_hit |-> steer_match)
+  else $error("return steered to the wrong queue entry");
+
+  // release in allocation order, so in order at every position
+  a_release_order :
+  assert property (@(posedge clk) disable iff (!rst_n) r1_advance |-> release_match)
+  else $error("entry released out of allocation order");
+  a_release_returned :
+  assert property (@(posedge clk) disable iff (!rst_n) r1_advance |-> release_returned)
+  else $error("quad released before its return, or with another return's discards");
+
+  // Watchdog on release. The formal proof gives the exact bound for a
+  // bounded environment; the testbench shaders and stalls are far below this.
+  a_release_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) head_in_time)
+  else $error("oldest queue entry not released within %0d clocks", RELEASE_LIMIT);
+
+  // the scoreboard covers every late quad from its decision to its last depth answer
+  a_sb_covers_late :
+  assert property (@(posedge clk) disable iff (!rst_n) late_there |-> od_sb_busy)
+  else $error("scoreboard free at %0d while a late quad there is pending", rs_sb_query_pos);
 
   cover property (@(posedge clk) disable iff (!rst_n) u_tags.free_level_q == 0);
   cover property (@(posedge clk) disable iff (!rst_n) occupancy == NSEQ);
