@@ -1,9 +1,10 @@
 // Rasterizer: start values, block traversal, quad coverage and depth, issue
 //
 // Walker items enter tn_rast_start, which keeps the primitive slot table and
-// the draw-state ring. Primitives then run through the block walk and the
-// quad stage at one quad per clock, and tn_rast_issue decides early or late
-// depth per quad and feeds the order unit and the depth port.
+// moves each primitive's start values to its first segment in the tile.
+// Primitives then run through the block walk and the quad stage at one quad
+// per clock, and tn_rast_issue decides early or late depth per quad and feeds
+// the order unit and the depth port.
 
 module tn_rast (
     input wire clk,
@@ -55,60 +56,58 @@ module tn_rast (
 );
 
   // start to block walk
-  wire             st_bk_valid;
-  wire             bk_st_ready;
-  wire [      2:0] st_bk_kind;
-  wire [      1:0] st_bk_slot;
-  wire [     19:0] st_bk_tile;
+  wire            st_bk_valid;
+  wire            bk_st_ready;
+  wire [     2:0] st_bk_kind;
+  wire [     1:0] st_bk_slot;
+  wire [    19:0] st_bk_tile;
+  wire [   191:0] st_bk_edge;
+  wire [    87:0] st_bk_z;
 
   // block walk to quad stage
-  wire             bk_qd_valid;
-  wire             qd_bk_ready;
-  wire [      2:0] bk_qd_kind;
-  wire [      1:0] bk_qd_slot;
-  wire [     10:0] bk_qd_qx;
-  wire [     10:0] bk_qd_qy;
-  wire [      1:0] bk_qd_quad;
-  wire [      1:0] bk_qd_sample;
-  wire             bk_qd_last;
-  wire [     86:0] bk_qd_edge;
-  wire [     57:0] bk_qd_z;
-  wire [     19:0] bk_qd_tile;
+  wire            bk_qd_valid;
+  wire            qd_bk_ready;
+  wire [     2:0] bk_qd_kind;
+  wire [     1:0] bk_qd_slot;
+  wire [    10:0] bk_qd_qx;
+  wire [    10:0] bk_qd_qy;
+  wire [     1:0] bk_qd_quad;
+  wire [     1:0] bk_qd_sample;
+  wire            bk_qd_last;
+  wire [    86:0] bk_qd_edge;
+  wire [    57:0] bk_qd_z;
+  wire [    19:0] bk_qd_tile;
 
   // quad stage to issue
-  wire             qd_is_valid;
-  wire             is_qd_ready;
-  wire [      2:0] qd_is_kind;
-  wire [      1:0] qd_is_slot;
-  wire [     10:0] qd_is_qx;
-  wire [     10:0] qd_is_qy;
-  wire [      1:0] qd_is_sample;
-  wire             qd_is_last;
-  wire [      3:0] qd_is_cover;
-  wire [     95:0] qd_is_depth;
-  wire [     57:0] qd_is_zq;
-  wire [     19:0] qd_is_tile;
+  wire            qd_is_valid;
+  wire            is_qd_ready;
+  wire [     2:0] qd_is_kind;
+  wire [     1:0] qd_is_slot;
+  wire [    10:0] qd_is_qx;
+  wire [    10:0] qd_is_qy;
+  wire [     1:0] qd_is_sample;
+  wire            qd_is_last;
+  wire [     3:0] qd_is_cover;
+  wire [    95:0] qd_is_depth;
+  wire [    57:0] qd_is_zq;
+  wire [    19:0] qd_is_tile;
 
-  // slot and draw-state release
-  wire             is_slot_release;
-  wire [      1:0] is_slot_release_idx;
-  wire             is_state_release;
+  // draw states and slot release
+  wire            st_state_req;
+  wire [   151:0] st_state_data;
+  wire            is_state_take;
+  wire            is_slot_release;
+  wire [     1:0] is_slot_release_idx;
 
   // slot table
-  wire [ 4*48-1:0] slot_box;
-  wire [ 4*96-1:0] slot_e32;
-  wire [ 4*66-1:0] slot_a;
-  wire [ 4*66-1:0] slot_b;
-  wire [ 4*72-1:0] slot_a3;
-  wire [ 4*58-1:0] slot_zt;
-  wire [ 4*39-1:0] slot_gx;
-  wire [ 4*39-1:0] slot_gy;
-  wire [ 4*41-1:0] slot_gx3;
-  wire [4*176-1:0] slot_zoff;
-  wire [ 4*32-1:0] slot_handle;
-  wire [      3:0] slot_facing;
-  wire [      3:0] slot_empty;
-  wire [4*256-1:0] state_ring;
+  wire [4*48-1:0] slot_box;
+  wire [4*66-1:0] slot_a;
+  wire [4*66-1:0] slot_b;
+  wire [4*39-1:0] slot_gx;
+  wire [4*39-1:0] slot_gy;
+  wire [4*32-1:0] slot_handle;
+  wire [     3:0] slot_facing;
+  wire [     3:0] slot_empty;
 
   tn_rast_start u_start (
       .clk                (clk),
@@ -123,23 +122,21 @@ module tn_rast (
       .st_bk_kind         (st_bk_kind),
       .st_bk_slot         (st_bk_slot),
       .st_bk_tile         (st_bk_tile),
+      .st_bk_edge         (st_bk_edge),
+      .st_bk_z            (st_bk_z),
+      .st_state_req       (st_state_req),
+      .st_state_data      (st_state_data),
+      .is_state_take      (is_state_take),
       .is_slot_release    (is_slot_release),
       .is_slot_release_idx(is_slot_release_idx),
-      .is_state_release   (is_state_release),
       .slot_box           (slot_box),
-      .slot_e32           (slot_e32),
       .slot_a             (slot_a),
       .slot_b             (slot_b),
-      .slot_a3            (slot_a3),
-      .slot_zt            (slot_zt),
       .slot_gx            (slot_gx),
       .slot_gy            (slot_gy),
-      .slot_gx3           (slot_gx3),
-      .slot_zoff          (slot_zoff),
       .slot_handle        (slot_handle),
       .slot_facing        (slot_facing),
-      .slot_empty         (slot_empty),
-      .state_ring         (state_ring)
+      .slot_empty         (slot_empty)
   );
 
   tn_rast_block u_block (
@@ -151,15 +148,13 @@ module tn_rast (
       .st_bk_kind  (st_bk_kind),
       .st_bk_slot  (st_bk_slot),
       .st_bk_tile  (st_bk_tile),
+      .st_bk_edge  (st_bk_edge),
+      .st_bk_z     (st_bk_z),
       .slot_box    (slot_box),
-      .slot_e32    (slot_e32),
       .slot_a      (slot_a),
       .slot_b      (slot_b),
-      .slot_a3     (slot_a3),
-      .slot_zt     (slot_zt),
-      .slot_gy     (slot_gy),
-      .slot_gx3    (slot_gx3),
       .slot_gx     (slot_gx),
+      .slot_gy     (slot_gy),
       .slot_empty  (slot_empty),
       .bk_qd_valid (bk_qd_valid),
       .qd_bk_ready (qd_bk_ready),
@@ -195,11 +190,8 @@ module tn_rast (
       .slot_box     (slot_box),
       .slot_a       (slot_a),
       .slot_b       (slot_b),
-      .slot_a3      (slot_a3),
       .slot_gx      (slot_gx),
       .slot_gy      (slot_gy),
-      .slot_gx3     (slot_gx3),
-      .slot_zoff    (slot_zoff),
       .qd_is_valid  (qd_is_valid),
       .is_qd_ready  (is_qd_ready),
       .qd_is_kind   (qd_is_kind),
@@ -234,10 +226,11 @@ module tn_rast (
       .slot_facing        (slot_facing),
       .slot_gx            (slot_gx),
       .slot_gy            (slot_gy),
-      .state_ring         (state_ring),
+      .st_state_req       (st_state_req),
+      .st_state_data      (st_state_data),
+      .is_state_take      (is_state_take),
       .is_slot_release    (is_slot_release),
       .is_slot_release_idx(is_slot_release_idx),
-      .is_state_release   (is_state_release),
       .rs_od_valid        (rs_od_valid),
       .od_rs_ready        (od_rs_ready),
       .rs_od_kind         (rs_od_kind),

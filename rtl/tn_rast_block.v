@@ -11,21 +11,19 @@ module tn_rast_block (
     input wire rst_n,
     input wire cfg_msaa,
 
-    input  wire        st_bk_valid,
-    output wire        bk_st_ready,
-    input  wire [ 2:0] st_bk_kind,
-    input  wire [ 1:0] st_bk_slot,
-    input  wire [19:0] st_bk_tile,
+    input  wire         st_bk_valid,
+    output wire         bk_st_ready,
+    input  wire [  2:0] st_bk_kind,
+    input  wire [  1:0] st_bk_slot,
+    input  wire [ 19:0] st_bk_tile,
+    input  wire [191:0] st_bk_edge,
+    input  wire [ 87:0] st_bk_z,
 
     input wire [4*48-1:0] slot_box,
-    input wire [4*96-1:0] slot_e32,
     input wire [4*66-1:0] slot_a,
     input wire [4*66-1:0] slot_b,
-    input wire [4*72-1:0] slot_a3,
-    input wire [4*58-1:0] slot_zt,
-    input wire [4*39-1:0] slot_gy,
-    input wire [4*41-1:0] slot_gx3,
     input wire [4*39-1:0] slot_gx,
+    input wire [4*39-1:0] slot_gy,
     input wire [     3:0] slot_empty,
 
     output wire        bk_qd_valid,
@@ -54,10 +52,15 @@ module tn_rast_block (
   localparam integer SW = 29;
   localparam integer ZW = TN_ZP_W;
   localparam integer ZL = 29;
+  localparam integer ZH = ZW - ZL;
+  localparam integer EL = 21;
+  localparam integer EH = 21;
+  localparam integer EPACK = EL + 1 + 2 * EH;
 
   integer k;
+  genvar gi;
 
-  // traversal
+  // traversal, edge and depth walked per segment and per row
   reg tr_busy_q;
   reg tr_pend_q;
   reg [1:0] tr_slot_q;
@@ -67,9 +70,13 @@ module tn_rast_block (
   reg [8:0] tr_sx0_q;
   reg [8:0] tr_sx1_q;
   reg [RW-1:0] tr_erow_q[0:2];
-  reg [ZW-ZL-1:0] tr_zhi_q;
-  reg [ZL-1:0] tr_zlo_q;
-  reg tr_zcy_q;
+  reg [RW-1:0] tr_eseg_q[0:2];
+  reg [ZH-1:0] tr_zrow_hi_q;
+  reg [ZL-1:0] tr_zrow_lo_q;
+  reg tr_zrow_cy_q;
+  reg [ZH-1:0] tr_zseg_hi_q;
+  reg [ZL-1:0] tr_zseg_lo_q;
+  reg tr_zseg_cy_q;
 
   // traversal output register
   reg sg_in_valid_q;
@@ -77,9 +84,8 @@ module tn_rast_block (
   reg [1:0] sg_in_slot_q;
   reg [10:0] sg_in_qy_q;
   reg [8:0] sg_in_sx_q;
-  reg [1:0] sg_in_dsx_q;
-  reg [RW-1:0] sg_in_erow_q[0:2];
-  reg [ZW-ZL-1:0] sg_in_zhi_q;
+  reg [RW-1:0] sg_in_eseg_q[0:2];
+  reg [ZH-1:0] sg_in_zhi_q;
   reg [ZL-1:0] sg_in_zlo_q;
   reg sg_in_zcy_q;
   reg [19:0] sg_in_tile_q;
@@ -90,12 +96,9 @@ module tn_rast_block (
   reg [1:0] cm_in_slot_q;
   reg [10:0] cm_in_qy_q;
   reg [8:0] cm_in_sx_q;
-  reg [1:0] cm_in_dsx_q;
   reg [3:0] cm_in_cols_q;
   reg [SW-1:0] cm_in_eseg_q[0:2];
-  reg [ZW-ZL-1:0] cm_in_zhi_q;
-  reg [ZL-1:0] cm_in_zlo_q;
-  reg [1:0] cm_in_zcy_q;
+  reg [ZW-1:0] cm_in_z_q;
   reg [19:0] cm_in_tile_q;
 
   // held segment, emitted quad by quad
@@ -117,48 +120,12 @@ module tn_rast_block (
   wire [10:0] tr_qy1 = slot_box[48*st_bk_slot+37+:11];
   wire [10:0] sg_qx0 = slot_box[48*sg_in_slot_q+1+:11];
   wire [10:0] sg_qx1 = slot_box[48*sg_in_slot_q+13+:11];
+  wire [65:0] tr_a = slot_a[66*tr_slot_q+:66];
   wire [65:0] tr_b = slot_b[66*tr_slot_q+:66];
+  wire [38:0] tr_gx = slot_gx[39*tr_slot_q+:39];
   wire [38:0] tr_gy = slot_gy[39*tr_slot_q+:39];
-  wire [65:0] sg_a = slot_a[66*sg_in_slot_q+:66];
-  wire [71:0] sg_a3 = slot_a3[72*sg_in_slot_q+:72];
-  wire [38:0] sg_gx = slot_gx[39*sg_in_slot_q+:39];
-  wire [40:0] sg_gx3 = slot_gx3[41*sg_in_slot_q+:41];
   wire [65:0] cm_a = slot_a[66*cm_in_slot_q+:66];
   wire [65:0] cm_b = slot_b[66*cm_in_slot_q+:66];
-  wire [71:0] cm_a3 = slot_a3[72*cm_in_slot_q+:72];
-  wire [38:0] cm_gx = slot_gx[39*cm_in_slot_q+:39];
-  wire [40:0] cm_gx3 = slot_gx3[41*cm_in_slot_q+:41];
-
-  // small multiples of a coefficient, sign-extended to 25 bits
-  function [24:0] times_small;
-    input [21:0] coef;
-    input [23:0] coef3;
-    input [2:0] n;
-    begin
-      case (n)
-        3'd0: times_small = 25'd0;
-        3'd1: times_small = {{3{coef[21]}}, coef};
-        3'd2: times_small = {{2{coef[21]}}, coef, 1'b0};
-        3'd3: times_small = {coef3[23], coef3};
-        default: times_small = {coef[21], coef, 2'b00};
-      endcase
-    end
-  endfunction
-
-  // gradient times 0..3, sign-extended to the plane width
-  function [ZW-1:0] grad_times;
-    input [38:0] grad;
-    input [40:0] grad3;
-    input [1:0] n;
-    begin
-      case (n)
-        2'd0: grad_times = {ZW{1'b0}};
-        2'd1: grad_times = {{(ZW - 39) {grad[38]}}, grad};
-        2'd2: grad_times = {{(ZW - 40) {grad[38]}}, grad, 1'b0};
-        default: grad_times = {{(ZW - 41) {grad3[40]}}, grad3};
-      endcase
-    end
-  endfunction
 
   // pipeline handshakes
   wire en_out_valid;
@@ -172,19 +139,53 @@ module tn_rast_block (
   assign bk_st_ready = tr_idle && sg_advance;
   wire st_take = st_bk_valid && bk_st_ready;
 
-  // traversal
-  wire tr_row_end = tr_sx_q == tr_sx1_q;
-  wire tr_last = tr_row_end && (tr_qy_q == tr_qy_end_q);
-  wire [RW-1:0] tr_brow[0:2];
-  genvar gi;
+  // start values, high halves resolved here
+  wire [RW-1:0] st_erow[0:2];
   generate
-    for (gi = 0; gi < 3; gi = gi + 1) begin : g_row_step
-      wire [21:0] coef = tr_b[22*gi+:22];
-      assign tr_brow[gi] = {{(RW - 26) {coef[21]}}, coef, 4'd0};
+    for (gi = 0; gi < 3; gi = gi + 1) begin : g_start
+      wire [EPACK-1:0] pack = st_bk_edge[EPACK*gi+:EPACK];
+      wire [EH-1:0] high = pack[EL+1+:EH] + pack[EL+1+EH+:EH] + {{(EH - 1) {1'b0}}, pack[EL]};
+      wire [31:0] value = saturate32({high, pack[EL-1:0]});
+      assign st_erow[gi] = {value[31], value};
     end
   endgenerate
+  wire [ZH-1:0] st_zhi = st_bk_z[ZL+1+:ZH] + st_bk_z[ZL+1+ZH+:ZH] + {{(ZH - 1) {1'b0}}, st_bk_z[ZL]};
+
+  function [31:0] saturate32;
+    input [EL+EH-1:0] value;
+    begin
+      if (!value[EL+EH-1] && value[EL+EH-2:31] != {(EL + EH - 32) {1'b0}})
+        saturate32 = 32'h7fff_ffff;
+      else if (value[EL+EH-1] && value[EL+EH-2:31] != {(EL + EH - 32) {1'b1}})
+        saturate32 = 32'h8000_0000;
+      else saturate32 = value[31:0];
+    end
+  endfunction
+
+  // row and segment steps
+  wire tr_row_end = tr_sx_q == tr_sx1_q;
+  wire tr_last = tr_row_end && (tr_qy_q == tr_qy_end_q);
+  wire [RW-1:0] tr_erow_next[0:2];
+  wire [RW-1:0] tr_eseg_next[0:2];
+  generate
+    for (gi = 0; gi < 3; gi = gi + 1) begin : g_row_step
+      wire [21:0] coef_a = tr_a[22*gi+:22];
+      wire [21:0] coef_b = tr_b[22*gi+:22];
+      assign tr_erow_next[gi] = tr_erow_q[gi] + {{(RW - 26) {coef_b[21]}}, coef_b, 4'd0};
+      assign tr_eseg_next[gi] = tr_eseg_q[gi] + {{(RW - 28) {coef_a[21]}}, coef_a, 6'd0};
+    end
+  endgenerate
+
+  // Depth keeps a deferred carry between its halves, so each step is two
+  // short adds. The value is {hi + cy, lo}.
   wire [ZW-1:0] tr_gyrow = {{(ZW - 43) {tr_gy[38]}}, tr_gy, 4'd0};
-  wire [  ZL:0] tr_zlo_next = {1'b0, tr_zlo_q} + {1'b0, tr_gyrow[ZL-1:0]};
+  wire [ZW-1:0] tr_gxseg = {{(ZW - 45) {tr_gx[38]}}, tr_gx, 6'd0};
+  wire [ZL:0] tr_zrow_lo_next = {1'b0, tr_zrow_lo_q} + {1'b0, tr_gyrow[ZL-1:0]};
+  wire [ZH-1:0] tr_zrow_hi_next = tr_zrow_hi_q + tr_gyrow[ZW-1:ZL] +
+      {{(ZH - 1) {1'b0}}, tr_zrow_cy_q};
+  wire [ZL:0] tr_zseg_lo_next = {1'b0, tr_zseg_lo_q} + {1'b0, tr_gxseg[ZL-1:0]};
+  wire [ZH-1:0] tr_zseg_hi_next = tr_zseg_hi_q + tr_gxseg[ZW-1:ZL] +
+      {{(ZH - 1) {1'b0}}, tr_zseg_cy_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -233,54 +234,53 @@ module tn_rast_block (
         tr_sx0_q <= tr_sx0;
         tr_sx1_q <= tr_sx1;
         for (k = 0; k < 3; k = k + 1) begin
-          tr_erow_q[k] <= {slot_e32[96*st_bk_slot+32*k+31], slot_e32[96*st_bk_slot+32*k+:32]};
+          tr_erow_q[k] <= st_erow[k];
+          tr_eseg_q[k] <= st_erow[k];
         end
-        {tr_zhi_q, tr_zlo_q} <= slot_zt[58*st_bk_slot+:58];
-        tr_zcy_q <= 1'b0;
+        tr_zrow_hi_q <= st_zhi;
+        tr_zrow_lo_q <= st_bk_z[ZL-1:0];
+        tr_zrow_cy_q <= 1'b0;
+        tr_zseg_hi_q <= st_zhi;
+        tr_zseg_lo_q <= st_bk_z[ZL-1:0];
+        tr_zseg_cy_q <= 1'b0;
       end else if (tr_busy_q) begin
-        sg_in_qy_q  <= tr_qy_q;
-        sg_in_sx_q  <= tr_sx_q;
-        sg_in_dsx_q <= tr_sx_q[1:0] - tr_sx0_q[1:0];
-        for (k = 0; k < 3; k = k + 1) sg_in_erow_q[k] <= tr_erow_q[k];
-        sg_in_zhi_q <= tr_zhi_q;
-        sg_in_zlo_q <= tr_zlo_q;
-        sg_in_zcy_q <= tr_zcy_q;
+        sg_in_qy_q <= tr_qy_q;
+        sg_in_sx_q <= tr_sx_q;
+        for (k = 0; k < 3; k = k + 1) sg_in_eseg_q[k] <= tr_eseg_q[k];
+        sg_in_zhi_q <= tr_zseg_hi_q;
+        sg_in_zlo_q <= tr_zseg_lo_q;
+        sg_in_zcy_q <= tr_zseg_cy_q;
         if (tr_row_end) begin
           tr_sx_q <= tr_sx0_q;
           tr_qy_q <= tr_qy_q + 11'd1;
-          for (k = 0; k < 3; k = k + 1) tr_erow_q[k] <= tr_erow_q[k] + tr_brow[k];
-          tr_zlo_q <= tr_zlo_next[ZL-1:0];
-          tr_zhi_q <= tr_zhi_q + tr_gyrow[ZW-1:ZL] + {{(ZW - ZL - 1) {1'b0}}, tr_zcy_q};
-          tr_zcy_q <= tr_zlo_next[ZL];
+          for (k = 0; k < 3; k = k + 1) begin
+            tr_erow_q[k] <= tr_erow_next[k];
+            tr_eseg_q[k] <= tr_erow_next[k];
+          end
+          tr_zrow_hi_q <= tr_zrow_hi_next;
+          tr_zrow_lo_q <= tr_zrow_lo_next[ZL-1:0];
+          tr_zrow_cy_q <= tr_zrow_lo_next[ZL];
+          tr_zseg_hi_q <= tr_zrow_hi_next;
+          tr_zseg_lo_q <= tr_zrow_lo_next[ZL-1:0];
+          tr_zseg_cy_q <= tr_zrow_lo_next[ZL];
         end else begin
           tr_sx_q <= tr_sx_q + 9'd1;
+          for (k = 0; k < 3; k = k + 1) tr_eseg_q[k] <= tr_eseg_next[k];
+          tr_zseg_hi_q <= tr_zseg_hi_next;
+          tr_zseg_lo_q <= tr_zseg_lo_next[ZL-1:0];
+          tr_zseg_cy_q <= tr_zseg_lo_next[ZL];
         end
       end
     end
   end
 
-  // segment values: edge in one step, depth low half
-  // The depth step is formed in both stages and each keeps its own half.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [ZW-1:0] sg_gseg = grad_times(sg_gx, sg_gx3, sg_in_dsx_q) << 6;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [ZL:0] sg_zlo_sum = {1'b0, sg_in_zlo_q} + {1'b0, sg_gseg[ZL-1:0]};
-  wire [SW-1:0] sg_eseg[0:2];
-  generate
-    for (gi = 0; gi < 3; gi = gi + 1) begin : g_seg
-      wire [24:0] step = times_small(sg_a[22*gi+:22], sg_a3[24*gi+:24], {1'b0, sg_in_dsx_q});
-      wire [RW:0] sum = {sg_in_erow_q[gi][RW-1], sg_in_erow_q[gi]} +
-          {{(RW - 30) {step[24]}}, step, 6'd0};
-      assign sg_eseg[gi] = saturate(sum);
-    end
-  endgenerate
-
+  // segment values saturated, depth carry resolved
   function [SW-1:0] saturate;
-    input [RW:0] value;
+    input [RW-1:0] value;
     begin
-      if (!value[RW] && value[RW-1:SW-1] != {(RW - SW + 1) {1'b0}})
+      if (!value[RW-1] && value[RW-2:SW-1] != {(RW - SW) {1'b0}})
         saturate = {1'b0, {(SW - 1) {1'b1}}};
-      else if (value[RW] && value[RW-1:SW-1] != {(RW - SW + 1) {1'b1}})
+      else if (value[RW-1] && value[RW-2:SW-1] != {(RW - SW) {1'b1}})
         saturate = {1'b1, {(SW - 1) {1'b0}}};
       else saturate = value[SW-1:0];
     end
@@ -310,19 +310,17 @@ module tn_rast_block (
     if (cm_advance) begin
       cm_in_qy_q   <= sg_in_qy_q;
       cm_in_sx_q   <= sg_in_sx_q;
-      cm_in_dsx_q  <= sg_in_dsx_q;
       cm_in_cols_q <= sg_cols;
-      for (k = 0; k < 3; k = k + 1) cm_in_eseg_q[k] <= sg_eseg[k];
-      cm_in_zhi_q  <= sg_in_zhi_q;
-      cm_in_zlo_q  <= sg_zlo_sum[ZL-1:0];
-      cm_in_zcy_q  <= {1'b0, sg_zlo_sum[ZL]} + {1'b0, sg_in_zcy_q};
+      for (k = 0; k < 3; k = k + 1) cm_in_eseg_q[k] <= saturate(sg_in_eseg_q[k]);
+      cm_in_z_q    <= {sg_in_zhi_q + {{(ZH - 1) {1'b0}}, sg_in_zcy_q}, sg_in_zlo_q};
       cm_in_tile_q <= sg_in_tile_q;
     end
   end
 
   // Conservative mask. The largest value over a quad's closed square is at
   // the corner picked by the signs of A and B. Quad corners are multiples of
-  // 16 eighths, so the segment value is compared at that scale.
+  // 16 eighths, so the segment value is compared at that scale, in carry-save
+  // form until the last add.
   wire [3:0] cm_edge_ok[0:2];
   generate
     for (gi = 0; gi < 3; gi = gi + 1) begin : g_cons
@@ -330,26 +328,42 @@ module tn_rast_block (
       wire [21:0] coef_b = cm_b[22*gi+:22];
       wire corner_a = !coef_a[21] && (coef_a != 22'd0);
       wire corner_b = !coef_b[21] && (coef_b != 22'd0);
-      wire [26:0] base = {{2{cm_in_eseg_q[gi][SW-1]}}, cm_in_eseg_q[gi][SW-1:4]} +
-          (corner_b ? {{5{coef_b[21]}}, coef_b} : 27'd0);
-      genvar qi;
-      for (qi = 0; qi < 4; qi = qi + 1) begin : g_quad
-        wire [24:0] step = times_small(coef_a, cm_a3[24*gi+:24], qi[2:0] + {2'b00, corner_a});
-        // only the sign of the corner value is used
-        /* verilator lint_off UNUSEDSIGNAL */
-        wire [26:0] value = base + {{2{step[24]}}, step};
-        /* verilator lint_on UNUSEDSIGNAL */
-        assign cm_edge_ok[gi][qi] = !value[26];
-      end
+      wire [26:0] one_a = {{5{coef_a[21]}}, coef_a};
+      wire [26:0] two_a = {{4{coef_a[21]}}, coef_a, 1'b0};
+      wire [26:0] t0 = {{2{cm_in_eseg_q[gi][SW-1]}}, cm_in_eseg_q[gi][SW-1:4]};
+      wire [26:0] t1 = corner_b ? {{5{coef_b[21]}}, coef_b} : 27'd0;
+      wire [26:0] t2 = corner_a ? one_a : 27'd0;
+      wire [26:0] base_s = t0 ^ t1 ^ t2;
+      wire [26:0] base_c = {
+        (t0[25:0] & t1[25:0]) | (t0[25:0] & t2[25:0]) | (t1[25:0] & t2[25:0]), 1'b0
+      };
+      wire [26:0] plus_a_s = base_s ^ base_c ^ one_a;
+      wire [26:0] plus_a_c = {
+        (base_s[25:0] & base_c[25:0]) | (base_s[25:0] & one_a[25:0]) | (base_c[25:0] & one_a[25:0]),
+        1'b0
+      };
+      wire [26:0] plus_2a_s = base_s ^ base_c ^ two_a;
+      wire [26:0] plus_2a_c = {
+        (base_s[25:0] & base_c[25:0]) | (base_s[25:0] & two_a[25:0]) | (base_c[25:0] & two_a[25:0]),
+        1'b0
+      };
+      wire [26:0] plus_3a_s = plus_a_s ^ plus_a_c ^ two_a;
+      wire [26:0] plus_3a_c = {
+        (plus_a_s[25:0] & plus_a_c[25:0]) | (plus_a_s[25:0] & two_a[25:0]) |
+            (plus_a_c[25:0] & two_a[25:0]),
+        1'b0
+      };
+      // only the sign of each corner value is used
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [26:0] value0 = base_s + base_c;
+      wire [26:0] value1 = plus_a_s + plus_a_c;
+      wire [26:0] value2 = plus_2a_s + plus_2a_c;
+      wire [26:0] value3 = plus_3a_s + plus_3a_c;
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign cm_edge_ok[gi] = {!value3[26], !value2[26], !value1[26], !value0[26]};
     end
   endgenerate
   assign cm_mask = cm_in_cols_q & cm_edge_ok[0] & cm_edge_ok[1] & cm_edge_ok[2];
-
-  // depth high half
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [ZW-1:0] cm_gseg = grad_times(cm_gx, cm_gx3, cm_in_dsx_q) << 6;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [ZW-ZL-1:0] cm_zhi = cm_in_zhi_q + cm_gseg[ZW-1:ZL] + {{(ZW - ZL - 2) {1'b0}}, cm_in_zcy_q};
 
   // quad emission
   reg [1:0] en_quad;
@@ -391,7 +405,7 @@ module tn_rast_block (
       en_qy_q <= cm_in_qy_q;
       en_sx_q <= cm_in_sx_q;
       for (k = 0; k < 3; k = k + 1) en_eseg_q[k] <= cm_in_eseg_q[k];
-      en_z_q    <= {cm_zhi, cm_in_zlo_q};
+      en_z_q    <= cm_in_z_q;
       en_tile_q <= cm_in_tile_q;
     end
   end

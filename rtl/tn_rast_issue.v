@@ -1,10 +1,11 @@
 // Rasterizer issue: early or late decision, depth-port requests, quad output
 //
-// The decision stage takes one quad (one sample index at 4x) per clock from a
-// short look-ahead buffer, marks it early or late, sends early tests to the
-// depth port and parks everything in an in-order wait buffer. The output
-// stage pairs early quads with their pass masks, inserts STATE and GRAD items
-// where the order unit first needs them and forwards TILE items.
+// The decision stage takes one quad (one sample index at 4x) per clock, marks
+// it early or late, sends early tests to the depth port and parks everything
+// in an in-order wait buffer. The output stage pairs early quads with their
+// pass masks, puts GRAD items ahead of a primitive's first late quad and
+// forwards TILE items. Draw states go out to tn_order as they arrive from the
+// walker, and only their index and depth slice stay here.
 
 module tn_rast_issue (
     input wire clk,
@@ -24,15 +25,17 @@ module tn_rast_issue (
     input  wire [57:0] qd_is_zq,
     input  wire [19:0] qd_is_tile,
 
-    input wire [ 4*32-1:0] slot_handle,
-    input wire [      3:0] slot_facing,
-    input wire [ 4*39-1:0] slot_gx,
-    input wire [ 4*39-1:0] slot_gy,
-    input wire [4*256-1:0] state_ring,
+    input wire [4*32-1:0] slot_handle,
+    input wire [     3:0] slot_facing,
+    input wire [4*39-1:0] slot_gx,
+    input wire [4*39-1:0] slot_gy,
+
+    input  wire         st_state_req,
+    input  wire [151:0] st_state_data,
+    output wire         is_state_take,
 
     output wire       is_slot_release,
     output wire [1:0] is_slot_release_idx,
-    output wire       is_state_release,
 
     output reg          rs_od_valid,
     input  wire         od_rs_ready,
@@ -46,7 +49,7 @@ module tn_rast_issue (
     output reg  [  1:0] rs_od_state_idx,
     output reg  [  2:0] rs_od_grad_idx,
     output reg  [ 57:0] rs_od_zq,
-    output reg  [255:0] rs_od_state,
+    output wire [255:0] rs_od_state,
     output reg  [ 38:0] rs_od_gx,
     output reg  [ 38:0] rs_od_gy,
     output reg  [ 19:0] rs_od_tile,
@@ -83,9 +86,10 @@ module tn_rast_issue (
   localparam [2:0] IK_TEND = 3'd3;
   localparam [2:0] IK_PEND = 3'd4;
 
-  localparam integer LOOK_DEPTH = 5;
+  localparam integer LOOK_DEPTH = 2;
   localparam integer WAIT_DEPTH = 8;
   localparam integer WAIT_PTR_W = 3;
+  localparam integer RING_DEPTH = 2;
 
   localparam [0:0] ZT_TEST = 1'b0;
   localparam [0:0] ZT_TILE = 1'b1;
@@ -108,16 +112,7 @@ module tn_rast_issue (
   assign is_qd_ready = !la_valid_q[LOOK_DEPTH-1];
   wire la_push = qd_is_valid && is_qd_ready;
   wire la_pop;
-
-  // first free position after an optional pop
-  reg [2:0] la_fill;
-  always @(*) begin
-    la_fill = 3'd0;
-    for (k = 0; k < LOOK_DEPTH; k = k + 1) begin
-      if (la_valid_q[k]) la_fill = k[2:0] + 3'd1;
-    end
-  end
-  wire [2:0] la_slot_in = la_fill - {2'd0, la_pop};
+  wire la_slot_in = la_valid_q[0] && !la_pop;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -130,7 +125,7 @@ module tn_rast_issue (
 
   always @(posedge clk) begin
     for (k = 0; k < LOOK_DEPTH; k = k + 1) begin
-      if (la_push && la_slot_in == k[2:0]) begin
+      if (la_push && la_slot_in == k[0]) begin
         la_kind_q[k]   <= qd_is_kind;
         la_slot_q[k]   <= qd_is_slot;
         la_qx_q[k]     <= qd_is_qx;
@@ -153,6 +148,15 @@ module tn_rast_issue (
       end
     end
   end
+
+  // ---------------------------------------------------------------------
+  // draw-state ring: index in tn_order and the depth-and-stencil slice
+  reg [1:0] rg_idx_q[0:RING_DEPTH-1];
+  reg rg_early_q[0:RING_DEPTH-1];
+  reg rg_test_q[0:RING_DEPTH-1];
+  reg [TN_ZS_W-1:0] rg_zs_q[0:RING_DEPTH-1];
+  reg rg_wr_q;
+  reg [1:0] rg_used_q;
 
   // ---------------------------------------------------------------------
   // wait buffer between the decision and the output
@@ -184,17 +188,19 @@ module tn_rast_issue (
 
   // ---------------------------------------------------------------------
   // decision stage
-  reg [1:0] dc_state_q;
+  reg dc_state_q;
   reg dc_has_state_q;
   reg dc_early_q;
-  reg dc_drop_q;
+  reg [3:0] dc_cover_q;
   reg [19:0] dc_tile_q;
   reg dc_late_hit_q;
   reg [7:0] dc_late_pos_q;
+  reg dc_tend_valid_q;
+  reg [19:0] dc_tend_q;
+  reg dc_hand_q;
 
-  wire [255:0] dc_state = state_ring[256*dc_state_q+:256];
-  wire dc_early_ok = dc_has_state_q && dc_state[TN_DS_EARLY_OK];
-  wire dc_needs_test = dc_state[TN_DS_DEPTH_EN] || dc_state[TN_DS_STEN_EN];
+  wire dc_early_ok = dc_has_state_q && rg_early_q[dc_state_q];
+  wire dc_needs_test = rg_test_q[dc_state_q];
 
   wire [2:0] hd_kind = la_kind_q[0];
   wire hd_valid = la_valid_q[0];
@@ -203,23 +209,29 @@ module tn_rast_issue (
   wire [7:0] hd_pos = cfg_msaa ? {2'b00, la_qy_q[0][2:0], la_qx_q[0][2:0]} :
       {la_qy_q[0][3:0], la_qx_q[0][3:0]};
   wire [7:0] hd_word = cfg_msaa ? {la_sample_q[0], la_qy_q[0][2:0], la_qx_q[0][2:0]} : hd_pos;
+  wire [19:0] hd_desc = la_zq_q[0][TN_TD_W-1:0];
 
-  // At 4x the whole quad must be in the buffer before it is decided, so an
-  // empty quad never bumps the scoreboard.
-  wire hd_complete = !cfg_msaa || (&la_valid_q[3:0]);
-  wire [3:0] hd_any_cover = cfg_msaa ?
-      (la_cover_q[0] | la_cover_q[1] | la_cover_q[2] | la_cover_q[3]) : la_cover_q[0];
-  wire hd_empty = hd_any_cover == 4'd0;
-
-  // Bypass the scoreboard for a late decision of the previous clock, in case
-  // its count is not yet visible.
+  // A late decision of the previous clock may not be visible in the
+  // scoreboard yet, so it is bypassed here.
   wire hd_sb_busy = od_sb_busy || (dc_late_hit_q && dc_late_pos_q == hd_pos);
-  wire new_early = dc_early_ok && !hd_sb_busy;
+  wire sb_any = od_sb_any || dc_late_hit_q;
+  wire new_early = dc_early_ok && !hd_sb_busy && !dc_hand_q;
   wire hd_early = hd_first ? new_early : dc_early_q;
-  wire hd_drop = hd_first ? hd_empty : dc_drop_q;
+  wire [3:0] hd_cover_all = hd_first ? la_cover_q[0] : (dc_cover_q | la_cover_q[0]);
+
+  // An empty quad is dropped at 1x. At 4x its sample indices still pass to
+  // the output stage, which drops a quad whose mask stays empty.
+  wire hd_drop = !cfg_msaa && la_cover_q[0] == 4'd0;
   wire hd_test = hd_early && dc_needs_test && (la_cover_q[0] != 4'd0);
 
   wire zt_free = !rs_zt_valid || tl_zr_ready;
+
+  // At a tile change with late quads still pending, the new tile's quads run
+  // late until the depth buffer is handed over, by tn_order when it releases
+  // the TILE item or by us once the scoreboard is empty.
+  wire tb_now = !sb_any;
+  wire tb_hand = sb_any && dc_tend_valid_q;
+  wire tend_hold = !la_zq_q[0][TN_TD_LAST];
 
   reg dc_go;
   always @(*) begin
@@ -227,91 +239,113 @@ module tn_rast_issue (
     if (hd_valid) begin
       case (hd_kind)
         IK_QUAD: begin
-          if (hd_first && !hd_complete) dc_go = 1'b0;
-          else if (hd_drop) dc_go = 1'b1;
+          if (hd_drop) dc_go = 1'b1;
           else dc_go = !wt_full && (!hd_test || zt_free);
         end
-        IK_TBEGIN: dc_go = !od_sb_any && zt_free;
+        IK_TBEGIN: dc_go = (tb_now && zt_free || tb_hand) && !(dc_tend_valid_q && wt_full);
+        IK_TEND:   dc_go = tend_hold || !wt_full;
         default:   dc_go = !wt_full;
       endcase
     end
   end
 
-  assign la_pop  = dc_go;
-  assign wt_push = dc_go && !(hd_quad && hd_drop) && hd_kind != IK_TBEGIN;
-  wire dc_test = dc_go && hd_quad && !hd_drop && hd_test;
+  assign la_pop = dc_go;
   wire dc_tile = dc_go && hd_kind == IK_TBEGIN;
+  wire dc_tile_now = dc_tile && tb_now;
+  wire dc_test;
+  wire dc_hand_end = dc_hand_q && !sb_any && zt_free && !dc_tile && !dc_test;
+  wire push_tile = dc_tile && dc_tend_valid_q;
+  wire push_item = dc_go && !(hd_quad && hd_drop) && hd_kind != IK_TBEGIN &&
+      !(hd_kind == IK_TEND && tend_hold);
+  assign wt_push = push_item || push_tile;
+  assign dc_test = dc_go && hd_quad && !hd_drop && hd_test;
 
+  // A pending handover holds one count at position 0 until tn_order has sent
+  // its own TILE request, so an empty scoreboard means the buffer has moved
+  // and a later TILE from tn_order can never move it back.
+  wire quad_inc = dc_go && hd_quad && la_last_q[0] && !hd_early && hd_cover_all != 4'd0;
+  wire hand_inc = dc_tile && !tb_now;
   assign rs_sb_query_pos = hd_pos;
-  assign rs_sb_inc = dc_go && hd_quad && hd_first && !hd_drop && !new_early;
-  assign rs_sb_inc_pos = hd_pos;
+  assign rs_sb_inc = quad_inc || hand_inc;
+  assign rs_sb_inc_pos = hand_inc ? 8'd0 : hd_pos;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dc_state_q     <= 2'd0;
-      dc_has_state_q <= 1'b0;
-      dc_early_q     <= 1'b0;
-      dc_drop_q      <= 1'b0;
-      dc_tile_q      <= {TN_TD_W{1'b0}};
-      dc_late_hit_q  <= 1'b0;
-      dc_late_pos_q  <= 8'd0;
-      rs_zt_valid    <= 1'b0;
-      rs_zt_kind     <= ZT_TEST;
+      dc_state_q      <= 1'b0;
+      dc_has_state_q  <= 1'b0;
+      dc_early_q      <= 1'b0;
+      dc_cover_q      <= 4'd0;
+      dc_tile_q       <= {TN_TD_W{1'b0}};
+      dc_late_hit_q   <= 1'b0;
+      dc_late_pos_q   <= 8'd0;
+      dc_tend_valid_q <= 1'b0;
+      dc_tend_q       <= {TN_TD_W{1'b0}};
+      dc_hand_q       <= 1'b0;
+      rs_zt_valid     <= 1'b0;
+      rs_zt_kind      <= ZT_TEST;
     end else begin
       dc_late_hit_q <= rs_sb_inc;
-      dc_late_pos_q <= hd_pos;
+      dc_late_pos_q <= rs_sb_inc_pos;
       if (rs_zt_valid && tl_zr_ready) rs_zt_valid <= 1'b0;
-      if (dc_go && hd_quad && hd_first) begin
-        dc_early_q <= new_early;
-        dc_drop_q  <= hd_empty;
+      if (dc_go && hd_quad) begin
+        dc_cover_q <= hd_cover_all;
+        if (hd_first) dc_early_q <= new_early;
       end
       if (dc_go && hd_kind == IK_STATE) begin
-        dc_state_q     <= dc_has_state_q ? dc_state_q + 2'd1 : dc_state_q;
+        dc_state_q     <= dc_has_state_q ? !dc_state_q : dc_state_q;
         dc_has_state_q <= 1'b1;
       end
-      if (dc_tile) dc_tile_q <= la_zq_q[0][TN_TD_W-1:0];
-      if (dc_test || dc_tile) begin
+      if (dc_go && hd_kind == IK_TEND && tend_hold) begin
+        dc_tend_valid_q <= 1'b1;
+        dc_tend_q       <= hd_desc;
+      end
+      if (dc_tile) begin
+        dc_tile_q       <= hd_desc;
+        dc_tend_valid_q <= 1'b0;
+        dc_hand_q       <= !tb_now;
+      end
+      if (dc_hand_end) dc_hand_q <= 1'b0;
+      if (dc_test || dc_tile_now || dc_hand_end) begin
         rs_zt_valid <= 1'b1;
-        rs_zt_kind  <= dc_tile ? ZT_TILE : ZT_TEST;
+        rs_zt_kind  <= dc_test ? ZT_TEST : ZT_TILE;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (dc_test || dc_tile) begin
+    if (dc_test || dc_tile_now || dc_hand_end) begin
       rs_zt_word   <= hd_word;
-      rs_zt_mask   <= dc_tile ? 4'd0 : la_cover_q[0];
+      rs_zt_mask   <= dc_test ? la_cover_q[0] : 4'd0;
       rs_zt_depth  <= la_depth_q[0];
-      rs_zt_zs     <= dc_state[TN_ZS_LSB+:TN_ZS_W];
+      rs_zt_zs     <= rg_zs_q[dc_state_q];
       rs_zt_facing <= slot_facing[la_slot_q[0]];
-      rs_zt_tile   <= dc_tile ? la_zq_q[0][TN_TD_W-1:0] : dc_tile_q;
+      rs_zt_tile   <= dc_tile_now ? hd_desc : dc_tile_q;
     end
   end
 
+  // A tile item is pushed when the next tile begins, so it can tell tn_order
+  // whether the handover is still pending and name the next tile.
   always @(posedge clk) begin
     if (wt_push) begin
-      wt_kind_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= hd_kind;
+      wt_kind_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= push_tile ? IK_TEND : hd_kind;
       wt_slot_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= la_slot_q[0];
-      wt_qx_q[wt_wr_q[WAIT_PTR_W-1:0]]     <= la_qx_q[0];
-      wt_qy_q[wt_wr_q[WAIT_PTR_W-1:0]]     <= la_qy_q[0];
+      wt_qx_q[wt_wr_q[WAIT_PTR_W-1:0]]     <= push_tile ? 11'd0 : la_qx_q[0];
+      wt_qy_q[wt_wr_q[WAIT_PTR_W-1:0]]     <= push_tile ? 11'd0 : la_qy_q[0];
       wt_sample_q[wt_wr_q[WAIT_PTR_W-1:0]] <= la_sample_q[0];
       wt_last_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= la_last_q[0];
       wt_cover_q[wt_wr_q[WAIT_PTR_W-1:0]]  <= la_cover_q[0];
-      wt_late_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= !hd_early;
-      wt_test_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= hd_quad && hd_test;
-      wt_zq_q[wt_wr_q[WAIT_PTR_W-1:0]]     <= la_zq_q[0];
+      wt_late_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= push_tile ? !tb_now : hd_quad && !hd_early;
+      wt_test_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= !push_tile && hd_quad && hd_test;
+      wt_zq_q[wt_wr_q[WAIT_PTR_W-1:0]]     <= push_tile ? {18'd0, hd_desc, dc_tend_q} : la_zq_q[0];
     end
     if (tl_zr_valid) rp_pass_q[rp_wr_q[WAIT_PTR_W-1:0]] <= tl_zr_pass;
   end
 
   // ---------------------------------------------------------------------
   // output stage
-  reg [1:0] ot_state_q;
+  reg ot_state_q;
   reg ot_has_state_q;
-  reg ot_state_sent_q;
   reg ot_grad_sent_q;
-  reg [1:0] ot_state_idx_q;
-  reg ot_state_idx_valid_q;
   reg [2:0] ot_grad_idx_q;
   reg ot_grad_idx_valid_q;
   reg [15:0] ot_mask_q;
@@ -337,29 +371,20 @@ module tn_rast_issue (
 
   wire out_free = !rs_od_valid || od_rs_ready;
 
-  // free table entries other than the one in use
-  wire [3:0] state_pick_set = od_state_free &
-      ~(ot_state_idx_valid_q ? (4'd1 << ot_state_idx_q) : 4'd0);
+  // free gradient entries other than the one in use
   wire [7:0] grad_pick_set = od_grad_free & ~(ot_grad_idx_valid_q ? (8'd1 << ot_grad_idx_q) : 8'd0);
-  reg [1:0] state_pick;
   reg [2:0] grad_pick;
   always @(*) begin
-    state_pick = 2'd0;
-    grad_pick  = 3'd0;
-    for (k = 3; k >= 0; k = k - 1) begin
-      if (state_pick_set[k]) state_pick = k[1:0];
-    end
+    grad_pick = 3'd0;
     for (k = 7; k >= 0; k = k - 1) begin
       if (grad_pick_set[k]) grad_pick = k[2:0];
     end
   end
 
   wire quad_final = wh_quad && wh_last && wh_mask != 16'd0;
-  wire send_state = wh_ready && quad_final && !ot_state_sent_q && out_free && state_pick_set != 4'd0;
-  wire send_grad = wh_ready && quad_final && ot_state_sent_q && wh_late && !ot_grad_sent_q &&
-      out_free && grad_pick_set != 8'd0;
-  wire send_quad = wh_ready && quad_final && ot_state_sent_q && (!wh_late || ot_grad_sent_q) &&
-      out_free;
+  wire send_grad = wh_ready && quad_final && wh_late && !ot_grad_sent_q && out_free &&
+      grad_pick_set != 8'd0;
+  wire send_quad = wh_ready && quad_final && (!wh_late || ot_grad_sent_q) && out_free;
   wire send_tile = wh_ready && wh_kind == IK_TEND && out_free;
   wire pass_quad = wh_ready && wh_quad && !quad_final;
   wire pass_other = wh_ready && (wh_kind == IK_STATE || wh_kind == IK_PEND);
@@ -369,7 +394,37 @@ module tn_rast_issue (
 
   assign is_slot_release = wt_pop && wh_kind == IK_PEND;
   assign is_slot_release_idx = wh_slot;
-  assign is_state_release = wt_pop && wh_kind == IK_STATE && ot_has_state_q;
+  wire state_release = wt_pop && wh_kind == IK_STATE && ot_has_state_q;
+
+  // Draw states leave as they arrive, in a clock the head leaves free. The
+  // entry must be free in tn_order and named by no state still live here.
+  reg [3:0] state_live;
+  always @(*) begin
+    state_live = 4'd0;
+    for (k = 0; k < RING_DEPTH; k = k + 1) begin
+      if (k[1:0] < rg_used_q) state_live[rg_idx_q[ot_state_q^k[0]]] = 1'b1;
+    end
+  end
+  wire [3:0] state_pick_set = od_state_free & ~state_live;
+  reg  [1:0] state_pick;
+  always @(*) begin
+    state_pick = 2'd0;
+    for (k = 3; k >= 0; k = k - 1) begin
+      if (state_pick_set[k]) state_pick = k[1:0];
+    end
+  end
+  wire head_sends = send_grad || send_quad || send_tile;
+  assign is_state_take = st_state_req && out_free && !head_sends && state_pick_set != 4'd0 &&
+      rg_used_q != RING_DEPTH[1:0];
+
+  always @(posedge clk) begin
+    if (is_state_take) begin
+      rg_idx_q[rg_wr_q]   <= state_pick;
+      rg_early_q[rg_wr_q] <= st_state_data[TN_DS_EARLY_OK];
+      rg_test_q[rg_wr_q]  <= st_state_data[TN_DS_DEPTH_EN] || st_state_data[TN_DS_STEN_EN];
+      rg_zs_q[rg_wr_q]    <= st_state_data[TN_ZS_LSB+:TN_ZS_W];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -377,12 +432,11 @@ module tn_rast_issue (
       wt_rd_q <= {(WAIT_PTR_W + 1) {1'b0}};
       rp_wr_q <= {(WAIT_PTR_W + 1) {1'b0}};
       rp_rd_q <= {(WAIT_PTR_W + 1) {1'b0}};
-      ot_state_q <= 2'd0;
+      rg_wr_q <= 1'b0;
+      rg_used_q <= 2'd0;
+      ot_state_q <= 1'b0;
       ot_has_state_q <= 1'b0;
-      ot_state_sent_q <= 1'b0;
       ot_grad_sent_q <= 1'b0;
-      ot_state_idx_q <= 2'd0;
-      ot_state_idx_valid_q <= 1'b0;
       ot_grad_idx_q <= 3'd0;
       ot_grad_idx_valid_q <= 1'b0;
       ot_mask_q <= 16'd0;
@@ -394,25 +448,21 @@ module tn_rast_issue (
       if (tl_zr_valid) rp_wr_q <= rp_wr_q + 1'b1;
       if (rp_pop) rp_rd_q <= rp_rd_q + 1'b1;
 
+      if (is_state_take) rg_wr_q <= !rg_wr_q;
+      rg_used_q <= rg_used_q + {1'b0, is_state_take} - {1'b0, state_release};
+
       if (rs_od_valid && od_rs_ready) rs_od_valid <= 1'b0;
 
       if (pass_quad) ot_mask_q <= wh_last ? 16'd0 : wh_mask;
       if (send_quad) ot_mask_q <= 16'd0;
 
       if (wt_pop && wh_kind == IK_STATE) begin
-        ot_state_q      <= ot_has_state_q ? ot_state_q + 2'd1 : ot_state_q;
-        ot_has_state_q  <= 1'b1;
-        ot_state_sent_q <= 1'b0;
+        ot_state_q     <= ot_has_state_q ? !ot_state_q : ot_state_q;
+        ot_has_state_q <= 1'b1;
       end
       if (wt_pop && wh_kind == IK_PEND) ot_grad_sent_q <= 1'b0;
 
-      if (send_state) begin
-        rs_od_valid <= 1'b1;
-        rs_od_kind <= TN_RO_STATE;
-        ot_state_sent_q <= 1'b1;
-        ot_state_idx_q <= state_pick;
-        ot_state_idx_valid_q <= 1'b1;
-      end else if (send_grad) begin
+      if (send_grad) begin
         rs_od_valid <= 1'b1;
         rs_od_kind <= TN_RO_GRAD;
         ot_grad_sent_q <= 1'b1;
@@ -424,25 +474,38 @@ module tn_rast_issue (
       end else if (send_tile) begin
         rs_od_valid <= 1'b1;
         rs_od_kind  <= TN_RO_TILE;
+      end else if (is_state_take) begin
+        rs_od_valid <= 1'b1;
+        rs_od_kind  <= TN_RO_STATE;
       end
     end
   end
 
+  // Reserved draw-state bits above the used fields go out as zero.
+  reg [TN_DS_USED_W-1:0] od_state_q;
+  assign rs_od_state = {{(TN_STATE_W - TN_DS_USED_W) {1'b0}}, od_state_q};
+
+  // A TILE item carries the next tile in the handle field and sets the late
+  // flag when tn_order must hand the depth buffer over on release.
   always @(posedge clk) begin
-    if (send_state || send_grad || send_quad || send_tile) begin
-      rs_od_x         <= {wt_qx_q[wt_head], 1'b0};
-      rs_od_y         <= {wt_qy_q[wt_head], 1'b0};
-      rs_od_mask      <= wh_mask;
-      rs_od_handle    <= slot_handle[32*wh_slot+:32];
-      rs_od_facing    <= slot_facing[wh_slot];
-      rs_od_late      <= wh_late;
-      rs_od_state_idx <= send_state ? state_pick : ot_state_idx_q;
-      rs_od_grad_idx  <= send_grad ? grad_pick : ot_grad_idx_q;
-      rs_od_zq        <= wt_zq_q[wt_head];
-      rs_od_state     <= state_ring[256*ot_state_q+:256];
-      rs_od_gx        <= slot_gx[39*wh_slot+:39];
-      rs_od_gy        <= slot_gy[39*wh_slot+:39];
-      rs_od_tile      <= wt_zq_q[wt_head][TN_TD_W-1:0];
+    if (head_sends) begin
+      rs_od_x <= {wt_qx_q[wt_head], 1'b0};
+      rs_od_y <= {wt_qy_q[wt_head], 1'b0};
+      rs_od_mask <= wh_mask;
+      rs_od_handle    <= send_tile ? {12'd0, wt_zq_q[wt_head][2*TN_TD_W-1:TN_TD_W]} :
+          slot_handle[32*wh_slot+:32];
+      rs_od_facing <= slot_facing[wh_slot];
+      rs_od_late <= wh_late;
+      rs_od_state_idx <= rg_idx_q[ot_state_q];
+      rs_od_grad_idx <= send_grad ? grad_pick : ot_grad_idx_q;
+      rs_od_zq <= wt_zq_q[wt_head];
+      rs_od_gx <= slot_gx[39*wh_slot+:39];
+      rs_od_gy <= slot_gy[39*wh_slot+:39];
+      rs_od_tile <= wt_zq_q[wt_head][TN_TD_W-1:0];
+    end
+    if (is_state_take) begin
+      rs_od_state_idx <= state_pick;
+      od_state_q      <= st_state_data;
     end
   end
 

@@ -1,9 +1,10 @@
 // Rasterizer quad stage: exact sample coverage and sample depth
 //
-// One quad (one sample index at 4x) enters per clock. Coverage is tested on
-// the four pixels from the saturated segment edge values, and depth is
-// evaluated from the quad's top-left plane value in split adds. All stages
-// advance together.
+// One quad (one sample index at 4x) enters per clock. The edge value at the
+// sample of pixel 0 is formed in carry-save, the four pixels are tested from
+// it, and depth goes from the quad corner to the sample and then to each
+// pixel, with every long add split over two stages. All stages advance
+// together.
 
 module tn_rast_quad (
     input wire clk,
@@ -24,14 +25,11 @@ module tn_rast_quad (
     input  wire [57:0] bk_qd_z,
     input  wire [19:0] bk_qd_tile,
 
-    input wire [ 4*48-1:0] slot_box,
-    input wire [ 4*66-1:0] slot_a,
-    input wire [ 4*66-1:0] slot_b,
-    input wire [ 4*72-1:0] slot_a3,
-    input wire [ 4*39-1:0] slot_gx,
-    input wire [ 4*39-1:0] slot_gy,
-    input wire [ 4*41-1:0] slot_gx3,
-    input wire [4*176-1:0] slot_zoff,
+    input wire [4*48-1:0] slot_box,
+    input wire [4*66-1:0] slot_a,
+    input wire [4*66-1:0] slot_b,
+    input wire [4*39-1:0] slot_gx,
+    input wire [4*39-1:0] slot_gy,
 
     output wire        qd_is_valid,
     input  wire        is_qd_ready,
@@ -53,64 +51,81 @@ module tn_rast_quad (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam [2:0] IK_QUAD = 3'd0;
+  localparam integer NST = 6;
 
   localparam integer SW = 29;
   localparam integer VW = 31;
   localparam integer ZW = TN_ZP_W;
   localparam integer ZL = 29;
+  localparam integer ZH = ZW - ZL;
   localparam integer PW = 48;
   localparam integer PL = 24;
-  localparam integer ZOFF_W = 44;
+  localparam integer PH = PW - PL;
 
   integer k;
   genvar gi;
   genvar pi;
 
   // stage registers
-  reg [4:0] valid_q;
-  reg [2:0] kind_q[1:5];
-  reg [1:0] slot_q[1:5];
-  reg [10:0] qx_q[1:5];
-  reg [10:0] qy_q[1:5];
-  reg [1:0] sample_q[1:5];
-  reg last_q[1:5];
-  reg [19:0] tile_q[1:5];
+  reg [NST-1:0] valid_q;
+  reg [2:0] kind_q[1:NST];
+  reg [1:0] slot_q[1:NST];
+  reg [10:0] qx_q[1:NST];
+  reg [10:0] qy_q[1:NST];
+  reg [1:0] sample_q[1:NST];
+  reg last_q[1:NST];
+  reg [19:0] tile_q[1:NST];
 
   reg [1:0] s1_quad_q;
   reg [SW-1:0] s1_edge_q[0:2];
   reg [ZW-1:0] s1_z_q;
 
-  reg [VW-1:0] s2_base_q[0:2];
-  reg [ZW-ZL-1:0] s2_zhi_q;
-  reg [ZL-1:0] s2_zlo_q;
-  reg s2_zcy_q;
+  reg [VW-1:0] s2_es_q[0:2];
+  reg [VW-1:0] s2_ec_q[0:2];
+  reg [ZL:0] s2_zlo_q;
+  reg [ZH-1:0] s2_zhs_q;
+  reg [ZH-1:0] s2_zhc_q;
 
   reg [3:0] s3_cover_q;
   reg [ZW-1:0] s3_zq_q;
 
   reg [3:0] s4_cover_q;
   reg [ZW-1:0] s4_zq_q;
-  reg [PL-1:0] s4_lo_q[0:3];
-  reg s4_cy_q[0:3];
+  reg [PW-1:0] s4_ps_q;
+  reg [PW-1:0] s4_pc_q;
 
   reg [3:0] s5_cover_q;
   reg [ZW-1:0] s5_zq_q;
-  reg [95:0] s5_depth_q;
+  reg [PL:0] s5_lo_q[0:3];
+  reg [PH-1:0] s5_hs_q[0:3];
+  reg [PH-1:0] s5_hc_q[0:3];
 
-  wire advance = !valid_q[4] || is_qd_ready;
+  reg [3:0] s6_cover_q;
+  reg [ZW-1:0] s6_zq_q;
+  reg [95:0] s6_depth_q;
+
+  wire advance = !valid_q[NST-1] || is_qd_ready;
   assign qd_bk_ready = advance;
 
-  // coefficient times 0..7, sign-extended to 26 bits
-  function [25:0] times7;
-    input [21:0] coef;
-    input [2:0] n;
-    reg [25:0] wide;
+  function [PW-1:0] csa_sum;
+    input [PW-1:0] a;
+    input [PW-1:0] b;
+    input [PW-1:0] c;
     begin
-      wide   = {{4{coef[21]}}, coef};
-      times7 = (n[2] ? wide << 2 : 26'd0) + (n[1] ? wide << 1 : 26'd0) + (n[0] ? wide : 26'd0);
+      csa_sum = a ^ b ^ c;
     end
   endfunction
 
+  function [PW-1:0] csa_carry;
+    input [PW-1:0] a;
+    input [PW-1:0] b;
+    input [PW-1:0] c;
+    begin
+      csa_carry = ((a & b) | (a & c) | (b & c)) << 1;
+    end
+  endfunction
+
+  // sample offsets in eighths of a pixel, x then y
   function [5:0] sample_offset;
     input msaa;
     input [1:0] sample;
@@ -130,9 +145,9 @@ module tn_rast_quad (
   // item fields
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q <= 5'd0;
+      valid_q <= {NST{1'b0}};
     end else if (advance) begin
-      valid_q <= {valid_q[3:0], bk_qd_valid};
+      valid_q <= {valid_q[NST-2:0], bk_qd_valid};
     end
   end
 
@@ -145,7 +160,7 @@ module tn_rast_quad (
       sample_q[1] <= bk_qd_sample;
       last_q[1] <= bk_qd_last;
       tile_q[1] <= bk_qd_tile;
-      for (k = 2; k <= 5; k = k + 1) begin
+      for (k = 2; k <= NST; k = k + 1) begin
         kind_q[k] <= kind_q[k-1];
         slot_q[k] <= slot_q[k-1];
         qx_q[k] <= qx_q[k-1];
@@ -160,57 +175,70 @@ module tn_rast_quad (
     end
   end
 
-  // stage 2: quad base values and the low half of the quad plane value
+  // stage 1: edge at the sample of pixel 0 in carry-save, quad corner depth
   wire [65:0] s1_a = slot_a[66*slot_q[1]+:66];
   wire [65:0] s1_b = slot_b[66*slot_q[1]+:66];
-  wire [71:0] s1_a3 = slot_a3[72*slot_q[1]+:72];
   wire [38:0] s1_gx = slot_gx[39*slot_q[1]+:39];
-  wire [40:0] s1_gx3 = slot_gx3[41*slot_q[1]+:41];
-  wire [5:0] s1_offset = sample_offset(cfg_msaa, sample_q[1]);
+  wire [ 5:0] s1_offset = sample_offset(cfg_msaa, sample_q[1]);
 
-  reg [ZW-1:0] s1_gquad;
-  always @(*) begin
-    case (s1_quad_q)
-      2'd0: s1_gquad = {ZW{1'b0}};
-      2'd1: s1_gquad = {{(ZW - 43) {s1_gx[38]}}, s1_gx, 4'd0};
-      2'd2: s1_gquad = {{(ZW - 44) {s1_gx[38]}}, s1_gx, 5'd0};
-      default: s1_gquad = {{(ZW - 45) {s1_gx3[40]}}, s1_gx3, 4'd0};
-    endcase
-  end
-  wire [ZL:0] s1_zlo_sum = {1'b0, s1_z_q[ZL-1:0]} + {1'b0, s1_gquad[ZL-1:0]};
-
-  wire [VW-1:0] s1_base[0:2];
   generate
     for (gi = 0; gi < 3; gi = gi + 1) begin : g_base
       wire [  21:0] coef_a = s1_a[22*gi+:22];
       wire [  21:0] coef_b = s1_b[22*gi+:22];
-      wire [  23:0] coef_a3 = s1_a3[24*gi+:24];
-      reg  [VW-1:0] quad_step;
-      always @(*) begin
-        case (s1_quad_q)
-          2'd0: quad_step = {VW{1'b0}};
-          2'd1: quad_step = {{(VW - 26) {coef_a[21]}}, coef_a, 4'd0};
-          2'd2: quad_step = {{(VW - 27) {coef_a[21]}}, coef_a, 5'd0};
-          default: quad_step = {{(VW - 28) {coef_a3[23]}}, coef_a3, 4'd0};
-        endcase
+      wire [PW-1:0] a1 = {{(PW - 22) {coef_a[21]}}, coef_a};
+      wire [PW-1:0] b1 = {{(PW - 22) {coef_b[21]}}, coef_b};
+      wire [PW-1:0] t0 = {{(PW - SW) {s1_edge_q[gi][SW-1]}}, s1_edge_q[gi]};
+      wire [PW-1:0] t1 = s1_quad_q[0] ? a1 << 4 : {PW{1'b0}};
+      wire [PW-1:0] t2 = s1_quad_q[1] ? a1 << 5 : {PW{1'b0}};
+      wire [PW-1:0] t3 = s1_offset[3] ? a1 : {PW{1'b0}};
+      wire [PW-1:0] t4 = s1_offset[4] ? a1 << 1 : {PW{1'b0}};
+      wire [PW-1:0] t5 = s1_offset[5] ? a1 << 2 : {PW{1'b0}};
+      wire [PW-1:0] t6 = s1_offset[0] ? b1 : {PW{1'b0}};
+      wire [PW-1:0] t7 = s1_offset[1] ? b1 << 1 : {PW{1'b0}};
+      wire [PW-1:0] t8 = s1_offset[2] ? b1 << 2 : {PW{1'b0}};
+      wire [PW-1:0] u0 = csa_sum(t0, t1, t2);
+      wire [PW-1:0] u1 = csa_carry(t0, t1, t2);
+      wire [PW-1:0] u2 = csa_sum(t3, t4, t5);
+      wire [PW-1:0] u3 = csa_carry(t3, t4, t5);
+      wire [PW-1:0] u4 = csa_sum(t6, t7, t8);
+      wire [PW-1:0] u5 = csa_carry(t6, t7, t8);
+      wire [PW-1:0] v0 = csa_sum(u0, u1, u2);
+      wire [PW-1:0] v1 = csa_carry(u0, u1, u2);
+      wire [PW-1:0] v2 = csa_sum(u3, u4, u5);
+      wire [PW-1:0] v3 = csa_carry(u3, u4, u5);
+      wire [PW-1:0] w0 = csa_sum(v0, v1, v2);
+      wire [PW-1:0] w1 = csa_carry(v0, v1, v2);
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [PW-1:0] x0 = csa_sum(w0, w1, v3);
+      wire [PW-1:0] x1 = csa_carry(w0, w1, v3);
+      /* verilator lint_on UNUSEDSIGNAL */
+      always @(posedge clk) begin
+        if (advance) begin
+          s2_es_q[gi] <= x0[VW-1:0];
+          s2_ec_q[gi] <= x1[VW-1:0];
+        end
       end
-      wire [25:0] off_x = times7(coef_a, s1_offset[5:3]);
-      wire [25:0] off_y = times7(coef_b, s1_offset[2:0]);
-      assign s1_base[gi] = {{(VW - SW) {s1_edge_q[gi][SW-1]}}, s1_edge_q[gi]} + quad_step +
-          {{(VW - 26) {off_x[25]}}, off_x} + {{(VW - 26) {off_y[25]}}, off_y};
     end
   endgenerate
 
+  wire [ZW-1:0] s1_gq0 = s1_quad_q[0] ? {{(ZW - 43) {s1_gx[38]}}, s1_gx, 4'd0} : {ZW{1'b0}};
+  wire [ZW-1:0] s1_gq1 = s1_quad_q[1] ? {{(ZW - 44) {s1_gx[38]}}, s1_gx, 5'd0} : {ZW{1'b0}};
+  wire [ZW-1:0] s1_zs = s1_z_q ^ s1_gq0 ^ s1_gq1;
+  wire [ZW-1:0] s1_zc = {
+    (s1_z_q[ZW-2:0] & s1_gq0[ZW-2:0]) | (s1_z_q[ZW-2:0] & s1_gq1[ZW-2:0]) |
+        (s1_gq0[ZW-2:0] & s1_gq1[ZW-2:0]),
+    1'b0
+  };
+
   always @(posedge clk) begin
     if (advance) begin
-      for (k = 0; k < 3; k = k + 1) s2_base_q[k] <= s1_base[k];
-      s2_zhi_q <= s1_z_q[ZW-1:ZL] + s1_gquad[ZW-1:ZL];
-      s2_zlo_q <= s1_zlo_sum[ZL-1:0];
-      s2_zcy_q <= s1_zlo_sum[ZL];
+      s2_zlo_q <= {1'b0, s1_zs[ZL-1:0]} + {1'b0, s1_zc[ZL-1:0]};
+      s2_zhs_q <= s1_zs[ZW-1:ZL];
+      s2_zhc_q <= s1_zc[ZW-1:ZL];
     end
   end
 
-  // stage 3: coverage of the four pixels, quad plane value resolved
+  // stage 2: coverage of the four pixels, quad plane value resolved
   wire [65:0] s2_a = slot_a[66*slot_q[2]+:66];
   wire [65:0] s2_b = slot_b[66*slot_q[2]+:66];
   wire [47:0] s2_box = slot_box[48*slot_q[2]+:48];
@@ -218,14 +246,32 @@ module tn_rast_quad (
   wire [3:0] s2_in_box;
   generate
     for (gi = 0; gi < 3; gi = gi + 1) begin : g_cover
-      wire [  21:0] coef_a = s2_a[22*gi+:22];
-      wire [  21:0] coef_b = s2_b[22*gi+:22];
+      wire [21:0] coef_a = s2_a[22*gi+:22];
+      wire [21:0] coef_b = s2_b[22*gi+:22];
       wire [VW-1:0] step_x = {{(VW - 25) {coef_a[21]}}, coef_a, 3'd0};
       wire [VW-1:0] step_y = {{(VW - 25) {coef_b[21]}}, coef_b, 3'd0};
-      wire [VW-1:0] lane0 = s2_base_q[gi];
-      wire [VW-1:0] lane1 = s2_base_q[gi] + step_x;
-      wire [VW-1:0] lane2 = s2_base_q[gi] + step_y;
-      wire [VW-1:0] lane3 = s2_base_q[gi] + step_x + step_y;
+      wire [VW-1:0] es = s2_es_q[gi];
+      wire [VW-1:0] ec = s2_ec_q[gi];
+      wire [VW-1:0] lane1_s = es ^ ec ^ step_x;
+      wire [VW-1:0] lane1_c = {
+        (es[VW-2:0] & ec[VW-2:0]) | (es[VW-2:0] & step_x[VW-2:0]) | (ec[VW-2:0] & step_x[VW-2:0]),
+        1'b0
+      };
+      wire [VW-1:0] lane2_s = es ^ ec ^ step_y;
+      wire [VW-1:0] lane2_c = {
+        (es[VW-2:0] & ec[VW-2:0]) | (es[VW-2:0] & step_y[VW-2:0]) | (ec[VW-2:0] & step_y[VW-2:0]),
+        1'b0
+      };
+      wire [VW-1:0] lane3_s = lane1_s ^ lane1_c ^ step_y;
+      wire [VW-1:0] lane3_c = {
+        (lane1_s[VW-2:0] & lane1_c[VW-2:0]) |
+          (lane1_s[VW-2:0] & step_y[VW-2:0]) | (lane1_c[VW-2:0] & step_y[VW-2:0]),
+        1'b0
+      };
+      wire [VW-1:0] lane0 = es + ec;
+      wire [VW-1:0] lane1 = lane1_s + lane1_c;
+      wire [VW-1:0] lane2 = lane2_s + lane2_c;
+      wire [VW-1:0] lane3 = lane3_s + lane3_c;
       assign s2_edge_ok[gi] = {!lane3[VW-1], !lane2[VW-1], !lane1[VW-1], !lane0[VW-1]};
     end
     for (pi = 0; pi < 4; pi = pi + 1) begin : g_box
@@ -240,11 +286,87 @@ module tn_rast_quad (
     if (advance) begin
       s3_cover_q <= (kind_q[2] == IK_QUAD) ?
           (s2_in_box & s2_edge_ok[0] & s2_edge_ok[1] & s2_edge_ok[2]) : 4'd0;
-      s3_zq_q <= {s2_zhi_q + {{(ZW - ZL - 1) {1'b0}}, s2_zcy_q}, s2_zlo_q};
+      s3_zq_q <= {s2_zhs_q + s2_zhc_q + {{(ZH - 1) {1'b0}}, s2_zlo_q[ZL]}, s2_zlo_q[ZL-1:0]};
     end
   end
 
-  // stages 4 and 5: sample depth, low half then high half and clamp
+  // stage 3: sample depth base in carry-save, with the rounding half
+  // Only the clamp window of the plane value matters. The terms added after
+  // this stay below 2^44, so clamping the quad value to 2^46 keeps every
+  // sample on the same side of the window.
+  reg [PW-1:0] s3_zsat;
+  always @(*) begin
+    if (!s3_zq_q[ZW-1] && s3_zq_q[ZW-2:PW-2] != {(ZW - PW + 1) {1'b0}})
+      s3_zsat = {2'b00, {(PW - 2) {1'b1}}};
+    else if (s3_zq_q[ZW-1] && s3_zq_q[ZW-2:PW-2] != {(ZW - PW + 1) {1'b1}})
+      s3_zsat = {2'b11, {(PW - 2) {1'b0}}};
+    else s3_zsat = s3_zq_q[PW-1:0];
+  end
+
+  wire [38:0] s3_gx = slot_gx[39*slot_q[3]+:39];
+  wire [38:0] s3_gy = slot_gy[39*slot_q[3]+:39];
+  wire [5:0] s3_offset = sample_offset(cfg_msaa, sample_q[3]);
+  wire [PW-1:0] s3_gx1 = {{(PW - 39) {s3_gx[38]}}, s3_gx};
+  wire [PW-1:0] s3_gy1 = {{(PW - 39) {s3_gy[38]}}, s3_gy};
+  wire [PW-1:0] s3_t1 = s3_offset[3] ? s3_gx1 : {PW{1'b0}};
+  wire [PW-1:0] s3_t2 = s3_offset[4] ? s3_gx1 << 1 : {PW{1'b0}};
+  wire [PW-1:0] s3_t3 = s3_offset[5] ? s3_gx1 << 2 : {PW{1'b0}};
+  wire [PW-1:0] s3_t4 = s3_offset[0] ? s3_gy1 : {PW{1'b0}};
+  wire [PW-1:0] s3_t5 = s3_offset[1] ? s3_gy1 << 1 : {PW{1'b0}};
+  wire [PW-1:0] s3_t6 = s3_offset[2] ? s3_gy1 << 2 : {PW{1'b0}};
+  wire [PW-1:0] s3_round = {{(PW - 18) {1'b0}}, 18'h20000};
+  wire [PW-1:0] s3_u0 = csa_sum(s3_zsat, s3_t1, s3_t2);
+  wire [PW-1:0] s3_u1 = csa_carry(s3_zsat, s3_t1, s3_t2);
+  wire [PW-1:0] s3_u2 = csa_sum(s3_t3, s3_t4, s3_t5);
+  wire [PW-1:0] s3_u3 = csa_carry(s3_t3, s3_t4, s3_t5);
+  wire [PW-1:0] s3_v0 = csa_sum(s3_u0, s3_u1, s3_u2);
+  wire [PW-1:0] s3_v1 = csa_carry(s3_u0, s3_u1, s3_u2);
+  wire [PW-1:0] s3_v2 = csa_sum(s3_u3, s3_t6, s3_round);
+  wire [PW-1:0] s3_v3 = csa_carry(s3_u3, s3_t6, s3_round);
+  wire [PW-1:0] s3_w0 = csa_sum(s3_v0, s3_v1, s3_v2);
+  wire [PW-1:0] s3_w1 = csa_carry(s3_v0, s3_v1, s3_v2);
+
+  always @(posedge clk) begin
+    if (advance) begin
+      s4_cover_q <= s3_cover_q;
+      s4_zq_q <= s3_zq_q;
+      s4_ps_q <= csa_sum(s3_w0, s3_w1, s3_v3);
+      s4_pc_q <= csa_carry(s3_w0, s3_w1, s3_v3);
+    end
+  end
+
+  // stage 4: pixel steps of eight eighths, low halves resolved
+  wire [38:0] s4_gx = slot_gx[39*slot_q[4]+:39];
+  wire [38:0] s4_gy = slot_gy[39*slot_q[4]+:39];
+  wire [PW-1:0] s4_lane_s[0:3];
+  wire [PW-1:0] s4_lane_c[0:3];
+  generate
+    for (pi = 0; pi < 4; pi = pi + 1) begin : g_lane
+      tn_rast_depth_terms u_terms (
+          .base_sum  (s4_ps_q),
+          .base_carry(s4_pc_q),
+          .gx        (s4_gx),
+          .gy        (s4_gy),
+          .pixel     (pi[1:0]),
+          .sum       (s4_lane_s[pi]),
+          .carry     (s4_lane_c[pi])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (advance) begin
+      s5_cover_q <= s4_cover_q;
+      s5_zq_q <= s4_zq_q;
+      for (k = 0; k < 4; k = k + 1) begin
+        s5_lo_q[k] <= {1'b0, s4_lane_s[k][PL-1:0]} + {1'b0, s4_lane_c[k][PL-1:0]};
+        s5_hs_q[k] <= s4_lane_s[k][PW-1:PL];
+        s5_hc_q[k] <= s4_lane_c[k][PW-1:PL];
+      end
+    end
+  end
+
+  // stage 5: high halves and clamp
   function [23:0] clamp_depth;
     input [PW-1:0] value;
     input d16;
@@ -257,51 +379,14 @@ module tn_rast_quad (
     end
   endfunction
 
-  wire [PW-1:0] s3_terms_s[0:3];
-  wire [PW-1:0] s3_terms_c[0:3];
-  wire [PW-1:0] s4_terms_s[0:3];
-  wire [PW-1:0] s4_terms_c[0:3];
-
-  // Both stages rebuild the same carry-save terms from the stable slot and
-  // the carried plane value, so only the low sums are registered.
-  generate
-    for (pi = 0; pi < 4; pi = pi + 1) begin : g_depth
-      tn_rast_depth_terms u_terms3 (
-          .zq   (s3_zq_q),
-          .zoff (slot_zoff[176*slot_q[3]+ZOFF_W*sample_q[3]+:ZOFF_W]),
-          .gx   (slot_gx[39*slot_q[3]+:39]),
-          .gy   (slot_gy[39*slot_q[3]+:39]),
-          .pixel(pi[1:0]),
-          .sum  (s3_terms_s[pi]),
-          .carry(s3_terms_c[pi])
-      );
-      tn_rast_depth_terms u_terms4 (
-          .zq   (s4_zq_q),
-          .zoff (slot_zoff[176*slot_q[4]+ZOFF_W*sample_q[4]+:ZOFF_W]),
-          .gx   (slot_gx[39*slot_q[4]+:39]),
-          .gy   (slot_gy[39*slot_q[4]+:39]),
-          .pixel(pi[1:0]),
-          .sum  (s4_terms_s[pi]),
-          .carry(s4_terms_c[pi])
-      );
-    end
-  endgenerate
-
   always @(posedge clk) begin
     if (advance) begin
-      s4_cover_q <= s3_cover_q;
-      s4_zq_q <= s3_zq_q;
+      s6_cover_q <= s5_cover_q;
+      s6_zq_q <= s5_zq_q;
       for (k = 0; k < 4; k = k + 1) begin
-        {s4_cy_q[k], s4_lo_q[k]} <= {1'b0, s3_terms_s[k][PL-1:0]} + {1'b0, s3_terms_c[k][PL-1:0]};
-      end
-      s5_cover_q <= s4_cover_q;
-      s5_zq_q <= s4_zq_q;
-      for (k = 0; k < 4; k = k + 1) begin
-        s5_depth_q[24*k+:24] <= clamp_depth(
+        s6_depth_q[24*k+:24] <= clamp_depth(
             {
-              s4_terms_s[k][PW-1:PL] + s4_terms_c[k][PW-1:PL] +
-                  {{(PW - PL - 1) {1'b0}}, s4_cy_q[k]},
-              s4_lo_q[k]
+              s5_hs_q[k] + s5_hc_q[k] + {{(PH - 1) {1'b0}}, s5_lo_q[k][PL]}, s5_lo_q[k][PL-1:0]
             },
             cfg_depth_fmt
         );
@@ -309,16 +394,16 @@ module tn_rast_quad (
     end
   end
 
-  assign qd_is_valid  = valid_q[4];
-  assign qd_is_kind   = kind_q[5];
-  assign qd_is_slot   = slot_q[5];
-  assign qd_is_qx     = qx_q[5];
-  assign qd_is_qy     = qy_q[5];
-  assign qd_is_sample = sample_q[5];
-  assign qd_is_last   = last_q[5];
-  assign qd_is_cover  = s5_cover_q;
-  assign qd_is_depth  = s5_depth_q;
-  assign qd_is_zq     = s5_zq_q;
-  assign qd_is_tile   = tile_q[5];
+  assign qd_is_valid  = valid_q[NST-1];
+  assign qd_is_kind   = kind_q[NST];
+  assign qd_is_slot   = slot_q[NST];
+  assign qd_is_qx     = qx_q[NST];
+  assign qd_is_qy     = qy_q[NST];
+  assign qd_is_sample = sample_q[NST];
+  assign qd_is_last   = last_q[NST];
+  assign qd_is_cover  = s6_cover_q;
+  assign qd_is_depth  = s6_depth_q;
+  assign qd_is_zq     = s6_zq_q;
+  assign qd_is_tile   = tile_q[NST];
 
 endmodule

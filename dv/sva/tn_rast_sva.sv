@@ -92,14 +92,24 @@ module tn_rast_sva (
   a_zt_test_lanes :
   assert property (rs_zt_valid && !rs_zt_kind |-> rs_zt_mask != 4'd0);
 
-  // the early decision honours the scoreboard
-  wire decide = u_issue.dc_go && u_issue.hd_quad && u_issue.hd_first && !u_issue.hd_drop;
+  // the early decision honours the scoreboard and a pending handover
+  wire decide_early = u_issue.dc_go && u_issue.hd_quad && u_issue.hd_first && u_issue.new_early;
   a_early_not_busy :
-  assert property (decide && !rs_sb_inc |-> !od_sb_busy && u_issue.dc_early_ok);
+  assert property (decide_early |-> !od_sb_busy && u_issue.dc_early_ok && !u_issue.dc_hand_q);
   a_inc_query :
-  assert property (rs_sb_inc |-> rs_sb_inc_pos == rs_sb_query_pos);
+  assert property (u_issue.quad_inc |-> rs_sb_inc_pos == rs_sb_query_pos);
+  a_inc_late :
+  assert property (u_issue.quad_inc |-> !u_issue.hd_early && u_issue.la_last_q[0]);
+  a_inc_one :
+  assert property (!(u_issue.quad_inc && u_issue.hand_inc));
   a_tile_idle :
-  assert property (u_issue.dc_tile |-> !od_sb_any);
+  assert property (u_issue.dc_tile_now |-> !od_sb_any);
+  a_hand_end_idle :
+  assert property (u_issue.dc_hand_end |-> !od_sb_any);
+  a_hand_no_test :
+  assert property (u_issue.dc_test |-> !u_issue.dc_hand_q || !u_issue.hd_first);
+  a_hand_tile_item :
+  assert property (u_issue.push_tile && !u_issue.tb_now |=> u_issue.dc_hand_q);
 
   // responses never outrun the tests that asked for them
   wire [3:0] responses_owed = u_issue.rp_wr_q - u_issue.rp_rd_q;
@@ -114,11 +124,18 @@ module tn_rast_sva (
   a_wait_underflow :
   assert property (!(u_issue.wt_pop && u_issue.wt_empty));
   a_look_overflow :
-  assert property (!(u_issue.la_push && u_issue.la_valid_q[4]));
+  assert property (!(u_issue.la_push && u_issue.la_valid_q[1]));
   a_ring_bound :
-  assert property (u_start.ring_used_q <= 3'd4);
+  assert property (u_issue.rg_used_q <= 2'd2);
+  a_ring_release :
+  assert property (u_issue.state_release |-> u_issue.rg_used_q != 2'd0);
 
-  // slots
+  // start loop and slots
+  a_loop_digit :
+  assert property (u_start.lp_busy_q |-> u_start.lp_idx_q <= 3'd5);
+  a_loop_hold :
+  assert property (u_start.lp_busy_q && !u_start.lp_done |=> u_start.lp_busy_q &&
+                   $stable(u_start.lp_slot_q));
   a_slot_alloc :
   assert property (u_start.prim_go |-> !u_start.slot_busy_q[u_start.free_slot]);
   a_slot_release :
@@ -126,7 +143,10 @@ module tn_rast_sva (
 
   // table entries are free when loaded
   a_state_free :
-  assert property (u_issue.send_state |-> od_state_free[u_issue.state_pick]);
+  assert property (u_issue.is_state_take |-> od_state_free[u_issue.state_pick] &&
+                   !u_issue.state_live[u_issue.state_pick]);
+  a_state_order :
+  assert property (u_issue.is_state_take |-> !u_issue.head_sends);
   a_grad_free :
   assert property (u_issue.send_grad |-> od_grad_free[u_issue.grad_pick]);
 
@@ -135,6 +155,10 @@ module tn_rast_sva (
   cover property (rs_sb_inc);
   c_early_test :
   cover property (rs_zt_valid && tl_zr_ready && !rs_zt_kind);
+  c_handover :
+  cover property (u_issue.push_tile && !u_issue.tb_now);
+  c_hand_end :
+  cover property (u_issue.dc_hand_end);
   c_drop :
   cover property (u_issue.wt_pop && u_issue.wh_quad && u_issue.wh_last && !u_issue.quad_final);
 

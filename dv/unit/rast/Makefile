@@ -1,7 +1,7 @@
 # tn_rast smoke test: make -C dv/unit/rast [BUILD=dir]
 
 ROOT  := ../../..
-BUILD ?= $(ROOT)/../build/rast-designer/unit
+BUILD ?= $(ROOT)/../build/rast2/unit
 RTL   := $(wildcard $(ROOT)/rtl/tn_rast*.v)
 SVA   := $(ROOT)/dv/sva/tn_rast_sva.sv
 SEEDS ?= 1 2 3
@@ -22,6 +22,7 @@ test: $(BUILD)/Vtb_rast
 	    grep -q ERROR $(BUILD)/$$1_$$s.out && { cat $(BUILD)/$$1_$$s.out; exit 1; } || true; \
 	    printf '%-8s seed %-4s ' $$1 $$seed; \
 	    python3 rast_ref.py check $$seed $$3 $$4 $$5 $$6 $$7 $$8 $(BUILD)/$$1_$$s.log; \
+	    grep '^tiles' $(BUILD)/$$1_$$s.out | sed 's/^/                 /'; \
 	  done; \
 	done
 

@@ -119,10 +119,12 @@ module tb_rast;
   integer pend_state[0:PENDING-1];
   integer pend_grad[0:PENDING-1];
   integer pend_pos[0:PENDING-1];
+  integer pend_next_tile[0:PENDING-1];
   integer pend_head;
   integer pend_tail;
   integer i;
   reg [7:0] quad_pos;
+  integer handovers;
 
   genvar gi;
   generate
@@ -150,6 +152,7 @@ module tb_rast;
       sb_total = 0;
       pend_head = 0;
       pend_tail = 0;
+      handovers = 0;
       cycles = 0;
       idle_cycles = 0;
     end else begin
@@ -170,6 +173,7 @@ module tb_rast;
             pend_state[pend_tail%PENDING] = rs_od_state_idx;
             pend_grad[pend_tail%PENDING] = rs_od_late ? rs_od_grad_idx : -1;
             pend_pos[pend_tail%PENDING] = quad_pos;
+            pend_next_tile[pend_tail%PENDING] = -1;
             pend_tail = pend_tail + 1;
           end
           2'd1: begin
@@ -184,12 +188,27 @@ module tb_rast;
             end
             $fwrite(log_fd, "G %h %h %h\n", rs_od_grad_idx, rs_od_gx, rs_od_gy);
           end
-          default: $fwrite(log_fd, "T %h\n", rs_od_tile);
+          default: begin
+            $fwrite(log_fd, "T %h\n", rs_od_tile);
+            // a pending handover is carried out when the tile item releases
+            pend_time[pend_tail%PENDING] = cycles + 2;
+            pend_state[pend_tail%PENDING] = -1;
+            pend_grad[pend_tail%PENDING] = -1;
+            pend_next_tile[pend_tail%PENDING] = rs_od_late ? {12'd0, rs_od_handle[19:0]} : -1;
+            pend_tail = pend_tail + 1;
+            if (rs_od_late) handovers = handovers + 1;
+          end
         endcase
       end
       // in-order release
       if (pend_head != pend_tail && pend_time[pend_head%PENDING] <= cycles) begin
-        state_refs[pend_state[pend_head%PENDING]] = state_refs[pend_state[pend_head%PENDING]] - 1;
+        if (pend_state[pend_head%PENDING] >= 0)
+          state_refs[pend_state[pend_head%PENDING]] = state_refs[pend_state[pend_head%PENDING]] - 1;
+        if (pend_next_tile[pend_head%PENDING] >= 0) begin
+          take_tile(pend_next_tile[pend_head%PENDING]);
+          sb_count[0] = sb_count[0] - 1;
+          sb_total = sb_total - 1;
+        end
         if (pend_grad[pend_head%PENDING] >= 0) begin
           grad_refs[pend_grad[pend_head%PENDING]] = grad_refs[pend_grad[pend_head%PENDING]] - 1;
           sb_count[pend_pos[pend_head%PENDING]] = sb_count[pend_pos[pend_head%PENDING]] - 1;
@@ -201,8 +220,23 @@ module tb_rast;
     end
   end
 
-  // depth-port stand-in: LESS with write, cleared by every TILE request
+  // depth-port stand-in: LESS with write, cleared when a TILE request moves
+  // the buffer to another tile
   reg [23:0] zbuf[0:255][0:3];
+  reg [19:0] owner;
+  reg owner_valid;
+
+  task automatic take_tile(input [19:0] desc);
+    integer word;
+    integer part;
+    if (!owner_valid || owner != desc) begin
+      $fwrite(log_fd, "ZT %h\n", desc);
+      for (word = 0; word < 256; word = word + 1)
+      for (part = 0; part < 4; part = part + 1) zbuf[word][part] = 24'hff_ffff;
+      owner = desc;
+      owner_valid = 1'b1;
+    end
+  endtask
   reg [3:0] zr_pass_line[0:15];
   reg zr_valid_line[0:15];
   reg [3:0] pass;
@@ -215,6 +249,8 @@ module tb_rast;
       tl_zr_valid <= 1'b0;
       tl_zr_pass  <= 4'd0;
       for (stage = 0; stage < 16; stage = stage + 1) zr_valid_line[stage] = 1'b0;
+      owner_valid = 1'b0;
+      owner = 20'd0;
     end else begin
       tl_zr_ready <= ($urandom % 100) >= stall_pct / 2;
       for (stage = 15; stage > 0; stage = stage - 1) begin
@@ -224,10 +260,12 @@ module tb_rast;
       zr_valid_line[0] = 1'b0;
       if (rs_zt_valid && tl_zr_ready) begin
         if (rs_zt_kind) begin
-          $fwrite(log_fd, "ZT %h\n", rs_zt_tile);
-          for (i = 0; i < 256; i = i + 1)
-          for (lane = 0; lane < 4; lane = lane + 1) zbuf[i][lane] = 24'hff_ffff;
+          take_tile(rs_zt_tile);
         end else begin
+          if (!owner_valid || rs_zt_tile != owner) begin
+            $display("ERROR: early test for tile %h while tile %h owns the depth buffer",
+                     rs_zt_tile, owner);
+          end
           pass = 4'd0;
           for (lane = 0; lane < 4; lane = lane + 1) begin
             if (rs_zt_mask[lane] && rs_zt_depth[24*lane+:24] < zbuf[rs_zt_word][lane]) begin
@@ -246,6 +284,29 @@ module tb_rast;
     end
   end
 
+  // rasterizer clocks lost at tile changes: a tile begin held at the decision
+  integer tile_changes;
+  integer idle_total;
+  integer idle_max;
+  integer idle_now;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tile_changes <= 0;
+      idle_total <= 0;
+      idle_max <= 0;
+      idle_now <= 0;
+    end else if (dut.u_issue.hd_valid && dut.u_issue.hd_kind == 3'd2) begin
+      if (dut.u_issue.dc_go) begin
+        tile_changes <= tile_changes + 1;
+        if (idle_now > idle_max) idle_max <= idle_now;
+        idle_now <= 0;
+      end else begin
+        idle_total <= idle_total + 1;
+        idle_now   <= idle_now + 1;
+      end
+    end
+  end
+
   // finish when the stream is consumed and everything has drained
   integer quiet;
   always @(posedge clk) begin
@@ -255,6 +316,8 @@ module tb_rast;
     else quiet <= 0;
     if (quiet == 200 || cycles > 2000000) begin
       $display("cycles %0d idle %0d", cycles, idle_cycles);
+      $display("tiles %0d tile-change idle total %0d max %0d handovers %0d", tile_changes,
+               idle_total, idle_max, handovers);
       $fclose(log_fd);
       $finish;
     end
