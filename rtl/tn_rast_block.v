@@ -2,9 +2,10 @@
 //
 // A segment is one quad row of an 8x8 block, four quads wide. We walk the
 // segments of the primitive's box row by row, stepping the edge and depth
-// values by one quad row per row. Each segment gets a conservative mask from
-// the largest corner value of each quad, and the surviving quads leave one
-// per clock (four clocks per quad at 4x, one per sample index).
+// values by one segment or one quad row per clock. Each segment gets a
+// conservative mask from the largest corner value of each quad, an empty one
+// is dropped without taking an emission clock, and the surviving quads leave
+// one per clock (four clocks per quad at 4x, one per sample index).
 
 module tn_rast_block (
     input wire clk,

@@ -12,6 +12,7 @@ module tb_rast;
   integer seed;
   integer stall_pct;
   integer zlat;
+  integer olat;
 
   always #5 clk = ~clk;
 
@@ -79,6 +80,7 @@ module tb_rast;
     if (!$value$plusargs("d16=%d", cfg_depth_fmt)) cfg_depth_fmt = 1'b0;
     if (!$value$plusargs("stall=%d", stall_pct)) stall_pct = 30;
     if (!$value$plusargs("zlat=%d", zlat)) zlat = 4;
+    if (!$value$plusargs("olat=%d", olat)) olat = 40;
     for (item_count = 0; item_count < MAX_ITEMS; item_count = item_count + 1)
     items[item_count] = {520{1'b1}};
     $readmemh(items_path, items);
@@ -157,7 +159,7 @@ module tb_rast;
       idle_cycles = 0;
     end else begin
       cycles = cycles + 1;
-      od_rs_ready <= ($urandom % 100) >= stall_pct;
+      od_rs_ready <= ($urandom % 100) >= stall_pct && pend_tail - pend_head < 120;
       if (rs_sb_inc) begin
         sb_count[rs_sb_inc_pos] = sb_count[rs_sb_inc_pos] + 1;
         sb_total = sb_total + 1;
@@ -169,7 +171,7 @@ module tb_rast;
                     rs_od_late, rs_od_handle, rs_od_state_idx, rs_od_grad_idx, rs_od_zq);
             state_refs[rs_od_state_idx] = state_refs[rs_od_state_idx] + 1;
             if (rs_od_late) grad_refs[rs_od_grad_idx] = grad_refs[rs_od_grad_idx] + 1;
-            pend_time[pend_tail%PENDING] = cycles + 5 + ($urandom % 40);
+            pend_time[pend_tail%PENDING] = cycles + 5 + ($urandom % olat);
             pend_state[pend_tail%PENDING] = rs_od_state_idx;
             pend_grad[pend_tail%PENDING] = rs_od_late ? rs_od_grad_idx : -1;
             pend_pos[pend_tail%PENDING] = quad_pos;
@@ -289,6 +291,19 @@ module tb_rast;
   integer idle_total;
   integer idle_max;
   integer idle_now;
+  integer prims;
+  integer start_clocks;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prims <= 0;
+      start_clocks <= 0;
+    end else begin
+      if (dut.u_start.prim_go) prims <= prims + 1;
+      if (dut.u_start.lp_busy_q && !(dut.u_start.lp_final && !dut.u_start.out_free))
+        start_clocks <= start_clocks + 1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tile_changes <= 0;
@@ -301,8 +316,11 @@ module tb_rast;
         if (idle_now > idle_max) idle_max <= idle_now;
         idle_now <= 0;
       end else begin
-        idle_total <= idle_total + 1;
-        idle_now   <= idle_now + 1;
+        // a full wait buffer is backpressure from the order unit, not idling
+        if (!dut.u_issue.wt_full) begin
+          idle_total <= idle_total + 1;
+          idle_now   <= idle_now + 1;
+        end
       end
     end
   end
@@ -316,8 +334,8 @@ module tb_rast;
     else quiet <= 0;
     if (quiet == 200 || cycles > 2000000) begin
       $display("cycles %0d idle %0d", cycles, idle_cycles);
-      $display("tiles %0d tile-change idle total %0d max %0d handovers %0d", tile_changes,
-               idle_total, idle_max, handovers);
+      $display("tiles %0d tile-change idle total %0d max %0d handovers %0d start %0d/%0d",
+               tile_changes, idle_total, idle_max, handovers, start_clocks, prims);
       $fclose(log_fd);
       $finish;
     end
