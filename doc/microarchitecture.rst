@@ -120,15 +120,26 @@ tn_rast to tn_order (``rs_od_*``) carries four kinds:
   sample ``s`` of pixel ``p`` is then recomputed from ``zq``, ``Gx`` and
   ``Gy`` with adders only.
 - ``STATE``: loads ``rs_od_state`` into entry ``rs_od_state_idx`` of the
-  order unit's draw-state table, ahead of the first quad that uses it.
+  order unit's draw-state table, ahead of the first quad that uses it. Bits
+  255:152 are zero.
 - ``GRAD``: loads ``rs_od_gx`` and ``rs_od_gy`` into gradient entry
   ``rs_od_grad_idx`` ahead of the first late quad of a primitive.
 - ``TILE``: the end of the tile whose quads came before it, with its
-  descriptor; it becomes an entry that is ready at allocation.
+  descriptor in ``rs_od_tile`` and ``rs_od_x`` and ``rs_od_y`` at zero. It
+  becomes an entry that is ready at allocation. tn_rast sends it when it
+  begins the next tile, so the item can say whether the depth handover has
+  been made. With ``rs_od_late`` set the handover is still pending and
+  ``rs_od_handle[19:0]`` holds the next tile's descriptor (see Depth port).
+  The ``TILE`` of a ``LAST`` tile is sent at its ``TILE_END`` and is never
+  late.
 
 ``od_state_free[i]`` and ``od_grad_free[i]`` are high when no queue entry
-refers to table entry ``i``. tn_rast picks a free entry other than the one it
-is using, at its output stage, so every older quad has already been accepted.
+refers to table entry ``i``. tn_rast sends a ``STATE`` as soon as the walker
+delivers it, possibly while older quads are still on their way to tn_order.
+It therefore picks an entry that is free in tn_order and named by no draw
+state still in flight inside tn_rast. A ``GRAD`` entry is picked at the
+output stage, other than the one in use, so every older quad has already been
+accepted.
 
 Scoreboard
 ^^^^^^^^^^
@@ -139,8 +150,15 @@ position when it decides that a quad runs late, before the quad waits for a
 tag. tn_order decrements the count when the quad's late depth write has
 completed or the quad was dropped. ``od_sb_busy`` answers
 ``rs_sb_query_pos`` combinationally; ``od_sb_any`` is high while any count
-is non-zero. A quad runs early only if its draw allows early depth and
-``od_sb_busy`` is low for its position.
+is non-zero. A quad runs early only if its draw allows early depth,
+``od_sb_busy`` is low for its position and no depth handover is pending.
+
+A pending handover also holds a count. When tn_rast begins a tile while
+``od_sb_any`` is high, it pulses ``rs_sb_inc`` with position 0 and sends the
+``TILE`` item late. tn_order removes that count in the clock tn_tile accepts
+the handover (see Depth port). The scoreboard therefore only empties once
+every handover has reached tn_tile, and tn_rast waits for that before it runs
+quads early again.
 
 Depth port
 ^^^^^^^^^^
@@ -161,13 +179,40 @@ A ``TILE`` request carries the descriptor of the next tile. Depth ownership
 passes to that tile when the request leaves the pipeline: the old tile's
 words are saved when it is a partial render or depth store, and every word is
 then cleared or reloaded. Per-word pending bits let the new tile's accesses
-go ahead and stall only on words not yet ready. tn_rast sends ``TILE`` at
-``TILE_BEGIN``, after its last ``TEST`` of the old tile, once ``od_sb_any``
-is low. A ``TILE`` request gets no response, and one for the tile that
-already owns the buffer changes nothing, so tn_rast and tn_order may both send
-one per tile change. ``TEST`` responses come four clocks after acceptance. In
-D16 mode the requester sends ``z >> 8`` in bits 15:0 of each lane depth, and
-tn_tile compares and stores those 16 bits.
+go ahead and stall only on words not yet ready. A ``TILE`` request gets no
+response. One for the tile that already owns the buffer changes nothing, and
+one for a new tile waits while the previous save or reload is busy. A
+``TILE`` from tn_rast that waits also holds off tn_order's requests, because
+everything tn_order sends after it belongs to the new tile. ``TEST``
+responses come four clocks after acceptance. In D16 mode the requester sends
+``z >> 8`` in bits 15:0 of each lane depth, and tn_tile compares and stores
+those 16 bits.
+
+Who hands depth over depends on the scoreboard when tn_rast begins the next
+tile:
+
+- With ``od_sb_any`` low, tn_rast sends ``TILE`` on ``rs_zt_*`` at once,
+  behind its last ``TEST`` of the old tile, and sends the ``TILE`` item not
+  late.
+- With ``od_sb_any`` high, late quads of the old tile still have to test.
+  tn_rast counts the handover at position 0, sends the ``TILE`` item late and
+  runs every quad late from then on, so the rasterizer keeps working. tn_order
+  sends ``TILE`` on ``od_zt_*`` with ``od_zt_tile = rs_od_handle[19:0]`` when
+  the item reaches its depth requests, which is after every older late
+  ``TEST`` and before every younger one. It removes the position-0 count in
+  the clock the request is accepted. Once ``od_sb_any`` falls, tn_rast sends
+  the same ``TILE`` again on its own port, which changes nothing, and runs
+  quads early again.
+
+For example, say tile 5 ends with a late quad at position 17 still at the
+shaders and tile 6 begins. tn_rast sends the ``TILE`` item late, naming tile
+6, and position 0 now counts 1. If tile 6 has no quads and tile 7 begins
+before the quad returns, a second late item follows, naming tile 7, and
+position 0 counts 2. tn_order tests the quad at 17, hands depth to tile 6 and
+then to tile 7, and each handover removes one count. Without the counts,
+tn_rast would see an empty scoreboard as soon as the quad at 17 had tested
+and send ``TILE`` for tile 7 itself, and tn_order's handover to tile 6 would
+then move the buffer back.
 
 Color port and tile token
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -180,7 +225,9 @@ the same word returns the old data; tn_order resolves its own hazards.
 
 When a ``TILE`` entry is released and every older write has left the blend
 pipeline, tn_order presents ``od_tok_*`` with the ended tile's descriptor.
-tn_tile accepts it when the spare color buffer has finished its previous
+A late entry sends its depth handover first, so in a reloading render the
+next tile's reload has already started when tn_tile sees the token. tn_tile
+accepts it when the spare color buffer has finished its previous
 writeback or save and has been cleared or reloaded for the next tile. The
 buffers then swap: the ended tile's buffer is written back (or saved raw) and
 tn_order's next color accesses go to the other buffer. When the token of the

@@ -32,29 +32,45 @@ wait (or forwarding from the write buffer). The top-level test
 ``tail_refill_race`` repeats the trace with a memory model whose writes land
 late while reads are served early.
 
-Early and late depth across a tile change
------------------------------------------
+Early and late depth across tile changes
+----------------------------------------
 
-``depth_port.m`` models three quads at one quad position, each from tile 0 or
-1 in submission order and each allowed or not to run early, over every such
-configuration. The rasterizer decides early or late in order and sends its
-early tests and its own depth handover through an in-order pipe. Quads wait
-for one of two tags, the shaders return in any order, and release runs the
-late tests in order with priority at the depth port. A tile token in the
-ordered queue hands the depth buffer to the next tile unless the rasterizer
-already did, which it may only do while no late quad is pending. The model
+``depth_port.m`` models three quads at one quad position, in submission
+order, over every configuration of up to three tiles and of which quads may
+run early. A tile can be empty, so two tile changes may sit between two
+quads. The rasterizer begins tiles and decides early or late in order. Its
+early tests and its own handovers leave in that order on its depth port,
+while every quad and tile item also enters an in-order pipe towards the
+ordered queue, where quads wait for one of two tags. The shaders return in
+any order, and release runs the late tests and the pending handovers in
+queue order. Release has priority at the depth port, except over a waiting
+handover from the rasterizer.
+
+The handover is modeled as built. When a tile begins with the scoreboard
+empty, the rasterizer hands over at once and its tile item is not late.
+Otherwise the item is late, carries the next tile and holds one scoreboard
+count, every quad runs late, and release hands over when the item reaches
+the port and drops the count. Once the scoreboard is empty the rasterizer
+repeats the handover on its own port and runs quads early again. The model
 checks that every depth test runs in submission order, that only the tile
-owning the buffer touches it, and that every quad is tested exactly once.
+owning the buffer touches it, that the buffer never goes back to an older
+tile, that every pending handover holds a count and that every quad is
+tested exactly once. A state with no enabled rule is a deadlock.
 
-The model explores 1,539 states. It treats a depth test as one atomic step at
-the port, which is what the pipeline's forwarding provides, and leaves out
-color, stencil and sample masks.
+The model explores 8,461 states. It treats a depth test as one atomic step
+at the port, which is what the pipeline's forwarding provides, and leaves out
+color, stencil, sample masks, other positions and the save and reload
+engines (a handover is one step).
 
-Two decisions came out of the model. A late quad must be counted in the
-scoreboard when it is decided, not when it takes a tag: with the count made at
-allocation, the model fails in seven steps when a late quad waits for a tag
-and a younger early quad at the same position tests first. And the
-rasterizer's own handover must travel in its in-order pipe behind its last
-early test of the old tile, while a handover left to the token is made at
-release. The top-level test ``late_then_early_backpressure`` repeats the first
-trace with the shader's request ready held low.
+Two switches in the model show why the rules are there. With
+``INC_AT_DECISION`` false a late quad is counted when it takes a tag, and the
+model fails in seven steps when a late quad waits for a tag and a younger
+early quad at the same position tests first. The top-level test
+``late_then_early_backpressure`` repeats that trace with the shader's
+request ready held low. With ``HOLD_COUNT`` false a pending handover holds no
+count, and the model fails in nine steps. A late quad of tile 0 is pending
+when tile 1 begins, so tile 1's handover is left to release. The quad tests,
+the scoreboard empties, tile 1 has no quads, and the rasterizer begins
+tile 2 and hands the buffer to it at once. Release then hands it back to
+tile 1. The unit test of tn_order covers the counted handover
+(``handover_1x``, with tiles of five quads and every handover pending).

@@ -4,7 +4,9 @@
 // ordered queue, and a quad also takes one of the 64 shader tags. Returns come
 // back in any order, free their tag at once and mark their entry ready. The
 // head entry leaves when it is ready, one per clock, and is split into tile
-// words that go through the late depth test and the blend in queue order.
+// words that go through the late depth test and the blend in queue order. A
+// tile end that tn_rast marks late still owes the depth handover, which goes
+// to the depth port in that same order.
 
 module tn_order (
     input  wire         clk,
@@ -157,8 +159,11 @@ module tn_order (
     end
   end
 
-  // the tile descriptor rides in the zq field of a TILE entry
-  wire [TN_ZP_W-1:0] rq_payload = in_tile ? {{(TN_ZP_W - TN_TD_W) {1'b0}}, rs_od_tile} : rs_od_zq;
+  // A TILE entry keeps the ended tile and, for a pending handover, the next
+  // tile (rs_od_handle) in its zq field.
+  wire [TN_ZP_W-1:0] rq_payload = in_tile ? {
+    {(TN_ZP_W - 2 * TN_TD_W) {1'b0}}, rs_od_handle[TN_TD_W-1:0], rs_od_tile
+  } : rs_od_zq;
   wire [RQ_W-1:0] rq_write = {
     rq_payload,
     rs_od_mask,
@@ -486,13 +491,13 @@ module tn_order (
   always @(posedge clk) begin
     if (r1_advance) begin
       r2_tile_q <= r1_tile;
-      r2_late_q <= r1_late;
+      r2_late_q <= r1_tile ? rq_read[RQ_LATE] : r1_late;
       r2_facing_q <= rq_read[RQ_FACING];
       r2_qx_q <= rq_read[RQ_QX+:4];
       r2_qy_q <= rq_read[RQ_QY+:4];
       r2_live_q <= r1_live;
       r2_left_q <= r1_tile ? {NPIX{1'b0}} : r1_left;
-      r2_color_q  <= r1_tile ? {{(TN_COLOR_W - TN_TD_W) {1'b0}}, rq_read[RQ_ZQ+:TN_TD_W]}
+      r2_color_q  <= r1_tile ? {{(TN_COLOR_W - 2 * TN_TD_W) {1'b0}}, rq_read[RQ_ZQ+:2*TN_TD_W]}
                              : rt_read[RT_COLOR+:TN_COLOR_W];
       r2_blend_q <= r1_blend;
       r2_zs_q <= r1_state[TN_ZS_LSB-ST_LSB+:TN_ZS_W];

@@ -1,12 +1,13 @@
 // Released words: late depth tests, color read-blend-write and the tile token
 //
 // Released words wait in a small in-order buffer. A test pointer walks it and
-// sends the late words to the depth port, and the head leaves once its pass
-// mask is back. The head then reads its color word, blends it over three
-// stages and writes it two clocks after the read data returns, forwarding
-// the last writes into younger reads of the same word. A blending word waits
-// while an older word to the same address is still before the blend, and a
-// token waits for an empty pipeline and is presented until tn_tile takes it.
+// sends the late words and the handover of a late token to the depth port,
+// and the head leaves once its pass mask is back. The head then reads its
+// color word, blends it over three stages and writes it two clocks after the
+// read data returns, forwarding the last writes into younger reads of the
+// same word. A blending word waits while an older word to the same address is
+// still before the blend, and a token waits for an empty pipeline and is
+// presented until tn_tile takes it.
 
 module tn_order_release (
     input  wire         clk,
@@ -89,7 +90,6 @@ module tn_order_release (
   localparam integer BL_CONST = 27;
   localparam integer NLANE = 4;
   localparam integer LANE_W = 32;
-  localparam [0:0] ZT_TEST = 1'b0;
 
   function automatic [TN_WORD_W-1:0] merge_lanes;
     input [TN_WORD_W-1:0] base;
@@ -137,25 +137,33 @@ module tn_order_release (
   assign wf_space = (used_q != FULL_LEVEL);
   assign wf_slot  = wr_slot;
 
-  // late test issue
+  // late test and handover issue
   wire test_pending = (test_ptr_q != wr_ptr_q) && slot_filled_q[test_slot];
-  wire test_needed = slot_late_q[test_slot] && !slot_empty_q[test_slot] && !slot_token_q[test_slot];
+  wire test_token = slot_token_q[test_slot];
+  wire test_needed = slot_late_q[test_slot] && (test_token || !slot_empty_q[test_slot]);
   wire test_advance = test_pending && (!test_needed || tl_zo_ready);
-  wire test_sent = test_pending && test_needed && tl_zo_ready;
+  wire test_sent = test_pending && test_needed && !test_token && tl_zo_ready;
+  wire hand_sent = test_pending && test_needed && test_token && tl_zo_ready;
 
+  // a token slot holds the ended tile in color bits 19:0 and the next in 39:20
   assign od_zt_valid = test_pending && test_needed;
-  assign od_zt_kind = ZT_TEST;
+  assign od_zt_kind = test_token ? TN_ZT_TILE : TN_ZT_TEST;
   assign od_zt_word = slot_word_q[test_slot];
-  assign od_zt_mask = slot_lanes_q[test_slot];
+  assign od_zt_mask = test_token ? {NLANE{1'b0}} : slot_lanes_q[test_slot];
   assign od_zt_depth = slot_depth_q[test_slot];
   assign od_zt_zs = slot_zs_q[test_slot];
   assign od_zt_facing = slot_facing_q[test_slot];
-  assign od_zt_tile = {TN_TD_W{1'b0}};
+  assign od_zt_tile = slot_color_q[test_slot][TN_TD_W+:TN_TD_W];
 
-  // a late quad with nothing left to test leaves the scoreboard here
-  assign sb_dec_drop = test_pending && slot_late_q[test_slot] && slot_empty_q[test_slot]
-                     && slot_last_q[test_slot];
-  assign sb_dec_drop_pos = slot_pos_q[test_slot];
+  // A late quad with nothing left to test leaves the scoreboard here. So does
+  // the count that tn_rast keeps at position 0 for a pending handover, in the
+  // clock tn_tile takes the handover, because every later depth request then
+  // sees the new owner.
+  wire drop_quad = test_pending && slot_late_q[test_slot] && slot_empty_q[test_slot]
+                 && slot_last_q[test_slot];
+
+  assign sb_dec_drop = drop_quad || hand_sent;
+  assign sb_dec_drop_pos = hand_sent ? 8'd0 : slot_pos_q[test_slot];
 
   // tests in flight, answered in order without ready
   reg  [SLOT_W-1:0] track_slot_q                                       [NSLOT];

@@ -1,46 +1,46 @@
--- Early and late depth on the shared depth port across a tile change.
--- Three quads at one quad position, each from tile 0 or 1 in submission
--- order, each allowed or not to run early. The rasterizer decides early or
--- late in order, early tests go through its in-order pipe, quads wait for one
--- of two tags, the shaders return in any order, and release runs the late
--- tests in order. Release has priority at the depth port. A tile token in the
--- ordered queue hands the depth buffer over unless the rasterizer already
--- did, which it may only do while no late quad is pending.
+-- Early and late depth on the shared depth port across tile changes
 
 const
   NQUAD            : 3;
+  NTILE            : 3;
   NTAG             : 2;
   PIPE             : 5;
   -- the rule of the specification: count a late quad when it is decided
   INC_AT_DECISION  : true;
+  -- a pending handover holds one scoreboard count until release sends it
+  HOLD_COUNT       : true;
 
 type
   quad_t  : 0..NQUAD-1;
   next_t  : 0..NQUAD;
-  tile_t  : 0..1;
-  count_t : 0..NQUAD;
+  tile_t  : 0..NTILE-1;
+  count_t : 0..2*NQUAD;
   slot_t  : 0..PIPE-1;
   fill_t  : 0..PIPE;
   kind_t  : enum { K_QUAD, K_TOKEN, K_HANDOVER };
 
+  -- late on a token means its handover is still pending
   item_rec : record
     kind   : kind_t;
     quad   : quad_t;
     late   : boolean;
     tested : boolean;
     ready  : boolean;
-    handed : boolean;
+    tile   : tile_t;
   end;
 
 var
   tile      : array [quad_t] of tile_t;
   early_ok  : array [quad_t] of boolean;
   next      : next_t;
-  rast_tile : tile_t;           -- tile whose depth the rasterizer may test
+  rast_tile : tile_t;           -- last tile begun by the rasterizer
+  pending   : boolean;          -- the rasterizer waits for a handover by release
   owner     : tile_t;           -- tile that owns the depth buffer
-  sb        : count_t;          -- pending late quads at the position
+  sb        : count_t;          -- scoreboard count at the position
   pipe      : array [slot_t] of item_rec;
   npipe     : fill_t;
+  port      : array [slot_t] of item_rec;  -- the rasterizer's depth requests
+  nport     : fill_t;
   queue     : array [slot_t] of item_rec;
   nqueue    : fill_t;
   tags      : 0..NTAG;
@@ -51,13 +51,16 @@ procedure clear_progress();
 begin
   next := 0;
   rast_tile := 0;
+  pending := false;
   owner := 0;
   sb := 0;
   for s : slot_t do
     undefine pipe[s];
+    undefine port[s];
     undefine queue[s];
   endfor;
   npipe := 0;
+  nport := 0;
   nqueue := 0;
   tags := NTAG;
   last_done := -1;
@@ -66,7 +69,7 @@ begin
   endfor;
 end;
 
-procedure pipe_push(k : kind_t; q : quad_t; late : boolean; handed : boolean);
+procedure pipe_push(k : kind_t; q : quad_t; late : boolean; t : tile_t);
 begin
   assert npipe < PIPE "rasterizer pipe overflow";
   pipe[npipe].kind := k;
@@ -74,8 +77,31 @@ begin
   pipe[npipe].late := late;
   pipe[npipe].tested := false;
   pipe[npipe].ready := (k != K_QUAD);
-  pipe[npipe].handed := handed;
+  pipe[npipe].tile := t;
   npipe := npipe + 1;
+end;
+
+procedure port_push(k : kind_t; q : quad_t; t : tile_t);
+begin
+  assert nport < PIPE "rasterizer depth port overflow";
+  port[nport].kind := k;
+  port[nport].quad := q;
+  port[nport].late := false;
+  port[nport].tested := false;
+  port[nport].ready := true;
+  port[nport].tile := t;
+  nport := nport + 1;
+end;
+
+procedure port_pop();
+begin
+  for s : slot_t do
+    if s + 1 < nport then
+      port[s] := port[s + 1];
+    endif;
+  endfor;
+  nport := nport - 1;
+  undefine port[nport];
 end;
 
 procedure pipe_pop();
@@ -112,18 +138,48 @@ begin
   done[q] := true;
 end;
 
+procedure hand_to(t : tile_t);
+begin
+  if t < owner then
+    error "depth buffer handed back to an older tile";
+  endif;
+  owner := t;
+end;
+
 function order_wants_port() : boolean;
 begin
   return nqueue > 0 &
          ((queue[0].kind = K_QUAD & queue[0].late & queue[0].ready) |
-          (queue[0].kind = K_TOKEN & !queue[0].handed));
+          (queue[0].kind = K_TOKEN & queue[0].late));
 end;
 
-ruleset t1 : tile_t; t2 : tile_t; e0 : boolean; e1 : boolean; e2 : boolean do
+function rast_hand_waits() : boolean;
+begin
+  return nport > 0 & port[0].kind = K_HANDOVER;
+end;
+
+function handovers_owed() : count_t;
+var n : count_t;
+begin
+  n := 0;
+  for s : slot_t do
+    if s < npipe & pipe[s].kind = K_TOKEN & pipe[s].late then
+      n := n + 1;
+    endif;
+    if s < nqueue & queue[s].kind = K_TOKEN & queue[s].late then
+      n := n + 1;
+    endif;
+  endfor;
+  return n;
+end;
+
+-- quad 0 in tile 0, each later quad in the same tile or up to two tiles on,
+-- so a tile with no quad can sit between two changes
+ruleset t1 : 0..2; t2 : 0..2; e0 : boolean; e1 : boolean; e2 : boolean do
   startstate "configuration"
     tile[0] := 0;
     tile[1] := t1;
-    tile[2] := (t1 = 1) ? 1 : t2;
+    tile[2] := (t1 + t2 > NTILE - 1) ? NTILE - 1 : t1 + t2;
     early_ok[0] := e0;
     early_ok[1] := e1;
     early_ok[2] := e2;
@@ -131,45 +187,69 @@ ruleset t1 : tile_t; t2 : tile_t; e0 : boolean; e1 : boolean; e2 : boolean do
   end;
 end;
 
--- decide the next quad, closing the old tile first at a tile change
+-- begin the next tile, handing depth over at once when nothing is pending
+rule "begin tile"
+  next < NQUAD & rast_tile < tile[next] & npipe < PIPE & nport < PIPE
+==>
+begin
+  rast_tile := rast_tile + 1;
+  if sb = 0 then
+    pipe_push(K_TOKEN, 0, false, rast_tile);
+    port_push(K_HANDOVER, 0, rast_tile);
+  else
+    pipe_push(K_TOKEN, 0, true, rast_tile);
+    pending := true;
+    if HOLD_COUNT then
+      sb := sb + 1;
+    endif;
+  endif;
+end;
+
+-- decide the next quad of the current tile
 rule "decide"
-  next < NQUAD & npipe + 2 <= PIPE
+  next < NQUAD & rast_tile = tile[next] & npipe < PIPE & nport < PIPE
 ==>
 var q : quad_t;
-var handed : boolean;
 var late : boolean;
 begin
   q := next;
-  if q > 0 & tile[q] != tile[q - 1] then
-    handed := (sb = 0);
-    pipe_push(K_TOKEN, q, false, handed);
-    if handed then
-      pipe_push(K_HANDOVER, q, false, true);
-      rast_tile := tile[q];
-    endif;
-  endif;
-  late := !(early_ok[q] & sb = 0 & rast_tile = tile[q]);
+  late := !(early_ok[q] & sb = 0 & !pending);
   if late & INC_AT_DECISION then
     sb := sb + 1;
   endif;
-  pipe_push(K_QUAD, q, late, false);
+  pipe_push(K_QUAD, q, late, tile[q]);
+  if !late then
+    port_push(K_QUAD, q, tile[q]);
+  endif;
   next := next + 1;
 end;
 
--- rasterizer's depth request at the head of its pipe, when release is idle
-rule "rast depth"
-  npipe > 0 & !order_wants_port() &
-  ((pipe[0].kind = K_QUAD & !pipe[0].late & !pipe[0].tested) |
-   pipe[0].kind = K_HANDOVER)
+-- an empty scoreboard ends a pending handover, and the rasterizer repeats it
+rule "handover done"
+  pending & sb = 0 & nport < PIPE
 ==>
 begin
-  if pipe[0].kind = K_HANDOVER then
-    owner := owner + 1;
-    pipe_pop();
+  pending := false;
+  port_push(K_HANDOVER, 0, rast_tile);
+end;
+
+-- The rasterizer's requests leave in decision order. Its tests wait for
+-- release, but a waiting handover goes first, as in the depth pipeline.
+rule "rast depth"
+  nport > 0 & (port[0].kind = K_HANDOVER | !order_wants_port())
+==>
+begin
+  if port[0].kind = K_HANDOVER then
+    hand_to(port[0].tile);
   else
-    depth_test(pipe[0].quad);
-    pipe[0].tested := true;
+    depth_test(port[0].quad);
+    for s : slot_t do
+      if s < npipe & pipe[s].kind = K_QUAD & pipe[s].quad = port[0].quad then
+        pipe[s].tested := true;
+      endif;
+    endfor;
   endif;
+  port_pop();
 end;
 
 -- allocate the head of the pipe into the ordered queue
@@ -201,15 +281,17 @@ ruleset s : slot_t do
   end;
 end;
 
--- release in order; late tests and token handover win the depth port
+-- release in order; late tests and pending handovers win the depth port
 rule "release"
-  nqueue > 0 & queue[0].ready
+  nqueue > 0 & queue[0].ready & !(order_wants_port() & rast_hand_waits())
 ==>
 begin
   if queue[0].kind = K_TOKEN then
-    if !queue[0].handed then
-      owner := owner + 1;
-      rast_tile := owner;
+    if queue[0].late then
+      hand_to(queue[0].tile);
+      if HOLD_COUNT then
+        sb := sb - 1;
+      endif;
     endif;
   elsif queue[0].late then
     depth_test(queue[0].quad);
@@ -219,7 +301,7 @@ begin
 end;
 
 rule "restart"
-  next = NQUAD & npipe = 0 & nqueue = 0
+  next = NQUAD & npipe = 0 & nport = 0 & nqueue = 0 & !pending
 ==>
 begin
   clear_progress();
@@ -229,4 +311,8 @@ invariant "tags conserved"
   tags <= NTAG;
 
 invariant "every quad tested once at the end"
-  (next = NQUAD & npipe = 0 & nqueue = 0) -> forall q : quad_t do done[q] endforall;
+  (next = NQUAD & npipe = 0 & nport = 0 & nqueue = 0 & !pending) ->
+    forall q : quad_t do done[q] endforall;
+
+invariant "every handover left to release holds a count"
+  HOLD_COUNT -> handovers_owed() <= sb;

@@ -6,6 +6,8 @@ module tn_order_sva (
     input logic         rs_od_valid,
     input logic         od_rs_ready,
     input logic [  1:0] rs_od_kind,
+    input logic [ 31:0] rs_od_handle,
+    input logic         rs_od_late,
     input logic         sh_req_valid,
     input logic         sh_req_ready,
     input logic [  5:0] sh_req_tag,
@@ -18,6 +20,8 @@ module tn_order_sva (
     input logic         sh_ret_ready,
     input logic         od_zt_valid,
     input logic         tl_zo_ready,
+    input logic         od_zt_kind,
+    input logic [ 19:0] od_zt_tile,
     input logic [  7:0] od_zt_word,
     input logic [  3:0] od_zt_mask,
     input logic [ 95:0] od_zt_depth,
@@ -141,6 +145,37 @@ module tn_order_sva (
                    rs_od_valid && od_rs_ready && rs_od_kind == 2'd0 |-> u_tags.free_level_q != 0)
   else $error("quad accepted with the tag pool empty");
 
+  // pending handovers leave in item order, each with the next tile it was given
+  logic [19:0] hands_owed[$];
+  wire hand_in = rs_od_valid && od_rs_ready && rs_od_kind == 2'd3 && rs_od_late;
+  wire hand_out = od_zt_valid && tl_zo_ready && od_zt_kind;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hands_owed.delete();
+    end else begin
+      if (hand_out) begin
+        if (hands_owed.size() == 0) $error("depth handover with no pending TILE item");
+        else if (hands_owed.pop_front() != od_zt_tile)
+          $error("depth handover names the wrong tile");
+      end
+      if (hand_in) hands_owed.push_back(rs_od_handle[19:0]);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) od_zt_valid && od_zt_kind |-> od_zt_mask == 4'd0)
+  else $error("depth handover with lanes set");
+
+  // the count tn_rast keeps at position 0 covers every handover still owed
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(u_sb.g_pos[0].count_q) >= hands_owed.size())
+  else $error("position 0 released ahead of its depth handover");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   hand_out |-> u_release.sb_dec_drop && u_release.sb_dec_drop_pos == 8'd0)
+  else $error("depth handover taken without releasing position 0");
+
+  cover property (@(posedge clk) disable iff (!rst_n) hand_out);
+  cover property (@(posedge clk) disable iff (!rst_n) od_zt_valid && od_zt_kind && !tl_zo_ready);
+  cover property (@(posedge clk) disable iff (!rst_n) hands_owed.size() > 1);
   cover property (@(posedge clk) disable iff (!rst_n) u_tags.free_level_q == 0);
   cover property (@(posedge clk) disable iff (!rst_n) occupancy == NSEQ);
   cover property (@(posedge clk) disable iff (!rst_n) sh_ret_valid && !ret_hit);

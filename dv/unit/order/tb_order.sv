@@ -30,6 +30,7 @@ module tb_order;
     int    state_len;
     int    reset_at;
     real   min_rate;
+    int    hand_pct;
   } scenario_t;
 
   // ---------------------------------------------------------------------------
@@ -202,12 +203,15 @@ module tb_order;
     int           tests;
   } item_t;
 
+  // depth requests; a TILE request keeps only kind and tile, the rest zero
   typedef struct packed {
     logic [7:0]  word;
     logic [3:0]  mask;
     logic [95:0] depth;
     logic [85:0] zs;
     logic        facing;
+    logic        kind;
+    logic [19:0] tile;
   } test_t;
 
   typedef struct packed {
@@ -231,6 +235,9 @@ module tb_order;
   write_t            exp_writes  [$];
   request_t          exp_requests[$];
   logic      [ 19:0] exp_tokens  [$];
+  int                token_hands [$];
+  int                hand_count;
+  int                hand_seen;
   logic      [127:0] snapshot    [int];
   int                quad_count;
   int                tile_count;
@@ -270,9 +277,11 @@ module tb_order;
     exp_writes.delete();
     exp_requests.delete();
     exp_tokens.delete();
+    token_hands.delete();
     snapshot.delete();
     quad_count = 0;
     tile_count = 0;
+    hand_count = 0;
     state_cur = 0;
     grad_cur = 0;
     until_state = 0;
@@ -365,6 +374,7 @@ module tb_order;
         word = sc.msaa4 ? 8'(64 * s + 8 * qy + qx) : 8'(16 * qy + qx);
         if (it.late) begin
           test_t t;
+          t = '0;
           t.word = word;
           t.mask = lanes;
           t.zs = it.state[89:4];
@@ -402,8 +412,23 @@ module tb_order;
         tl = '{default: '0};
         tl.kind = 2'd3;
         tl.tile = 20'(tile_count) | 20'h80000;
+
+        // pending handover: the next tile rides in the handle, one count at position 0
+        if (($urandom % 100) < sc.hand_pct) begin
+          test_t t;
+          tl.late = 1'b1;
+          tl.handle = {12'd0, 20'(tile_count + 1) | 20'h20000};
+          tl.pos = 8'd0;
+          tl.tests = 1;
+          t = '0;
+          t.kind = 1'b1;
+          t.tile = tl.handle[19:0];
+          exp_tests.push_back(t);
+          hand_count++;
+        end
         items.push_back(tl);
         exp_tokens.push_back(tl.tile);
+        token_hands.push_back(hand_count);
         for (int w = 0; w < 256; w++) snapshot[tile_count*256+w] = buffer[w];
         tile_count++;
         for (int w = 0; w < 256; w++) buffer[w] = initial_word(tile_count, w);
@@ -455,7 +480,7 @@ module tb_order;
             rs_od_gx        <= it.gx;
             rs_od_gy        <= it.gy;
             rs_od_tile      <= it.tile;
-            if (it.kind == 2'd0 && it.late) begin
+            if ((it.kind == 2'd0 || it.kind == 2'd3) && it.late) begin
               rs_sb_inc     <= 1'b1;
               rs_sb_inc_pos <= it.pos;
               sb_inc_tests  <= it.tests;
@@ -676,6 +701,10 @@ module tb_order;
           $display("ERROR %s: token %h, expected %h", sc.name, od_tok_tile, desc);
           errors++;
         end
+        if (token_hands.size() > 0 && hand_seen < token_hands.pop_front()) begin
+          $display("ERROR %s: token %h ahead of its depth handover", sc.name, od_tok_tile);
+          errors++;
+        end
         for (int w = 0; w < 256; w++) begin
           for (int l = 0; l < 4; l++) begin
             if (((color_buffer[w][32*l+:32] ^ snapshot[tile_seen*256+w][32*l+:32]) & bits) != 0) begin
@@ -694,10 +723,12 @@ module tb_order;
       if (od_zt_valid && tl_zo_ready) begin
         test_t got;
         test_t e;
-        got = '{od_zt_word, od_zt_mask, od_zt_depth, od_zt_zs, od_zt_facing};
-        if (od_zt_kind != 1'b0) begin
-          $display("ERROR %s: depth request of kind TILE", sc.name);
-          errors++;
+        got = '0;
+        if (od_zt_kind) begin
+          got.kind = 1'b1;
+          got.tile = od_zt_tile;
+        end else begin
+          got = '{od_zt_word, od_zt_mask, od_zt_depth, od_zt_zs, od_zt_facing, 1'b0, 20'd0};
         end
         if (exp_tests.size() == 0) begin
           $display("ERROR %s: unexpected depth test", sc.name);
@@ -706,14 +737,22 @@ module tb_order;
           e = exp_tests.pop_front();
           if (got != e) begin
             $display(
-                "ERROR %s: depth test word %0d mask %b depth %h, expected word %0d mask %b depth %h",
-                sc.name, got.word, got.mask, got.depth, e.word, e.mask, e.depth);
+                "ERROR %s: depth %s word %0d mask %b depth %h tile %h, expected %s word %0d mask %b depth %h tile %h",
+                sc.name, got.kind ? "TILE" : "TEST", got.word, got.mask, got.depth, got.tile,
+                e.kind ? "TILE" : "TEST", e.word, e.mask, e.depth, e.tile);
             errors++;
           end
         end
-        zo_pending.push_back(got);
-        zo_delay.push_back(3);
-        sb_tested_sent[sc.msaa4?{2'b00, got.word[5:0]} : got.word]++;
+
+        // a TILE request gets no answer
+        if (got.kind) begin
+          sb_tested_sent[0]++;
+          hand_seen++;
+        end else begin
+          zo_pending.push_back(got);
+          zo_delay.push_back(3);
+          sb_tested_sent[sc.msaa4?{2'b00, got.word[5:0]} : got.word]++;
+        end
       end
       tl_zo_ready <= ($urandom % 100) < sc.zo_ready_pct;
       tl_zo_valid <= 1'b0;
@@ -763,6 +802,7 @@ module tb_order;
     issued_seen = 0;
     released_seen = 0;
     tile_seen = 0;
+    hand_seen = 0;
     strays_left = 0;
     reverse_draining = 1'b0;
     stray_pending = 1'b0;
@@ -864,7 +904,7 @@ module tb_order;
     rs_sb_query_pos = 8'd0;
 
     //       name             quads 4x fmt d16 late blend disc lmin lmax rev strays flips
-    //       req zo  tok gap area tile state reset rate
+    //       req zo  tok gap area tile state reset rate hand
     s = '{
         "rate_1x",
         6000,
@@ -887,7 +927,8 @@ module tb_order;
         2000,
         400,
         0,
-        0.9
+        0.9,
+        0
     };
     run_scenario(s);
     s = '{
@@ -912,7 +953,8 @@ module tb_order;
         150,
         12,
         0,
-        0.0
+        0.0,
+        40
     };
     run_scenario(s);
     s = '{
@@ -937,7 +979,8 @@ module tb_order;
         256,
         2000,
         0,
-        0.0
+        0.0,
+        30
     };
     run_scenario(s);
     if (full_drains < 8) begin
@@ -967,7 +1010,8 @@ module tb_order;
         300,
         12,
         0,
-        0.0
+        0.0,
+        30
     };
     run_scenario(s);
     s = '{
@@ -992,7 +1036,8 @@ module tb_order;
         120,
         12,
         0,
-        0.0
+        0.0,
+        50
     };
     run_scenario(s);
     s = '{
@@ -1017,7 +1062,8 @@ module tb_order;
         200,
         12,
         0,
-        0.0
+        0.0,
+        50
     };
     run_scenario(s);
     s = '{
@@ -1042,7 +1088,34 @@ module tb_order;
         100,
         12,
         0,
-        0.0
+        0.0,
+        40
+    };
+    run_scenario(s);
+    s = '{
+        "handover_1x",
+        2000,
+        0,
+        0,
+        0,
+        60,
+        40,
+        10,
+        1,
+        39,
+        0,
+        0,
+        0,
+        90,
+        50,
+        60,
+        5,
+        4,
+        5,
+        12,
+        0,
+        0.0,
+        100
     };
     run_scenario(s);
     s = '{
@@ -1067,7 +1140,8 @@ module tb_order;
         100,
         12,
         700,
-        0.0
+        0.0,
+        50
     };
     run_scenario(s);
 
