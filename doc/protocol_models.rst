@@ -72,5 +72,6 @@ count, and the model fails in nine steps. A late quad of tile 0 is pending
 when tile 1 begins, so tile 1's handover is left to release. The quad tests,
 the scoreboard empties, tile 1 has no quads, and the rasterizer begins
 tile 2 and hands the buffer to it at once. Release then hands it back to
-tile 1. The unit test of tn_order covers the counted handover
-(``handover_1x``, with tiles of five quads and every handover pending).
+tile 1. The top-level test ``handover_empty_tile`` repeats the trace, with
+tiles that end on late quads followed by empty tiles, and the unit test of
+tn_order sends every handover late (``handover_1x``).
