@@ -40,7 +40,6 @@ module tn_order_sva (
     input logic [  6:0] ret_seq,
     input logic [127:0] ready_q,
     input logic         cfg_msaa,
-    input logic         rs_od_late,
     input logic [ 11:0] rs_od_x,
     input logic [ 11:0] rs_od_y,
     input logic [ 15:0] rs_od_mask,
@@ -58,7 +57,6 @@ module tn_order_sva (
     input logic [  7:0] rs_sb_inc_pos,
     input logic [  7:0] rs_sb_query_pos,
     input logic         od_sb_busy,
-    input logic         od_zt_kind,
     input logic         tl_zo_valid
 );
 
