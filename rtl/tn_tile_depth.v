@@ -6,7 +6,7 @@
 // ownership passes to a new tile, the old words are read out for a save in
 // word order and the new tile's words are cleared or filled from reload data,
 // also in word order. A save pointer and a fill pointer per bank mark which
-// words are still pending, and only a test of a pending word waits.
+// words are still pending, and a test of a pending word waits in stage 1.
 
 module tn_tile_depth (
     input  wire         clk,
@@ -68,10 +68,10 @@ module tn_tile_depth (
   localparam integer BANK_WORDS = NWORD / 2;
   localparam integer CTL_W = 6;  // depth enable, write, function, stencil enable
   localparam integer REQ_W = TN_WADDR_W + 4 + 4 * TN_Z_W + CTL_W + TN_DS_FACE_W;
-  localparam integer SAVE_FIFO = 4;
-  localparam integer LAND_DEPTH = 4;
-  localparam integer LAND_STOP = 2;
+  localparam integer SAVE_FIFO = 2;
+  localparam integer LAND_DEPTH = 3;
   localparam integer LAND_W = TN_WORD_W + 1;
+  localparam [1:0] LAND_LAST = LAND_DEPTH[1:0] - 2'd1;
 
   // zs slice offsets
   localparam integer ZS_DEPTH_EN = TN_DS_DEPTH_EN - TN_ZS_LSB;
@@ -127,16 +127,15 @@ module tn_tile_depth (
   reg [TN_WADDR_W:0] save_ptr_q;
   reg fill_active_q;
   reg [BANK_AW:0] fill_count_q[0:1];
-  reg [2:0] land_count_q[0:1];
+  reg [1:0] land_count_q[0:1];
 
   // request fields at stage 1
   wire [TN_WADDR_W-1:0] word_s1 = zt_req_s1[REQ_W-1-:TN_WADDR_W];
 
   // same word as the request just ahead: hold it one clock
   wire [TN_WADDR_W-1:0] word_s2 = zt_req_s2[REQ_W-1-:TN_WADDR_W];
-  wire hazard_s1 = zt_valid_s1 && zt_valid_s2 && (zt_kind_s1 == TN_ZT_TEST) &&
-      (zt_kind_s2 == TN_ZT_TEST) && (word_s1 == word_s2);
-  wire hold_s1 = hazard_s1;
+  wire test_s1 = zt_valid_s1 && (zt_kind_s1 == TN_ZT_TEST);
+  wire hazard_s1 = test_s1 && zt_valid_s2 && (zt_kind_s2 == TN_ZT_TEST) && (word_s1 == word_s2);
 
   // a tile handover drains the pipeline before anything follows it
   wire tile_busy = (zt_valid_s1 && zt_kind_s1 == TN_ZT_TILE) ||
@@ -146,12 +145,10 @@ module tn_tile_depth (
   wire commit_save = own_valid_q && (own_desc_q[TN_TD_SAVE] || cfg_depth_store);
   wire commit_go = tile_commit && tile_new;
 
-  // Tests accepted in the clock of a handover would miss the new pending
-  // state, so they wait one clock whenever the handover leaves words pending.
-  wire commit_block = commit_go && (commit_save || zt_tile_s4[TN_TD_RELOAD]);
-
-  // stop taking requests while a landing queue fills up
-  wire land_stop = (land_count_q[0] >= LAND_STOP[2:0]) || (land_count_q[1] >= LAND_STOP[2:0]);
+  // Stop taking requests while a reload beat waits for its bank. The four
+  // requests still in flight can then block that bank for four more clocks,
+  // in which two more beats of the bank arrive, hence three entries.
+  wire land_stop = (land_count_q[0] != 2'd0) || (land_count_q[1] != 2'd0);
 
   // pending words
   function pending;
@@ -167,16 +164,16 @@ module tn_tile_depth (
     end
   endfunction
 
-  wire order_pending = pending(
-      od_zt_word, save_active_q, save_ptr_q, fill_active_q, fill_count_q[0], fill_count_q[1]
+  // A test waits in stage 1 while its word is pending. The check is made
+  // there rather than at the port so that neither ready depends on a request
+  // word, and a test taken in the clock of a handover sees the new state.
+  wire pending_s1 = test_s1 && pending(
+      word_s1, save_active_q, save_ptr_q, fill_active_q, fill_count_q[0], fill_count_q[1]
   );
-  wire rast_pending = pending(
-      rs_zt_word, save_active_q, save_ptr_q, fill_active_q, fill_count_q[0], fill_count_q[1]
-  );
+  wire hold_s1 = hazard_s1 || pending_s1;
 
   // a handover to a new tile needs idle engines, a repeated one passes
-  wire engines_free = !save_active_q && !fill_active_q && (land_count_q[0] == 3'd0) &&
-      (land_count_q[1] == 3'd0);
+  wire engines_free = !save_active_q && !fill_active_q && !land_stop;
   wire order_new = !own_valid_q || (own_desc_q[TN_TD_TX+:16] != od_zt_tile[TN_TD_TX+:16]);
   wire rast_new = !own_valid_q || (own_desc_q[TN_TD_TX+:16] != rs_zt_tile[TN_TD_TX+:16]);
   wire tile_gate_open = !tile_commit && (!order_new || (tile_allow && engines_free));
@@ -191,8 +188,8 @@ module tn_tile_depth (
 
   // arbitration
   wire accept_open = run_q && !hold_s1 && !tile_busy && !land_stop;
-  wire order_ok = (od_zt_kind == TN_ZT_TEST) ? (!order_pending && !commit_block) : tile_gate_open;
-  wire rast_ok = (rs_zt_kind == TN_ZT_TEST) ? (!rast_pending && !commit_block) : rast_tile_gate;
+  wire order_ok = (od_zt_kind == TN_ZT_TEST) || tile_gate_open;
+  wire rast_ok = (rs_zt_kind == TN_ZT_TEST) || rast_tile_gate;
   assign tl_zo_ready = accept_open && !rast_tile_wait && order_ok;
   wire take_order = od_zt_valid && tl_zo_ready;
   assign tl_zr_ready = accept_open && !take_order && rast_ok;
@@ -244,18 +241,23 @@ module tn_tile_depth (
   assign commit_new  = commit_go;
   assign commit_desc = zt_tile_s4;
 
-  // save reads, one word per clock on the bank the pipeline leaves free
-  wire rd_en_s1 = zt_valid_s1 && (zt_kind_s1 == TN_ZT_TEST);
+  // Save reads take one word per clock on the bank the pipeline leaves free.
+  // A held test reads nothing, so a test waiting on the save never blocks it.
+  wire rd_en_s1 = test_s1 && !hold_s1;
   wire rd_bank_s1 = word_s1[0];
-  reg [2:0] sv_count_q;
+  reg [1:0] sv_count_q;
   reg sv_rd_s1;
   reg sv_bank_s1;
   reg sv_clear_s1;
   wire [TN_WADDR_W-1:0] sv_word = save_ptr_q[TN_WADDR_W-1:0];
-  wire sv_room = ({1'b0, sv_count_q} + {3'd0, sv_rd_s1}) < SAVE_FIFO[3:0];
+  wire sv_take = sv_valid && sv_ready;
+
+  // Room counts the beat leaving in this clock, so two entries keep the save
+  // at one word per clock behind the one-clock RAM read.
+  wire [1:0] sv_level = sv_count_q + {1'b0, sv_rd_s1} - {1'b0, sv_take};
+  wire sv_room = sv_level < SAVE_FIFO[1:0];
   wire sv_rd = save_active_q && !save_ptr_q[TN_WADDR_W] && sv_room &&
       !(rd_en_s1 && (rd_bank_s1 == sv_word[0]));
-  wire sv_take = sv_valid && sv_ready;
   wire save_go = (commit_go && commit_save) || last_save;
 
   always @(posedge clk or negedge rst_n) begin
@@ -272,7 +274,7 @@ module tn_tile_depth (
         if (sv_rd) begin
           save_ptr_q <= save_ptr_q + 1'b1;
         end
-        if (save_ptr_q[TN_WADDR_W] && !sv_rd_s1 && (sv_count_q == 3'd0)) begin
+        if (save_ptr_q[TN_WADDR_W] && !sv_rd_s1 && (sv_count_q == 2'd0)) begin
           save_active_q <= 1'b0;
         end
       end
@@ -289,7 +291,9 @@ module tn_tile_depth (
   reg [1:0] land_rd_q[0:1];
   reg [1:0] land_wr_q[0:1];
   wire [1:0] land_write;
-  wire [LAND_W-1:0] land_head[0:1];
+  wire [1:0] land_push;
+  wire [1:0] land_pop;
+  wire [LAND_W-1:0] land_data[0:1];
   wire s4_write = zt_valid_s4 && (zt_kind_s4 == TN_ZT_TEST);
 
   // A handover with a save keeps the old clear bits, and each save read
@@ -307,15 +311,17 @@ module tn_tile_depth (
         zt_clear_q[sv_word] <= 1'b1;
       end
       if (land_write[0]) begin
-        zt_clear_q[{fill_count_q[0][BANK_AW-1:0], 1'b0}] <= land_head[0][TN_WORD_W];
+        zt_clear_q[{fill_count_q[0][BANK_AW-1:0], 1'b0}] <= land_data[0][TN_WORD_W];
       end
       if (land_write[1]) begin
-        zt_clear_q[{fill_count_q[1][BANK_AW-1:0], 1'b1}] <= land_head[1][TN_WORD_W];
+        zt_clear_q[{fill_count_q[1][BANK_AW-1:0], 1'b1}] <= land_data[1][TN_WORD_W];
       end
     end
   end
 
-  // reload landing queues, one per bank, filled in word order
+  // Reload landing, one queue per bank, filled in word order. A beat goes
+  // straight to its bank when the queue is empty and the pipeline leaves the
+  // write port free, and waits in the queue otherwise.
   reg [TN_WADDR_W-1:0] land_word_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -331,24 +337,28 @@ module tn_tile_depth (
   genvar bank;
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_land
-      wire push = rl_z_valid && (land_word_q[0] == bank);
-      assign land_head[bank] = land_q[bank][land_rd_q[bank]];
-      assign land_write[bank] = (land_count_q[bank] != 3'd0) &&
-          !(s4_write && (zt_word_s4[0] == bank));
+      wire beat = rl_z_valid && (land_word_q[0] == bank);
+      wire queued = (land_count_q[bank] != 2'd0);
+      wire port_free = !(s4_write && (zt_word_s4[0] == bank));
+      assign land_write[bank] = port_free && (queued || beat);
+      assign land_pop[bank]   = port_free && queued;
+      assign land_push[bank]  = beat && !(port_free && !queued);
+      assign land_data[bank]  = queued ? land_q[bank][land_rd_q[bank]] : {rl_z_err, rl_z_data};
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          land_count_q[bank] <= 3'd0;
+          land_count_q[bank] <= 2'd0;
           land_rd_q[bank]    <= 2'd0;
           land_wr_q[bank]    <= 2'd0;
           fill_count_q[bank] <= {(BANK_AW + 1) {1'b0}};
         end else begin
-          land_count_q[bank] <= land_count_q[bank] + {2'd0, push} - {2'd0, land_write[bank]};
-          if (push) begin
-            land_wr_q[bank] <= land_wr_q[bank] + 2'd1;
+          land_count_q[bank] <= land_count_q[bank] + {1'b0, land_push[bank]} -
+              {1'b0, land_pop[bank]};
+          if (land_push[bank]) begin
+            land_wr_q[bank] <= (land_wr_q[bank] == LAND_LAST) ? 2'd0 : land_wr_q[bank] + 2'd1;
           end
-          if (land_write[bank]) begin
-            land_rd_q[bank] <= land_rd_q[bank] + 2'd1;
+          if (land_pop[bank]) begin
+            land_rd_q[bank] <= (land_rd_q[bank] == LAND_LAST) ? 2'd0 : land_rd_q[bank] + 2'd1;
           end
           if (commit_go) begin
             fill_count_q[bank] <= {(BANK_AW + 1) {1'b0}};
@@ -359,7 +369,7 @@ module tn_tile_depth (
       end
 
       always @(posedge clk) begin
-        if (push) begin
+        if (land_push[bank]) begin
           land_q[bank][land_wr_q[bank]] <= {rl_z_err, rl_z_data};
         end
       end
@@ -413,7 +423,7 @@ module tn_tile_depth (
           .clk    (clk),
           .wr_en  (pipe_write || land_write[bank]),
           .wr_addr(pipe_write ? zt_word_s4[TN_WADDR_W-1:1] : fill_count_q[bank][BANK_AW-1:0]),
-          .wr_data(pipe_write ? zt_new_s4 : land_head[bank][TN_WORD_W-1:0]),
+          .wr_data(pipe_write ? zt_new_s4 : land_data[bank][TN_WORD_W-1:0]),
           .wr_mask({TN_WORD_W{1'b1}}),
           .rd_en  (pipe_read || (sv_rd && (sv_word[0] == bank))),
           .rd_addr(pipe_read ? word_s1[TN_WADDR_W-1:1] : sv_word[TN_WADDR_W-1:1]),
@@ -427,8 +437,8 @@ module tn_tile_depth (
       {16'd0, cfg_clear_depth[23:8]} : cfg_clear_depth;
   wire [TN_WORD_W-1:0] clear_word = {4{clear_lane}};
   reg [TN_WORD_W-1:0] sv_q[0:SAVE_FIFO-1];
-  reg [1:0] sv_wr_q;
-  reg [1:0] sv_rd_q;
+  reg sv_wr_q;
+  reg sv_rd_q;
 
   always @(posedge clk) begin
     if (sv_rd) begin
@@ -442,21 +452,21 @@ module tn_tile_depth (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sv_count_q <= 3'd0;
-      sv_wr_q    <= 2'd0;
-      sv_rd_q    <= 2'd0;
+      sv_count_q <= 2'd0;
+      sv_wr_q    <= 1'b0;
+      sv_rd_q    <= 1'b0;
     end else begin
-      sv_count_q <= sv_count_q + {2'd0, sv_rd_s1} - {2'd0, sv_take};
+      sv_count_q <= sv_level;
       if (sv_rd_s1) begin
-        sv_wr_q <= sv_wr_q + 2'd1;
+        sv_wr_q <= ~sv_wr_q;
       end
       if (sv_take) begin
-        sv_rd_q <= sv_rd_q + 2'd1;
+        sv_rd_q <= ~sv_rd_q;
       end
     end
   end
 
-  assign sv_valid = (sv_count_q != 3'd0);
+  assign sv_valid = (sv_count_q != 2'd0);
   assign sv_data  = sv_q[sv_rd_q];
 
   // stage 2: old word from RAM, clear value or a write in flight

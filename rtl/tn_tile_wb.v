@@ -72,12 +72,14 @@ module tn_tile_wb (
   end
 
   // job state
-  reg        rd_active_q;
-  reg  [1:0] ag_state_q;
-  reg        rd_valid_s1;
-  reg        rd_valid_s2;
-  wire       job_active = rd_active_q || (ag_state_q != AG_IDLE) || rd_valid_s1 || rd_valid_s2;
-  wire       tok_take = od_tok_valid && tl_tok_ready;
+  reg rd_active_q;
+  reg [1:0] rd_wait_q;
+  reg [1:0] ag_state_q;
+  reg rd_valid_s1;
+  reg rd_valid_s2;
+  wire       job_active = rd_active_q || (rd_wait_q != 2'd0) || (ag_state_q != AG_IDLE) ||
+      rd_valid_s1 || rd_valid_s2;
+  wire tok_take = od_tok_valid && tl_tok_ready;
 
   assign tl_tok_ready = run_q && !job_active && tok_allow;
   assign swap = tok_take;
@@ -250,13 +252,19 @@ module tn_tile_wb (
   assign wb_rd_en = rd_go;
   assign spare_clear = rd_final;
 
+  // The reader starts two clocks after the swap, because the color write
+  // pipeline can still be landing the ended tile's last writes until then.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rd_wait_q   <= 2'd0;
       rd_active_q <= 1'b0;
       rd_index_q  <= 8'd0;
     end else if (tok_take) begin
-      rd_active_q <= 1'b1;
-      rd_index_q  <= 8'd0;
+      rd_wait_q  <= 2'd1;
+      rd_index_q <= 8'd0;
+    end else if (rd_wait_q != 2'd0) begin
+      rd_wait_q   <= {rd_wait_q[0], 1'b0};
+      rd_active_q <= rd_wait_q[1];
     end else if (rd_go) begin
       rd_active_q <= !rd_final;
       rd_index_q  <= rd_index_q + 8'd1;

@@ -46,7 +46,9 @@ module tn_tile_sva (
     input logic         tl_w_last,
     input logic         ax_tl_b_valid,
     input logic         tl_b_ready,
-    input logic         tl_render_done
+    input logic         tl_render_done,
+    input logic         save_active,
+    input logic         fill_busy
 );
 
   default clocking @(posedge clk);
@@ -102,10 +104,19 @@ module tn_tile_sva (
   assert property (tl_zr_valid |-> zr_pending != 0);
   a_zo_bound :
   assert property (zo_pending + zr_pending <= 3'd4);
+
+  // A test answers within eight clocks unless it waits on a pending word of
+  // a save or fill, and always answers in the end.
   a_zo_progress :
-  assert property (zo_pending != 0 && !tl_zo_valid |-> ##[1:8] tl_zo_valid);
+  assert property (zo_pending != 0 && !tl_zo_valid |->
+      ##[1:8] (tl_zo_valid || save_active || fill_busy));
   a_zr_progress :
-  assert property (zr_pending != 0 && !tl_zr_valid |-> ##[1:8] tl_zr_valid);
+  assert property (zr_pending != 0 && !tl_zr_valid |->
+      ##[1:8] (tl_zr_valid || save_active || fill_busy));
+  a_zo_live :
+  assert property (zo_pending != 0 |-> s_eventually tl_zo_valid);
+  a_zr_live :
+  assert property (zr_pending != 0 |-> s_eventually tl_zr_valid);
 
   // color reads answer two clocks later
   a_color_read :
@@ -222,8 +233,8 @@ module tn_tile_depth_sva (
     input logic         take_rast,
     input logic         od_zt_kind,
     input logic         rs_zt_kind,
-    input logic         order_pending,
-    input logic         rast_pending,
+    input logic         test_s1,
+    input logic [  7:0] fill_count_q [0:1],
     input logic         commit_go,
     input logic         commit_save,
     input logic         s4_write,
@@ -233,12 +244,17 @@ module tn_tile_depth_sva (
     input logic [  8:0] save_ptr_q,
     input logic         sv_rd,
     input logic [  7:0] sv_word,
-    input logic [  2:0] sv_count_q,
+    input logic [  1:0] sv_count_q,
+    input logic         sv_rd_s1,
+    input logic         sv_valid,
+    input logic         sv_take,
     input logic         fill_active_q,
     input logic [  1:0] land_write,
+    input logic [  1:0] land_push,
+    input logic [  1:0] land_pop,
     input logic         rl_z_valid,
     input logic [  7:0] land_word_q,
-    input logic [  2:0] land_count_q [0:1],
+    input logic [  1:0] land_count_q [0:1],
     input logic         land_stop
 );
 
@@ -263,11 +279,12 @@ module tn_tile_depth_sva (
   a_tile_clear :
   assert property (commit_go && !commit_save |=> &zt_clear_q);
 
-  // a test of a pending word is never taken
-  a_pending_order :
-  assert property (take_order && !od_zt_kind |-> !order_pending);
-  a_pending_rast :
-  assert property (take_rast && !rs_zt_kind |-> !rast_pending);
+  // a test leaves stage 1 only once its word has been saved and filled
+  a_pending_save :
+  assert property (test_s1 && !hold_s1 && save_active_q |-> {1'b0, word_s1} < save_ptr_q);
+  a_pending_fill :
+  assert property (test_s1 && !hold_s1 && fill_active_q |->
+      word_s1[7:1] < fill_count_q[word_s1[0]]);
 
   // the save runs in word order and reads each word before it is reused
   a_save_ptr :
@@ -277,20 +294,28 @@ module tn_tile_depth_sva (
   a_save_not_written :
   assert property (sv_rd && s4_write |-> zt_word_s4 != sv_word);
   a_save_queue :
-  assert property (sv_count_q <= 3'd4);
+  assert property (sv_count_q <= 2'd2);
+  a_save_push :
+  assert property (sv_rd_s1 |-> sv_count_q != 2'd2 || sv_take);
   a_save_fill_order :
   assert property (rl_z_valid && save_active_q |-> {1'b0, land_word_q} < save_ptr_q);
 
-  // A full landing queue never takes a beat, because the stop level leaves
-  // room for what the pipeline still writes.
+  // A full landing queue never takes a beat, because the stop leaves room
+  // for what the pipeline still writes.
   a_land_bound_even :
-  assert property (land_count_q[0] <= 3'd4);
+  assert property (land_count_q[0] <= 2'd3);
   a_land_bound_odd :
-  assert property (land_count_q[1] <= 3'd4);
+  assert property (land_count_q[1] <= 2'd3);
   a_land_push_even :
-  assert property (rl_z_valid && !land_word_q[0] |-> land_count_q[0] != 3'd4 || land_write[0]);
+  assert property (land_push[0] |-> land_count_q[0] != 2'd3 || land_pop[0]);
   a_land_push_odd :
-  assert property (rl_z_valid && land_word_q[0] |-> land_count_q[1] != 3'd4 || land_write[1]);
+  assert property (land_push[1] |-> land_count_q[1] != 2'd3 || land_pop[1]);
+
+  // every reload beat is written or queued, one write per bank and clock
+  a_land_beat :
+  assert property (rl_z_valid |-> land_write[land_word_q[0]] || land_push[land_word_q[0]]);
+  a_land_order :
+  assert property (land_pop[0] |-> land_write[0]);
 
   // reload beats only while a fill is open
   a_fill_open :
@@ -400,7 +425,42 @@ module tn_tile_move_sva (
 
 endmodule
 
+module tn_tile_color_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        rl_c_valid,
+    input logic        rl_buffer,
+    input logic [ 7:0] rl_c_word,
+    input logic        cur_q,
+    input logic        swap,
+    input logic        wb_rd_en,
+    input logic [ 3:0] ram_wr_w2,
+    input logic [15:0] ram_mask_w2
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // a reload beat and a release write never share a RAM in one clock
+  a_reload_apart :
+  assert property (rl_c_valid |-> !ram_wr_w2[{rl_buffer, rl_c_word[0]}]);
+
+  // masks rest at all ones, ready for a reload beat
+  a_mask_rest :
+  assert property (({{4{ram_wr_w2[3]}}, {4{ram_wr_w2[2]}}, {4{ram_wr_w2[1]}}, {4{ram_wr_w2[0]}}} |
+                    ram_mask_w2) == 16'hFFFF);
+
+  // writeback reads the spare buffer only after the last writes of its tile
+  a_wb_after_writes :
+  assert property (wb_rd_en |-> !ram_wr_w2[{~cur_q, 1'b0}] && !ram_wr_w2[{~cur_q, 1'b1}]);
+  a_wb_not_at_swap :
+  assert property (swap |=> !wb_rd_en ##1 !wb_rd_en);
+
+endmodule
+
 bind tn_tile tn_tile_sva u_sva (.*);
+bind tn_tile_color tn_tile_color_sva u_color_sva (.*);
 bind tn_tile_depth tn_tile_depth_sva u_depth_sva (.*);
 bind tn_tile_wb tn_tile_wb_sva u_wb_sva (.*);
 bind tn_tile_move tn_tile_move_sva u_move_sva (.*);

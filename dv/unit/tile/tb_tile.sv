@@ -362,6 +362,8 @@ module tb_tile;
     depth_cycles_left = cycles;
     wait (depth_cycles_left == 0);
     wait (!od_zt_valid && !rs_zt_valid);
+    // a test may still wait in the pipeline for a word being saved or filled
+    for (int n = 0; n < 4000 && (exp_zo.size() != 0 || exp_zr.size() != 0); n++) @(posedge clk);
     repeat (10) @(posedge clk);
     if (exp_zo.size() != 0 || exp_zr.size() != 0) fail("depth responses missing");
   endtask
