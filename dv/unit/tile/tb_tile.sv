@@ -808,7 +808,7 @@ module tb_tile;
   endfunction
 
   // Handover cost: clocks from presenting a tile's handover to its acceptance,
-  // then to the first test on word 0 and to one on word 255.
+  // then to the answer of a test on word 0 and of one on word 255.
   task automatic measure_render(input string name, input logic [19:0] descs[$]);
     int tested = 0;
     render_start();
@@ -820,8 +820,10 @@ module tb_tile;
           rast_tile(descs[i]);
           t1 = cycle;
           rast_test(8'd0);
+          wait (exp_zr.size() == 0);
           t2 = cycle;
           rast_test(8'd255);
+          wait (exp_zr.size() == 0);
           t3 = cycle;
           repeat (8) @(posedge clk);
           tested++;
