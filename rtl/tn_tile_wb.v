@@ -127,6 +127,7 @@ module tn_tile_wb (
   reg [31:0] ag_mult_q;
   reg [2:0] ag_bit_q;
   reg [5:0] ag_row_q;
+  reg [31:0] ag_step_q;
   wire [31:0] x_bytes = cfg_msaa ? (fmt16 ? {19'd0, tok_tx, 5'd0} : {18'd0, tok_tx, 6'd0}) :
       (fmt16 ? {18'd0, tok_tx, 6'd0} : {17'd0, tok_tx, 7'd0});
   wire [31:0] raw_x = {24'd0, tok_tx} << SAVE_TILE_SHIFT;
@@ -184,24 +185,22 @@ module tn_tile_wb (
   end
 
   // Tile row offset by shift and add over the bits of ty, one bit per clock,
-  // to avoid a multiplier on the pitch. The row step shares the adder.
-  wire ag_mul = (ag_state_q == AG_MUL);
-  wire [31:0] ag_step = job_raw_q ? RAW_ROW_BYTES : cfg_fb_pitch;
-  wire [31:0] ag_term = ag_mul ? (job_ty_q[ag_bit_q] ? ag_mult_q : 32'd0) : ag_step;
-  wire [31:0] ag_sum = ag_addr_q + ag_term;
-
+  // to avoid a multiplier on the pitch.
   always @(posedge clk) begin
     if (tok_take) begin
       ag_addr_q <= tok_raw ? (cfg_save_base + raw_x) : (cfg_fb_base + x_bytes);
       ag_mult_q <= tok_raw ? raw_rows : pitch_rows;
+      ag_step_q <= tok_raw ? RAW_ROW_BYTES : cfg_fb_pitch;
       ag_bit_q  <= 3'd0;
       ag_row_q  <= 6'd0;
-    end else if (ag_mul) begin
-      ag_addr_q <= ag_sum;
+    end else if (ag_state_q == AG_MUL) begin
+      if (job_ty_q[ag_bit_q]) begin
+        ag_addr_q <= ag_addr_q + ag_mult_q;
+      end
       ag_mult_q <= {ag_mult_q[30:0], 1'b0};
       ag_bit_q  <= ag_bit_q + 3'd1;
     end else if (row_end) begin
-      ag_addr_q <= ag_sum;
+      ag_addr_q <= ag_addr_q + ag_step_q;
       ag_row_q  <= ag_row_q + 6'd1;
     end
   end
