@@ -34,9 +34,11 @@ module tn_axi (
 
     // sequencing
     output wire       ax_bin_start,
+    output wire       ax_bin_resume,
     output wire       ax_render_start,
     output wire [1:0] ax_render_mode,
     input  wire       ls_bin_done,
+    input  wire       ls_overflow,
     input  wire       tl_render_done,
 
     // counters and errors
@@ -165,6 +167,7 @@ module tn_axi (
   wire ax_rendering;
   wire ax_frame_done;
   wire ax_pool_small;
+  wire ax_overflow;
   wire ax_err_read;
   wire ax_err_write;
   wire ax_partial_start = ax_render_start && ax_render_mode[0];
@@ -202,6 +205,7 @@ module tn_axi (
       .ax_rendering    (ax_rendering),
       .ax_frame_done   (ax_frame_done),
       .ax_pool_small   (ax_pool_small),
+      .ax_overflow     (ax_overflow),
       .ax_partial_start(ax_partial_start),
       .su_cnt_tri_in   (su_cnt_tri_in),
       .su_cnt_culled   (su_cnt_culled),
@@ -228,14 +232,17 @@ module tn_axi (
       .cfg_tile_count (cfg_tile_count),
       .cfg_pb_size    (cfg_pb_size),
       .ls_bin_done    (ls_bin_done),
+      .ls_overflow    (ls_overflow),
       .tl_render_done (tl_render_done),
       .ax_bin_start   (ax_bin_start),
+      .ax_bin_resume  (ax_bin_resume),
       .ax_render_start(ax_render_start),
       .ax_render_mode (ax_render_mode),
       .ax_busy        (ax_busy),
       .ax_binning     (ax_binning),
       .ax_rendering   (ax_rendering),
       .ax_frame_done  (ax_frame_done),
+      .ax_overflow    (ax_overflow),
       .ax_pool_small  (ax_pool_small)
   );
 

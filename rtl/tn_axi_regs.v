@@ -44,6 +44,7 @@ module tn_axi_regs (
     input  wire ax_rendering,
     input  wire ax_frame_done,
     input  wire ax_pool_small,
+    input  wire ax_overflow,
     input  wire ax_partial_start,
 
     // events
@@ -196,7 +197,7 @@ module tn_axi_regs (
   end
 
   // control, interrupts and errors
-  wire [NINT-1:0] ax_int_set = {1'b0, ax_frame_done};
+  wire [NINT-1:0] ax_int_set = {ax_overflow, ax_frame_done};
 
   wire [TN_ERR_W-1:0] ax_error_set = {
     wk_err_entry,

@@ -1,7 +1,9 @@
 // Frame sequencer
 //
-// START runs the pool check, then one binning phase and one render, and ends
-// the frame with FRAME_DONE. The pool check waits a few clocks so that the
+// START runs the pool check, then binning and the final render, and ends the
+// frame with FRAME_DONE. An overflow from tn_list puts a partial render with a
+// raw save between two binning passes, and every render after the first of a
+// frame reloads its tiles. The pool check waits a few clocks so that the
 // derived tile count has caught up with a TARGET or FORMAT write made just
 // before START. A frame that fails the check ends at once with POOL_SMALL.
 
@@ -15,14 +17,17 @@ module tn_axi_seq (
     input  wire [31:0] cfg_pb_size,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire        ls_bin_done,
+    input  wire        ls_overflow,
     input  wire        tl_render_done,
     output wire        ax_bin_start,
+    output wire        ax_bin_resume,
     output wire        ax_render_start,
     output wire [ 1:0] ax_render_mode,
     output wire        ax_busy,
     output wire        ax_binning,
     output wire        ax_rendering,
     output wire        ax_frame_done,
+    output wire        ax_overflow,
     output wire        ax_pool_small
 );
 
@@ -38,15 +43,21 @@ module tn_axi_seq (
   localparam [2:0] SEQ_CHECK = 3'd1;
   localparam [2:0] SEQ_BIN = 3'd2;
   localparam [2:0] SEQ_RENDER = 3'd3;
+  localparam [2:0] SEQ_PARTIAL = 3'd4;
 
-  localparam [1:0] MODE_FINAL = 2'b00;
+  // render mode bits
+  localparam integer MODE_SAVE = 0;
+  localparam integer MODE_RELOAD = 1;
 
   reg  [       2:0] ax_seq_q;
   reg  [       2:0] ax_settle_q;
   reg  [GRAN_W-1:0] ax_need_s1;
   reg               ax_pool_ok_s2;
   reg               ax_bin_start_q;
+  reg               ax_bin_resume_q;
   reg               ax_render_start_q;
+  reg  [       1:0] ax_render_mode_q;
+  reg               ax_overflow_q;
   reg               ax_frame_done_q;
   reg               ax_pool_small_q;
 
@@ -69,19 +80,25 @@ module tn_axi_seq (
       ax_seq_q          <= SEQ_IDLE;
       ax_settle_q       <= 3'd0;
       ax_bin_start_q    <= 1'b0;
+      ax_bin_resume_q   <= 1'b0;
       ax_render_start_q <= 1'b0;
+      ax_render_mode_q  <= 2'b00;
+      ax_overflow_q     <= 1'b0;
       ax_frame_done_q   <= 1'b0;
       ax_pool_small_q   <= 1'b0;
     end else begin
       ax_bin_start_q    <= 1'b0;
+      ax_bin_resume_q   <= 1'b0;
       ax_render_start_q <= 1'b0;
+      ax_overflow_q     <= 1'b0;
       ax_frame_done_q   <= 1'b0;
       ax_pool_small_q   <= 1'b0;
       case (ax_seq_q)
         SEQ_IDLE: begin
           if (ax_start) begin
-            ax_seq_q    <= SEQ_CHECK;
-            ax_settle_q <= 3'd0;
+            ax_seq_q         <= SEQ_CHECK;
+            ax_settle_q      <= 3'd0;
+            ax_render_mode_q <= 2'b00;
           end
         end
         SEQ_CHECK: begin
@@ -99,8 +116,22 @@ module tn_axi_seq (
         end
         SEQ_BIN: begin
           if (ls_bin_done) begin
-            ax_seq_q          <= SEQ_RENDER;
-            ax_render_start_q <= 1'b1;
+            ax_seq_q                      <= SEQ_RENDER;
+            ax_render_start_q             <= 1'b1;
+            ax_render_mode_q[MODE_SAVE]   <= 1'b0;
+            ax_render_mode_q[MODE_RELOAD] <= ax_render_mode_q[MODE_SAVE];
+          end else if (ls_overflow) begin
+            ax_seq_q                      <= SEQ_PARTIAL;
+            ax_render_start_q             <= 1'b1;
+            ax_overflow_q                 <= 1'b1;
+            ax_render_mode_q[MODE_SAVE]   <= 1'b1;
+            ax_render_mode_q[MODE_RELOAD] <= ax_render_mode_q[MODE_SAVE];
+          end
+        end
+        SEQ_PARTIAL: begin
+          if (tl_render_done) begin
+            ax_seq_q        <= SEQ_BIN;
+            ax_bin_resume_q <= 1'b1;
           end
         end
         SEQ_RENDER: begin
@@ -115,12 +146,14 @@ module tn_axi_seq (
   end
 
   assign ax_bin_start    = ax_bin_start_q;
+  assign ax_bin_resume   = ax_bin_resume_q;
   assign ax_render_start = ax_render_start_q;
-  assign ax_render_mode  = MODE_FINAL;
+  assign ax_render_mode  = ax_render_mode_q;
   assign ax_busy         = (ax_seq_q != SEQ_IDLE);
   assign ax_binning      = (ax_seq_q == SEQ_BIN);
-  assign ax_rendering    = (ax_seq_q == SEQ_RENDER);
+  assign ax_rendering    = (ax_seq_q == SEQ_RENDER) || (ax_seq_q == SEQ_PARTIAL);
   assign ax_frame_done   = ax_frame_done_q;
+  assign ax_overflow     = ax_overflow_q;
   assign ax_pool_small   = ax_pool_small_q;
 
 endmodule

@@ -5,7 +5,9 @@
 // than one 4x4-tile block test a whole block row first and then visit only
 // the blocks that passed, so a long thin triangle costs about one clock per
 // block instead of one per tile. Results leave in raster order through a small
-// FIFO as REC, APPEND and TRI_END items.
+// FIFO as REC, APPEND and TRI_END items. When tn_list marks a triangle as
+// large at its REC, the record is held until its TRI_END leaves, so the list
+// unit can write it again if an overflow splits the triangle's appends.
 
 module tn_bin (
     input  wire         clk,
@@ -19,6 +21,7 @@ module tn_bin (
     input  wire [  1:0] su_bin_slot,
     output wire         bn_lst_valid,
     input  wire         ls_bn_ready,
+    input  wire         ls_bn_keep,
     output wire [  1:0] bn_lst_kind,
     output wire [511:0] bn_lst_record,
     output wire [  1:0] bn_lst_slot,
@@ -64,70 +67,73 @@ module tn_bin (
   localparam [2:0] TOK_EOF = 3'd4;
 
   // pending triangle
-  reg                            bn_pend_valid;
-  reg                            bn_pend_taken;
-  reg  [                    1:0] bn_pend_kind;
-  reg  [        TN_RECORD_W-1:0] bn_pend_record;
-  reg  [          TN_SLOT_W-1:0] bn_pend_slot;
+  reg bn_pend_valid;
+  reg bn_pend_taken;
+  reg bn_pend_keep;
+  reg [1:0] bn_pend_kind;
+  reg [TN_RECORD_W-1:0] bn_pend_record;
+  reg [TN_SLOT_W-1:0] bn_pend_slot;
 
   // walker
-  reg  [                    2:0] bn_state_s0;
-  reg  [          TN_SLOT_W-1:0] bn_slot_s0;
-  reg  [                    7:0] bn_tx_min_s0;
-  reg  [                    7:0] bn_ty_min_s0;
-  reg  [                    7:0] bn_ntx_m1_s0;
-  reg  [                    7:0] bn_nty_m1_s0;
-  reg  [               BX_W-1:0] bn_nbx_m1_s0;
-  reg  [                    8:0] bn_dtx_s0;
-  reg  [                    7:0] bn_dty_s0;
-  reg  [               BX_W-1:0] bn_bx_s0;
-  reg  [                    1:0] bn_sub_s0;
-  reg  [               BX_W-1:0] bn_bfirst_s0;
-  reg  [               BX_W-1:0] bn_blast_s0;
-  reg  [      TN_TILE_IDX_W-1:0] bn_row_idx_s0;
-  reg  [         MAX_BLOCKS-1:0] bn_mask_s0;
-  reg  [                   16:0] bn_ntiles;
-  reg  [           3*COEF_W-1:0] bn_coef_a_s0;
-  reg  [           3*COEF_W-1:0] bn_coef_b_s0;
-  reg  [           3*TEST_W-1:0] bn_edge_s0;
-  reg  [            3*ADJ_W-1:0] bn_tile_adj_s0;
-  reg  [            3*ADJ_W-1:0] bn_block_adj_s0;
-  reg  [           3*STEP_W-1:0] bn_col_s0;
-  reg  [           3*STEP_W-1:0] bn_row_s0;
-  reg  [           3*STEP_W-1:0] bn_col_start_s0;
+  reg [2:0] bn_state_s0;
+  reg [TN_SLOT_W-1:0] bn_slot_s0;
+  reg [7:0] bn_tx_min_s0;
+  reg [7:0] bn_ty_min_s0;
+  reg [7:0] bn_ntx_m1_s0;
+  reg [7:0] bn_nty_m1_s0;
+  reg [BX_W-1:0] bn_nbx_m1_s0;
+  reg [8:0] bn_dtx_s0;
+  reg [7:0] bn_dty_s0;
+  reg [BX_W-1:0] bn_bx_s0;
+  reg [1:0] bn_sub_s0;
+  reg [BX_W-1:0] bn_bfirst_s0;
+  reg [BX_W-1:0] bn_blast_s0;
+  reg [TN_TILE_IDX_W-1:0] bn_row_idx_s0;
+  reg [MAX_BLOCKS-1:0] bn_mask_s0;
+  reg [16:0] bn_ntiles;
+  reg [3*COEF_W-1:0] bn_coef_a_s0;
+  reg [3*COEF_W-1:0] bn_coef_b_s0;
+  reg [3*TEST_W-1:0] bn_edge_s0;
+  reg [3*ADJ_W-1:0] bn_tile_adj_s0;
+  reg [3*ADJ_W-1:0] bn_block_adj_s0;
+  reg [3*STEP_W-1:0] bn_col_s0;
+  reg [3*STEP_W-1:0] bn_row_s0;
+  reg [3*STEP_W-1:0] bn_col_start_s0;
 
   // test stage 1
-  reg                            bn_valid_s1;
-  reg  [                    2:0] bn_tok_s1;
-  reg  [          TN_SLOT_W-1:0] bn_slot_s1;
-  reg  [      TN_TILE_IDX_W-1:0] bn_tile_s1;
-  reg  [               BX_W-1:0] bn_bx_s1;
-  reg  [           3*STEP_W-1:0] bn_col_s1;
-  reg  [                    2:0] bn_carry_s1;
-  reg  [        3*TEST_HI_W-1:0] bn_sum_hi_s1;
-  reg  [        3*TEST_HI_W-1:0] bn_car_hi_s1;
+  reg bn_valid_s1;
+  reg [2:0] bn_tok_s1;
+  reg [TN_SLOT_W-1:0] bn_slot_s1;
+  reg [TN_TILE_IDX_W-1:0] bn_tile_s1;
+  reg [BX_W-1:0] bn_bx_s1;
+  reg [3*STEP_W-1:0] bn_col_s1;
+  reg [2:0] bn_carry_s1;
+  reg [3*TEST_HI_W-1:0] bn_sum_hi_s1;
+  reg [3*TEST_HI_W-1:0] bn_car_hi_s1;
 
   // test stage 2
-  reg                            bn_valid_s2;
-  reg  [                    2:0] bn_tok_s2;
-  reg  [          TN_SLOT_W-1:0] bn_slot_s2;
-  reg  [      TN_TILE_IDX_W-1:0] bn_tile_s2;
-  reg  [               BX_W-1:0] bn_bx_s2;
-  reg  [           3*STEP_W-1:0] bn_col_s2;
-  reg                            bn_pass_s2;
+  reg bn_valid_s2;
+  reg [2:0] bn_tok_s2;
+  reg [TN_SLOT_W-1:0] bn_slot_s2;
+  reg [TN_TILE_IDX_W-1:0] bn_tile_s2;
+  reg [BX_W-1:0] bn_bx_s2;
+  reg [3*STEP_W-1:0] bn_col_s2;
+  reg bn_pass_s2;
 
   // output FIFO
-  wire                           bn_out_push;
+  wire bn_out_push;
   // The credit check keeps the output FIFO from overflowing, and the
   // checker asserts it, so the FIFO's own ready is not needed here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                           bn_out_in_ready;
+  wire bn_out_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [              OUT_W-1:0] bn_out_in_data;
-  wire [              OUT_W-1:0] bn_out_data;
+  wire [OUT_W-1:0] bn_out_in_data;
+  wire [OUT_W-1:0] bn_out_data;
   wire [$clog2(OUT_DEPTH+1)-1:0] bn_out_level;
-  wire                           bn_out_pop = bn_lst_valid && ls_bn_ready;
-  wire                           bn_rec_pop = bn_out_pop && (bn_lst_kind == TN_LST_REC);
+  wire bn_out_pop = bn_lst_valid && ls_bn_ready;
+  wire bn_rec_pop = bn_out_pop && (bn_lst_kind == TN_LST_REC);
+  wire bn_end_pop = bn_out_pop && (bn_lst_kind == TN_LST_TRI_END);
+  wire bn_pend_done = bn_rec_pop && !ls_bn_keep || bn_end_pop && bn_pend_keep;
 
   // input hold
   assign bn_su_ready = !bn_pend_valid;
@@ -207,6 +213,7 @@ module tn_bin (
     if (!rst_n) begin
       bn_pend_valid <= 1'b0;
       bn_pend_taken <= 1'b0;
+      bn_pend_keep  <= 1'b0;
       bn_pend_kind  <= TN_BIN_TRI;
       bn_pend_slot  <= {TN_SLOT_W{1'b0}};
     end else begin
@@ -215,11 +222,16 @@ module tn_bin (
         bn_pend_taken <= 1'b0;
         bn_pend_kind  <= su_bin_kind;
         bn_pend_slot  <= su_bin_slot;
-      end else if (bn_eof_issue || bn_rec_pop) begin
+      end else if (bn_eof_issue || bn_pend_done) begin
         bn_pend_valid <= 1'b0;
         bn_pend_taken <= 1'b0;
       end else if (bn_load) begin
         bn_pend_taken <= 1'b1;
+      end
+      if (bn_rec_pop) begin
+        bn_pend_keep <= ls_bn_keep;
+      end else if (bn_end_pop) begin
+        bn_pend_keep <= 1'b0;
       end
     end
   end

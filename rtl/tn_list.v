@@ -6,6 +6,9 @@
 // has queued appends waits in the pending queue, and a miss takes a victim
 // line and queues behind its fill. At EOF every line is written back and the
 // unit waits for the last write response before it signals ls_bin_done.
+// A triangle is admitted at its REC only while the pool holds the reserve plus
+// its worst case, so overflow stops the stream at a triangle boundary, flushes
+// like EOF, raises ls_overflow and waits for ax_bin_resume to start a new pass.
 
 module tn_list (
     input  wire         clk,
@@ -17,16 +20,15 @@ module tn_list (
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [ 16:0] cfg_tile_count,
     input  wire         ax_bin_start,
+    input  wire         ax_bin_resume,
     input  wire         bn_lst_valid,
     output wire         ls_bn_ready,
     input  wire [  1:0] bn_lst_kind,
     input  wire [511:0] bn_lst_record,
     input  wire [  1:0] bn_lst_slot,
     input  wire [ 15:0] bn_lst_tile,
-    // the bounding-box tile count is for overflow admission
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [ 16:0] bn_lst_ntiles,
-    /* verilator lint_on UNUSEDSIGNAL */
+    output wire         ls_bn_keep,
     input  wire         su_probe_valid,
     output wire         ls_probe_ready,
     input  wire [ 15:0] su_probe_tile,
@@ -58,6 +60,7 @@ module tn_list (
     output wire         ls_b_ready,
     input  wire [  1:0] ax_ls_b_resp,
     output reg          ls_bin_done,
+    output reg          ls_overflow,
     output wire [ 23:0] ls_rec_count,
     output wire [ 23:0] ls_top_granule,
     output reg          ls_cnt_binned
@@ -75,6 +78,14 @@ module tn_list (
   localparam [3:0] MAX_FILLS = 4'd8;
   localparam [GW-1:0] GRANULE_MAX = {GW{1'b1}};
 
+  // Work already admitted can still take 49 granules: a chunk for each of 16
+  // queued appends and the one being applied, and one for closing the open run
+  // of each of the 32 lines. The admission flags are registered and the pool
+  // drops by at most 3 granules a clock, so 64 leaves room for that lag.
+  localparam integer RESERVE = 64;
+  localparam integer RW = GW + 2;
+  localparam [RW-1:0] ROOM_START = RESERVE[RW-1:0] + 2;
+
   // tail operations
   localparam [1:0] OP_APPEND = 2'd0;
   localparam [1:0] OP_MISS = 2'd1;
@@ -89,6 +100,10 @@ module tn_list (
   // pass state
   reg                  ls_binning;
   reg                  ls_eof_seen;
+  reg                  ls_stop;
+  reg                  ls_suspended;
+  reg                  ls_rerecord;
+  reg                  ls_check_q;
   reg     [       1:0] ls_flush_state;
   reg     [       4:0] ls_flush_line;
   reg     [      31:0] ls_pool_base;
@@ -100,6 +115,16 @@ module tn_list (
   reg     [    GW-1:0] ls_cur_rec;
   reg     [       3:0] ls_slot_known;
   reg     [    GW-1:0] ls_slot_granule                         [0:TN_NSLOT-1];
+
+  // admission
+  reg     [    GW-1:0] ls_pass_gran_q;
+  reg     [    RW-1:0] ls_limit_q;
+  reg     [    RW-1:0] ls_room;
+  reg                  ls_fit_rec_q;
+  reg                  ls_fit_one_q;
+  reg                  ls_fit_zero_q;
+  reg                  ls_large_q;
+  reg                  ls_large_active;
 
   // pending-append queue
   reg     [QDEPTH-1:0] ls_q_end;
@@ -175,11 +200,20 @@ module tn_list (
   end
 
   // input decode
-  wire in_live = bn_lst_valid && ls_binning && !ls_eof_seen;
+  wire pass_start = ax_bin_start || ax_bin_resume;
+  wire ls_open = ls_binning && !ls_eof_seen && !ls_stop && !ls_suspended && !ls_rerecord
+                 && ls_check_q;
+  wire in_live = bn_lst_valid && ls_open;
   wire in_rec = in_live && (bn_lst_kind == TN_LST_REC);
   wire in_append = in_live && (bn_lst_kind == TN_LST_APPEND);
   wire in_end = in_live && (bn_lst_kind == TN_LST_TRI_END);
   wire in_eof = in_live && (bn_lst_kind == TN_LST_EOF);
+
+  // admission against the reserve
+  wire rec_fits = ls_large_q ? ls_fit_one_q : ls_fit_rec_q;
+  wire append_fits = !ls_large_active || ls_fit_zero_q;
+  wire declare_overflow = in_rec && !rec_fits || in_append && !append_fits;
+  wire rerecord_take = ls_rerecord && ls_check_q && lm_rec_ready;
 
   // resources for one more operation in the apply stage
   wire res_ok = lc_room && lm_vic_room;
@@ -198,9 +232,10 @@ module tn_list (
   // appends from the binner
   wire port_free = !replay_append && (ls_flush_state != FL_SCAN);
   wire hit_ready = lt_line_ready[lt_lookup_line] && !ls_line_busy[lt_lookup_line];
-  wire append_direct = in_append && lt_lookup_hit && hit_ready && port_free && res_ok;
-  wire append_queue = in_append && lt_lookup_hit && !append_direct && q_room;
-  wire append_miss = in_append && !lt_lookup_hit && port_free && res_ok && lt_victim_found
+  wire append_ok = in_append && append_fits;
+  wire append_direct = append_ok && lt_lookup_hit && hit_ready && port_free && res_ok;
+  wire append_queue = append_ok && lt_lookup_hit && !append_direct && q_room;
+  wire append_miss = append_ok && !lt_lookup_hit && port_free && res_ok && lt_victim_found
                      && fill_slot && q_room;
   wire append_take = append_direct || append_queue || append_miss;
 
@@ -210,15 +245,16 @@ module tn_list (
   // triangle ends wait behind their queued appends
   wire end_now = in_end && q_empty && !lm_ds_pending[bn_lst_slot];
   wire end_queue = in_end && !end_now && q_room;
-  wire rec_take = in_rec && lm_rec_ready;
+  wire rec_admit = in_rec && lm_rec_ready && rec_fits;
+  wire rec_take = rec_admit || rerecord_take;
 
-  assign ls_bn_ready = ls_binning && !ls_eof_seen && (
-      (bn_lst_kind == TN_LST_REC) ? lm_rec_ready :
+  assign ls_bn_ready = ls_open && (
+      (bn_lst_kind == TN_LST_REC) ? (lm_rec_ready && rec_fits) :
       (bn_lst_kind == TN_LST_APPEND) ? append_take :
       (bn_lst_kind == TN_LST_TRI_END) ? (end_now || end_queue) : 1'b1);
 
   // early probes take a free port only
-  wire probe_live = su_probe_valid && ls_binning && !ls_eof_seen;
+  wire probe_live = su_probe_valid && ls_open;
   wire probe_miss = probe_live && !lt_probe_hit && port_free && !append_direct && !append_miss
                     && res_ok && lt_victim_found && fill_slot;
   assign ls_probe_ready = !probe_live || lt_probe_hit || probe_miss;
@@ -293,12 +329,17 @@ module tn_list (
     if (!rst_n) begin
       ls_binning          <= 1'b0;
       ls_eof_seen         <= 1'b0;
+      ls_stop             <= 1'b0;
+      ls_suspended        <= 1'b0;
+      ls_rerecord         <= 1'b0;
+      ls_large_active     <= 1'b0;
       ls_flush_state      <= FL_IDLE;
       ls_flush_line       <= 5'd0;
       ls_pool_base        <= 32'd0;
       ls_rec_next         <= {GW{1'b0}};
       ls_top              <= {GW{1'b0}};
       ls_free             <= {(GW + 1) {1'b0}};
+      ls_room             <= {RW{1'b0}};
       ls_cur_rec          <= {GW{1'b0}};
       ls_slot_known       <= 4'd0;
       ls_q_end            <= {QDEPTH{1'b0}};
@@ -307,26 +348,35 @@ module tn_list (
       ls_q_level          <= 5'd0;
       ls_fills_out        <= 4'd0;
       ls_bin_done         <= 1'b0;
+      ls_overflow         <= 1'b0;
       ls_cnt_binned       <= 1'b0;
       ls_slot_release     <= 1'b0;
       ls_slot_release_idx <= 2'd0;
       for (i = 0; i < NLINE; i = i + 1) begin
         ls_pend_count[i] <= 5'd0;
       end
-    end else if (ax_bin_start) begin
+    end else if (pass_start) begin
+      // A resume keeps the triangle that stopped the last pass waiting at
+      // the input. A large one in mid-append writes its record again first.
       ls_binning      <= 1'b1;
       ls_eof_seen     <= 1'b0;
+      ls_stop         <= 1'b0;
+      ls_suspended    <= 1'b0;
+      ls_rerecord     <= ax_bin_resume && ls_large_active;
+      ls_large_active <= ax_bin_resume && ls_large_active;
       ls_flush_state  <= FL_IDLE;
       ls_pool_base    <= cfg_pb_base + {2'b00, table_granules[GW-1:0], 6'd0};
       ls_rec_next     <= {GW{1'b0}};
       ls_top          <= pass_granules;
       ls_free         <= {1'b0, pass_granules};
+      ls_room         <= ls_limit_q;
       ls_slot_known   <= 4'd0;
       ls_q_wr         <= 4'd0;
       ls_q_rd         <= 4'd0;
       ls_q_level      <= 5'd0;
       ls_fills_out    <= 4'd0;
       ls_bin_done     <= 1'b0;
+      ls_overflow     <= 1'b0;
       ls_cnt_binned   <= 1'b0;
       ls_slot_release <= 1'b0;
       for (i = 0; i < NLINE; i = i + 1) begin
@@ -340,7 +390,21 @@ module tn_list (
       end
       ls_top <= ls_top - {{(GW - 2) {1'b0}}, top_taken};
       ls_free <= ls_free - {{(GW - 1) {1'b0}}, top_taken} - {{GW{1'b0}}, rec_take};
+      ls_room <= ls_room - {{(RW - 2) {1'b0}}, top_taken} - {{(RW - 1) {1'b0}}, rec_take};
       ls_cnt_binned <= rec_take;
+
+      // overflow and large triangles
+      if (declare_overflow) begin
+        ls_stop <= 1'b1;
+      end
+      if (rerecord_take) begin
+        ls_rerecord <= 1'b0;
+      end
+      if (rec_admit) begin
+        ls_large_active <= ls_large_q;
+      end else if (in_end && (end_now || end_queue)) begin
+        ls_large_active <= 1'b0;
+      end
 
       // draw-state granule per slot
       if (su_slot_load) begin
@@ -370,14 +434,15 @@ module tn_list (
       ls_slot_release     <= end_now || replay_end;
       ls_slot_release_idx <= end_now ? bn_lst_slot : head_slot;
 
-      // end of the pass
+      // end of the pass, at EOF or at an overflow
       ls_bin_done         <= 1'b0;
+      ls_overflow         <= 1'b0;
       if (in_eof) begin
         ls_eof_seen <= 1'b1;
       end
       case (ls_flush_state)
         FL_IDLE: begin
-          if (ls_eof_seen) begin
+          if (ls_eof_seen || ls_stop) begin
             ls_flush_state <= FL_WAIT;
           end
         end
@@ -398,14 +463,47 @@ module tn_list (
         default: begin
           if (!lt_apply_busy && lc_idle && lm_idle) begin
             ls_flush_state <= FL_IDLE;
-            ls_binning     <= 1'b0;
-            ls_eof_seen    <= 1'b0;
-            ls_bin_done    <= 1'b1;
+            if (ls_stop) begin
+              ls_stop      <= 1'b0;
+              ls_suspended <= 1'b1;
+              ls_overflow  <= 1'b1;
+            end else begin
+              ls_binning  <= 1'b0;
+              ls_eof_seen <= 1'b0;
+              ls_bin_done <= 1'b1;
+            end
           end
         end
       endcase
     end
   end
+
+  // Admission flags, one clock behind the pool count. The next triangle's
+  // tile count is settled in tn_bin before its REC reaches the input.
+  wire room_negative = ls_room[RW-1];
+  wire [RW-1:0] ntiles_wide = {{(RW - 17) {1'b0}}, bn_lst_ntiles};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ls_check_q     <= 1'b0;
+      ls_pass_gran_q <= {GW{1'b0}};
+      ls_limit_q     <= {RW{1'b0}};
+      ls_fit_rec_q   <= 1'b0;
+      ls_fit_one_q   <= 1'b0;
+      ls_fit_zero_q  <= 1'b0;
+      ls_large_q     <= 1'b0;
+    end else begin
+      ls_check_q     <= !pass_start;
+      ls_pass_gran_q <= pass_granules;
+      ls_limit_q     <= {2'b00, ls_pass_gran_q} - ROOM_START;
+      ls_fit_rec_q   <= !room_negative && (ls_room >= ntiles_wide);
+      ls_fit_one_q   <= !room_negative && (ls_room != {RW{1'b0}});
+      ls_fit_zero_q  <= !room_negative;
+      ls_large_q     <= ls_limit_q[RW-1] || (ntiles_wide > ls_limit_q);
+    end
+  end
+
+  assign ls_bn_keep = ls_large_q;
 
   always @(posedge clk) begin
     if (draw_alloc) begin
@@ -419,7 +517,7 @@ module tn_list (
   tn_list_tail u_tail (
       .clk              (clk),
       .rst_n            (rst_n),
-      .lt_clear_all     (ax_bin_start),
+      .lt_clear_all     (pass_start),
       .lt_lookup_tile   (bn_lst_tile),
       .lt_lookup_hit    (lt_lookup_hit),
       .lt_lookup_line   (lt_lookup_line),
@@ -483,7 +581,7 @@ module tn_list (
   tn_list_mem u_mem (
       .clk              (clk),
       .rst_n            (rst_n),
-      .lm_start         (ax_bin_start),
+      .lm_start         (pass_start),
       .lm_pb_base       (cfg_pb_base),
       .lm_pool_base     (ls_pool_base),
       .lm_table_beats   (table_beats),

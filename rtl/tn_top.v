@@ -100,6 +100,7 @@ module tn_top (
   wire [ 31:0] cfg_clear_depth;
   wire         cfg_depth_store;
   wire         ax_bin_start;
+  wire         ax_bin_resume;
   wire         ax_render_start;
   wire [  1:0] ax_render_mode;
 
@@ -132,6 +133,8 @@ module tn_top (
 
   // list status
   wire         ls_bin_done;
+  wire         ls_overflow;
+  wire         ls_bn_keep;
   wire [ 23:0] ls_rec_count;
   wire [ 23:0] ls_top_granule;
 
@@ -337,6 +340,7 @@ module tn_top (
       .su_bin_slot   (su_bin_slot),
       .bn_lst_valid  (bn_lst_valid),
       .ls_bn_ready   (ls_bn_ready),
+      .ls_bn_keep    (ls_bn_keep),
       .bn_lst_kind   (bn_lst_kind),
       .bn_lst_record (bn_lst_record),
       .bn_lst_slot   (bn_lst_slot),
@@ -351,6 +355,7 @@ module tn_top (
       .cfg_pb_size        (cfg_pb_size),
       .cfg_tile_count     (cfg_tile_count),
       .ax_bin_start       (ax_bin_start),
+      .ax_bin_resume      (ax_bin_resume),
       .bn_lst_valid       (bn_lst_valid),
       .ls_bn_ready        (ls_bn_ready),
       .bn_lst_kind        (bn_lst_kind),
@@ -358,6 +363,7 @@ module tn_top (
       .bn_lst_slot        (bn_lst_slot),
       .bn_lst_tile        (bn_lst_tile),
       .bn_lst_ntiles      (bn_lst_ntiles),
+      .ls_bn_keep         (ls_bn_keep),
       .su_probe_valid     (su_probe_valid),
       .ls_probe_ready     (ls_probe_ready),
       .su_probe_tile      (su_probe_tile),
@@ -389,6 +395,7 @@ module tn_top (
       .ls_b_ready         (ls_b_ready),
       .ax_ls_b_resp       (ax_ls_b_resp),
       .ls_bin_done        (ls_bin_done),
+      .ls_overflow        (ls_overflow),
       .ls_rec_count       (ls_rec_count),
       .ls_top_granule     (ls_top_granule),
       .ls_cnt_binned      (ls_cnt_binned)
@@ -650,9 +657,11 @@ module tn_top (
       .cfg_clear_depth(cfg_clear_depth),
       .cfg_depth_store(cfg_depth_store),
       .ax_bin_start   (ax_bin_start),
+      .ax_bin_resume  (ax_bin_resume),
       .ax_render_start(ax_render_start),
       .ax_render_mode (ax_render_mode),
       .ls_bin_done    (ls_bin_done),
+      .ls_overflow    (ls_overflow),
       .tl_render_done (tl_render_done),
       .su_cnt_tri_in  (su_cnt_tri_in),
       .su_cnt_culled  (su_cnt_culled),

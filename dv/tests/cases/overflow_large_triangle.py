@@ -1,0 +1,24 @@
+"""Triangles larger than what the pool holds after the reserve, split between tiles over several passes."""
+
+from tnref import arith
+from tnref.scene import Scene
+
+# 512x256 at 1x is 128 tiles and 16 table granules; the pool holds 100 granules,
+# so a screen-wide triangle needs several passes
+PB_SIZE = (16 + 100) * 64
+
+
+def build(seed):
+    scene = Scene("overflow_large_triangle", 512, 256, clear_color=0xFF202020,
+                  pb_size=PB_SIZE, expect_overflow=True)
+    scene.state(depth_test=1, depth_write=1, depth_func=arith.CMP_LEQUAL)
+    scene.tri([(10, 10, 0x400000), (60, 12, 0x400000), (20, 50, 0x400000)], 0x9000)
+
+    # blending makes a tile that gets a triangle twice visible
+    scene.state(depth_test=1, depth_write=0, depth_func=arith.CMP_LEQUAL, blend=1,
+                rgb_src=arith.BF_ONE, rgb_dst=arith.BF_ONE)
+    scene.tri([(0, 0, 0x500000), (1000, 0, 0x500000), (0, 600, 0x500000)], 0x9001)
+    scene.tri([(511, 255, 0x300000), (0, 255, 0x300000), (511, 0, 0x300000)], 0x9002)
+    scene.tri([(100, 100, 0x200000), (140, 100, 0x200000), (100, 140, 0x200000)], 0x9003)
+    scene.end()
+    return scene
