@@ -370,7 +370,10 @@ module tn_tile_move (
   wire save_busy = save_active || sa_active_q;
   wire last_ok = !last_pending_q && !base_busy_q && !save_busy;
   wire next_ok = !(own_valid && own_desc[TN_TD_RELOAD]) || ((bal_q == 2'd2) && color_loaded_q);
-  assign tok_allow = od_tok_tile[TN_TD_LAST] ? last_ok : next_ok;
+  // In a reloading render the token of an empty first tile can reach us before
+  // that tile's handover, so hold it until the handover has loaded the buffer.
+  wire first_pending = od_tok_tile[TN_TD_RELOAD] && !own_valid;
+  assign tok_allow = !first_pending && (od_tok_tile[TN_TD_LAST] ? last_ok : next_ok);
   assign last_save = tok_take && od_tok_tile[TN_TD_LAST] && own_valid &&
       (own_desc[TN_TD_SAVE] || cfg_depth_store);
 

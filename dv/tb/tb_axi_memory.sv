@@ -38,6 +38,9 @@ module tb_axi_memory
     input  logic         m_axi_rready,
 
     input  logic dump,
+    input  logic snapshot,
+    input  logic [31:0] snapshot_base,
+    input  logic [31:0] snapshot_size,
     output logic idle
 );
 
@@ -173,6 +176,36 @@ module tb_axi_memory
   endtask
 
   always @(posedge dump) dump_writes();
+
+  // Parameter-buffer image at every render start, for the per-pass list check
+  int unsigned pass_count;
+
+  task automatic dump_pass();
+    int fd;
+    logic [127:0] data;
+    logic [27:0] first;
+    logic [27:0] last;
+    first = snapshot_base[31:4];
+    last = 28'((snapshot_base + snapshot_size - 32'd1) >> 4);
+    fd = $fopen($sformatf("%s/writes_pass%0d.hex", out_dir, pass_count), "w");
+    if (fd == 0) begin
+      $error("memory model: cannot write %s/writes_pass%0d.hex", out_dir, pass_count);
+      return;
+    end
+    foreach (written[beat_addr]) begin
+      if (beat_addr < first || beat_addr > last) continue;
+      data = memory[beat_addr];
+      for (int b = 0; b < 16; b++) if (!written[beat_addr][b]) data[8*b+:8] = 8'h00;
+      $fdisplay(fd, "%08x %032x %04x", {beat_addr, 4'h0}, data, written[beat_addr]);
+    end
+    $fclose(fd);
+    pass_count++;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) pass_count = 0;
+    else if (snapshot) dump_pass();
+  end
 
   always @(posedge clk or negedge rst_n) begin
     burst_t burst;

@@ -263,6 +263,9 @@ module tb_top;
       .m_axi_rvalid(m_axi_rvalid),
       .m_axi_rready(m_axi_rready),
       .dump(dump),
+      .snapshot(u_dut.ax_render_start),
+      .snapshot_base(u_dut.cfg_pb_base),
+      .snapshot_size(u_dut.cfg_pb_size),
       .idle(memory_idle)
   );
 

@@ -7,7 +7,7 @@ import sys
 import numpy as np
 
 from . import arith, binning, cases, render
-from .scene import INT_FRAME_DONE, REGISTER_NAMES
+from .scene import INT_FRAME_DONE, INT_OVERFLOW, REGISTER_NAMES
 
 SHOW = 8
 
@@ -232,6 +232,46 @@ def check_records(scene, memory, binned, report):
                     % (index, binned.packet_index[index], ", ".join(differing)))
 
 
+def check_passes(scene, outdir, binned, partial, report):
+    """Per tile, the lists of every pass joined in pass order must equal the reference list.
+
+    Records are compared by value, because a triangle gets a new record index
+    in every pass that holds it.
+    """
+    pool = scene.pb_base + scene.table_bytes
+    joined = {}
+    for number in range(partial + 1):
+        path = os.path.join(outdir, "writes_pass%d.hex" % number)
+        if not os.path.isfile(path):
+            report.fail("lists", "no %s for render %d" % (os.path.basename(path), number))
+            return
+        memory = Memory()
+        memory.load(path)
+        for tile, entries in decode_lists(scene, memory, binned, report).items():
+            for index, state in entries:
+                record = memory.read_int(pool + 64 * index, 64)
+                if record is None:
+                    report.fail("records", "pass %d: record %d not written" % (number, index))
+                    return
+                joined.setdefault(tile, []).append((record, state))
+    expected = {tile: [(binned.record_values[index], state) for index, state in entries]
+                for tile, entries in binned.tile_lists.items()}
+    by_value = {value: index for index, value in enumerate(binned.record_values)}
+    for tile in range(scene.tiles_x * scene.tiles_y):
+        want = expected.get(tile, [])
+        seen = joined.get(tile, [])
+        if want == seen:
+            continue
+        position = next((i for i, (a, b) in enumerate(zip(want, seen)) if a != b),
+                        min(len(want), len(seen)))
+        text = "tile (%d, %d) over %d passes: %d entries expected, %d seen, first difference at %d" % (
+            tile % scene.tiles_x, tile // scene.tiles_x, partial + 1, len(want), len(seen),
+            position)
+        if position < len(seen):
+            text += ", seen record of triangle %s" % by_value.get(seen[position][0], "unknown")
+        report.fail("lists", text)
+
+
 # Framebuffer and stray writes
 
 def check_framebuffer(scene, memory, rendered, report, values=True):
@@ -294,6 +334,13 @@ def check_registers(scene, binned, results, report):
     if not scene.expect_overflow:
         expected["CNT_BINNED"] = len(binned.records)
         expected["CNT_PARTIAL"] = 0
+    elif not results.get("CNT_PARTIAL", 0):
+        report.fail("registers", "overflow expected but CNT_PARTIAL is 0")
+    elif not results.get("INT_STATUS", 0) & INT_OVERFLOW:
+        report.fail("registers", "partial renders but INT_STATUS.OVERFLOW not set")
+    elif results.get("CNT_BINNED", 0) < len(binned.records):
+        report.fail("registers", "CNT_BINNED: expected at least %X, seen %X"
+                    % (len(binned.records), results.get("CNT_BINNED", 0)))
     for name, value in expected.items():
         if name not in results:
             report.fail("registers", "%s missing from result.txt" % name)
@@ -355,8 +402,7 @@ def run(name, outdir, seed=None):
         report.note("%d AXI error responses injected, lists, records and pixel values not checked"
                     % injected)
     elif partial and scene.expect_overflow:
-        report.note("%d partial renders, lists and records of earlier passes not checked"
-                    % partial)
+        check_passes(scene, outdir, binned, partial, report)
     else:
         lists = decode_lists(scene, memory, binned, report)
         for text in check_lists(scene, binned, lists):
