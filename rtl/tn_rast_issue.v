@@ -221,6 +221,12 @@ module tn_rast_issue (
 
   wire zt_free = !rs_zt_valid || tl_zr_ready;
 
+  // The first tile of a reloading render gets its color loaded straight into
+  // the current buffer, so its quads wait for the handover even without a
+  // depth test. Every render starts at tile (0, 0).
+  wire first_reload_wait = rs_zt_valid && (rs_zt_kind == ZT_TILE) && rs_zt_tile[TN_TD_RELOAD]
+      && (rs_zt_tile[TN_TD_TX+:16] == 16'd0);
+
   reg dc_go;
   always @(*) begin
     dc_go = 1'b0;
@@ -229,7 +235,7 @@ module tn_rast_issue (
         IK_QUAD: begin
           if (hd_first && !hd_complete) dc_go = 1'b0;
           else if (hd_drop) dc_go = 1'b1;
-          else dc_go = !wt_full && (!hd_test || zt_free);
+          else dc_go = !wt_full && (hd_test ? zt_free : !first_reload_wait);
         end
         IK_TBEGIN: dc_go = !od_sb_any && zt_free;
         default:   dc_go = !wt_full;
