@@ -47,8 +47,9 @@ the current tree; ``make test`` runs the top-level tests.
      - Overflow is declared in triangle order against a reserve covering
        every in-flight append; a triangle larger than the reserve appends
        strictly in tile order.
-     - top-level test ``overflow_misses_pending``
-     - not yet written
+     - top-level tests ``overflow_misses_pending``, ``overflow_mid_draw`` and
+       ``overflow_large_triangle``, each with the list check over passes
+     - passes
    * - 4
      - Overflow hits the last triangle of draw A while draw B is already
        captured; the resumed pass renders A's remaining tiles with B's
@@ -58,7 +59,8 @@ the current tree; ``make test`` runs the top-level tests.
        referenced is written again after a pool reset, states travel as
        list entries and the walker's state cache is emptied per render.
      - top-level test ``overflow_draw_boundary``
-     - not yet written
+     - passes; the run shows the split at a draw boundary but the test does not
+       assert it
    * - 5
      - A partial render must save tile N's depth, but the boundary clears
        the single depth buffer; saving serially stalls release for about
@@ -66,16 +68,18 @@ the current tree; ``make test`` runs the top-level tests.
      - data corruption, then target miss
      - Per-word pending bits with a background save and clear or reload
        engine; only accesses to pending words wait.
-     - top-level test ``overflow_depth_split``; tile-change idle figure for
-       resumed renders
-     - not yet written
+     - top-level tests ``overflow_depth_split`` and ``overflow_4x``;
+       tile-change idle figure for resumed renders
+     - tests pass; figure not yet measured
    * - 6
      - After reset or a change of buffer base or target size, the tile table
        holds stale entries and the walker follows a stale head.
      - data corruption or hang
      - The tile table is cleared at the start of every binning phase.
-     - top-level tests ``random_memory_frame`` and ``target_size_change``
-     - not yet written
+     - top-level tests ``random_memory_frame`` and ``target_size_change``; every
+       overflow scene clears the table again at each resume
+     - ``random_memory_frame`` and the overflow scenes pass;
+       ``target_size_change`` not yet written
    * - 7
      - A chunk read returns SLVERR with a link to itself; the walker loops
        and frame-done never rises.

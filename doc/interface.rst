@@ -109,7 +109,9 @@ offset  name            access  contents
 0x40    CLEAR_DEPTH     RW      bits 23:0 depth, bits 31:24 stencil
 0x50    CNT_TRI_IN      RO      triangle packets accepted this frame
 0x54    CNT_CULLED      RO      triangles culled or dropped by setup
-0x58    CNT_BINNED      RO      primitive records written
+0x58    CNT_BINNED      RO      primitive records written (a large
+                                triangle split by an overflow counts once
+                                per pass)
 0x5C    CNT_PARTIAL     RO      partial renders this frame
 0x60    CNT_ISSUED      RO      quads sent to the shader cluster
 0x64    CNT_RELEASED    RO      quads released from the ordered queue
@@ -144,18 +146,20 @@ RENDERING and sets ``INT_STATUS.FRAME_DONE``. A frame always ends with
 frame-done, whatever errors it met.
 
 When the parameter buffer runs short during binning, the block declares an
-overflow at a triangle boundary, sets ``INT_STATUS.OVERFLOW``, renders every
-tile from the lists so far with a raw save of color and depth to the save
-area (a partial render), clears the tile table, frees the pool and resumes
-binning with the triangle at which it stopped. Every render after the first
-of a frame reloads each tile from the save area first. The framebuffer
-contents equal those of a frame rendered in one pass.
+overflow at a triangle boundary (see Reserve and overflow), sets
+``INT_STATUS.OVERFLOW``, counts the render in ``CNT_PARTIAL`` and renders
+every tile from the lists so far with a raw save of color and depth to the
+save area (a partial render). It then clears the tile table, frees the pool
+and resumes binning with the triangle at which it stopped. Every render after
+the first of a frame reloads each tile from the save area first. Only the
+final render writes the framebuffer, and with ZSTORE the depth. The
+framebuffer contents equal those of a frame rendered in one pass.
+``STATUS.RENDERING`` is set during partial renders as well.
 
-The frame-start check requires ``PB_SIZE`` to hold the tile table, the reserve
-of 64 granules (see Parameter buffer) and one triangle's worst case of 6
-granules (a record, a chunk and one draw-state record per draw-state slot). A frame that fails the
-check sets ``ERROR.POOL_SMALL`` and ends at once with frame-done, without
-accepting a packet or writing memory.
+The frame-start check requires ``PB_SIZE`` to hold the tile table, the
+reserve of 64 granules and 6 more granules. A frame that fails the check sets
+``ERROR.POOL_SMALL`` and ends at once with frame-done, without accepting a
+packet or writing memory.
 
 Packets
 -------
@@ -372,14 +376,34 @@ reference, and compares every record bit for bit.
 Reserve and overflow
 ^^^^^^^^^^^^^^^^^^^^
 
-The block admits a triangle only when the pool still holds the reserve plus
-the triangle's worst case: one record, one chunk per bounding-box tile and
-one draw-state record per draw-state slot. The reserve covers all work still
-in flight. Overflow is declared before the first triangle that does not fit,
-never in the middle of one. The exception is a triangle whose own worst case
-exceeds what an empty pool holds after the reserve; it is appended strictly in
-tile order, and a partial render in the middle of it resumes at the next tile
-position.
+The list unit keeps the free count ``F`` of the pass, the ``G`` granules less
+the records and the granules taken from the top. A triangle whose bounding box
+holds ``n`` tiles has the worst case ``W = n + 2`` (a record, a chunk per tile
+and a draw-state record). The block admits it at its ``REC`` item only when
+``F >= 64 + W``. The reserve of 64 granules covers the work admitted before
+and still in flight, which can take at most 49 granules: a chunk for each of
+the 16 queued appends and the one being applied, and a chunk to close the
+open run of each of the 32 tail-cache lines. The rest covers the admission
+flags, which are registered and so one clock behind ``F``. The pool therefore
+never runs dry, and an overflow is never caused by an allocation.
+
+When a triangle is not admitted, none of its items is taken. The work in
+flight completes, every list is written back, every write response arrives,
+and the partial render runs. The next pass starts with a cleared tile table
+and an empty pool, and the first triangle of every draw-state slot writes that
+state's record again. Binning then takes the triangle that waited.
+
+A triangle is large when ``W > G - 64``, so that it would not fit even an empty
+pool. It is admitted when ``F >= 67`` (a record, a draw state and one chunk),
+and each of its ``APPEND`` items is then taken only while ``F >= 66``. An
+overflow can thus stop it between two tiles. The next pass writes its record
+again (``CNT_BINNED`` counts it once more) and appends it to the remaining
+tiles in raster order. For example, a screen-wide triangle on a 128-tile target
+with ``G = 100`` is spread over four or five passes, and each tile gets it in
+exactly one of them.
+
+For every tile, the lists of all passes of a frame joined in pass order equal
+the list of a frame binned in one pass, with records compared by content.
 
 Save area
 ^^^^^^^^^
@@ -463,8 +487,8 @@ ERROR bit   name    cause and effect
 7           STRAY   a shader return whose tag is not in flight; it is dropped.
 8           LATE_   a shader return whose late flag differs from its request.
             FLAG
-9           POOL_   the pool cannot hold the reserve and one triangle.
-            SMALL
+9           POOL_   the pool cannot hold the table, the reserve and 6
+            SMALL   granules.
 10          ENTRY   an invalid list entry type; the list ends.
 ==========  ======  ============================================================
 

@@ -82,6 +82,29 @@ box), then one ``APPEND`` item per overlapped tile in raster order
 (``bn_lst_tile``), then one ``TRI_END`` item. ``EOF`` closes binning. tn_list
 gives every ``REC`` the next record index, even when no ``APPEND`` follows.
 
+tn_list admits each triangle at its ``REC`` against the reserve, as the
+Interface specification states under Reserve and overflow. It keeps a second
+count, the room, equal to the free count less 66, and registers three flags
+from it every clock: room of at least ``bn_lst_ntiles`` for a normal ``REC``,
+room of at least one for a large ``REC``, and room of at least zero for each
+``APPEND`` of a large triangle. The flags are one clock old when used, which is
+safe because the pool shrinks by at most three granules a clock and the
+reserve has 15 to spare. ``bn_lst_ntiles`` is set in tn_bin before the ``REC``
+reaches the FIFO head and holds until it is taken, so it is valid for the flag.
+
+When a flag fails, tn_list stops taking items and probes, runs the same flush
+as for ``EOF`` and pulses ``ls_overflow`` instead of ``ls_bin_done``. The
+waiting item stays at the head of tn_bin's FIFO through the partial render.
+``ax_bin_resume`` then resets the pool, the tile-table clear, the tail cache
+and the per-slot draw-state granules, as ``ax_bin_start`` does, but keeps the
+stream and setup untouched. With a large triangle in mid-append, tn_list
+first writes its record again from ``bn_lst_record``. For this, tn_list
+drives ``ls_bn_keep`` with every ``REC``, high for a large triangle, and tn_bin
+then holds that triangle's record (and stops taking the next one from setup)
+until its ``TRI_END`` has been taken. We chose this over a record copy in
+tn_list because it costs one flag, and large triangles cover many tiles, so
+the lost overlap does not matter.
+
 tn_list pulses ``ls_bin_done`` when, after ``EOF``, every list has been written
 back and every write response has arrived. ``ls_rec_count`` (records in the
 pass) and ``ls_top_granule`` (lowest granule taken from the top, ``G`` when
@@ -194,9 +217,23 @@ Frame sequencer
 
 START with a passing pool check pulses ``ax_bin_start``: tn_list clears the
 tile table and resets its allocation, and tn_setup opens the packet stream
-until it has taken ``EOF``. ``ls_bin_done`` starts a render with
-``ax_render_start``. ``tl_render_done`` ends the frame. Overflow adds a
-partial render and a new binning phase between these steps.
+until it has taken ``EOF``. ``ls_bin_done`` starts the final render with
+``ax_render_start``. ``tl_render_done`` ends the frame.
+
+``ls_overflow`` sets ``INT_STATUS.OVERFLOW`` and starts a partial render with
+``ax_render_mode`` bit 0 set. Its ``tl_render_done`` pulses ``ax_bin_resume``
+and binning goes on. ``ax_render_mode`` bit 1 is set for every render after
+the first of the frame, and the mode holds from ``ax_render_start`` until
+the next one. Only tn_list sees ``ax_bin_resume``. tn_setup must not see a
+second ``ax_bin_start``, because the stream may already have taken ``EOF``.
+
+A reloading render loads the color of its first tile, always tile (0, 0),
+straight into the current buffer before the handover of that tile is accepted.
+Two rules keep that load from being overwritten. tn_rast holds the quads of
+that tile, including those without a depth test, until its ``TILE`` request
+has been taken, and tn_tile holds a reloading render's token until a handover
+has happened in that render, because the token of an empty first tile can
+otherwise arrive first.
 
 RAMs and reset
 --------------

@@ -17,6 +17,11 @@ module tn_axi_sva (
     input logic         ax_bin_start,
     input logic         ax_render_start,
     input logic         ls_bin_done,
+    input logic         ls_overflow,
+    input logic         ax_bin_resume,
+    input logic [  1:0] ax_render_mode,
+    input logic         ax_rendering,
+    input logic         ax_binning,
     input logic         tl_render_done,
     input logic         ax_frame_done,
     input logic         ax_ls_r_valid,
@@ -177,6 +182,33 @@ module tn_axi_sva (
   cover property (@(posedge clk) disable iff (!rst_n) ls_bin_done);
   c_render_done :
   cover property (@(posedge clk) disable iff (!rst_n) tl_render_done);
+
+  // Partial renders: an overflow starts a saving render, the resume follows
+  // its end, and the mode holds for the whole render.
+  a_overflow_render :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ls_overflow && ax_binning |=> ax_render_start && ax_render_mode[0]);
+
+  a_final_render :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ls_bin_done && ax_binning |=> ax_render_start && !ax_render_mode[0]);
+
+  a_resume_after_render :
+  assert property (@(posedge clk) disable iff (!rst_n) ax_bin_resume |-> $past(
+      tl_render_done
+  ) && $past(
+      ax_rendering
+  ) && $past(
+      ax_render_mode[0]
+  ));
+
+  a_mode_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) ax_rendering && !ax_render_start |-> $stable(
+      ax_render_mode
+  ));
+
+  c_partial :
+  cover property (@(posedge clk) disable iff (!rst_n) ax_render_start && ax_render_mode == 2'b11);
 
 endmodule
 

@@ -4,23 +4,25 @@
 // synchronous use of the design's asynchronous reset.
 /* verilator lint_off SYNCASYNCNET */
 module tn_bin_sva (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        su_bin_valid,
-    input wire        bn_su_ready,
-    input wire [ 1:0] su_bin_kind,
-    input wire [ 1:0] su_bin_slot,
-    input wire        bn_lst_valid,
-    input wire        ls_bn_ready,
-    input wire [ 1:0] bn_lst_kind,
-    input wire [ 1:0] bn_lst_slot,
-    input wire [15:0] bn_lst_tile,
-    input wire [16:0] bn_lst_ntiles,
-    input wire        bn_out_push,
-    input wire        bn_out_in_ready,
-    input wire        bn_pend_valid,
-    input wire        bn_pend_taken,
-    input wire [ 2:0] bn_state_s0
+    input wire         clk,
+    input wire         rst_n,
+    input wire         su_bin_valid,
+    input wire         bn_su_ready,
+    input wire [  1:0] su_bin_kind,
+    input wire [  1:0] su_bin_slot,
+    input wire         bn_lst_valid,
+    input wire         ls_bn_ready,
+    input wire [  1:0] bn_lst_kind,
+    input wire [  1:0] bn_lst_slot,
+    input wire [ 15:0] bn_lst_tile,
+    input wire [ 16:0] bn_lst_ntiles,
+    input wire         bn_out_push,
+    input wire         bn_out_in_ready,
+    input wire         bn_pend_valid,
+    input wire         bn_pend_taken,
+    input wire         bn_pend_keep,
+    input wire [511:0] bn_lst_record,
+    input wire [  2:0] bn_state_s0
 );
 
   localparam [1:0] KIND_REC = 2'd0;
@@ -51,6 +53,24 @@ module tn_bin_sva (
   a_lst_ntiles_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       bn_lst_valid && !ls_bn_ready && bn_lst_kind == KIND_REC |=> $stable(
+      bn_lst_ntiles
+  ));
+
+  // a large triangle's record holds until its TRI_END leaves
+  a_keep_record :
+  assert property (@(posedge clk) disable iff (!rst_n) bn_pend_keep && $past(
+      bn_pend_keep
+  ) |-> $stable(
+      bn_lst_record
+  ));
+
+  a_keep_blocks_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) bn_pend_keep |-> !bn_su_ready);
+
+  // the record and tile count of a REC hold from the clock before it is offered
+  a_rec_ntiles_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bn_lst_valid && bn_lst_kind == KIND_REC |-> $stable(
       bn_lst_ntiles
   ));
 

@@ -7,6 +7,14 @@ module tn_list_sva (
     input wire         clk,
     input wire         rst_n,
     input wire         ax_bin_start,
+    input wire         ax_bin_resume,
+    input wire         ls_overflow,
+    input wire         ls_stop,
+    input wire         ls_suspended,
+    input wire         ls_rerecord,
+    input wire         ls_large_active,
+    input wire         declare_overflow,
+    input wire [ 25:0] ls_room,
     input wire         bn_lst_valid,
     input wire         ls_bn_ready,
     input wire [  1:0] bn_lst_kind,
@@ -83,10 +91,51 @@ module tn_list_sva (
   a_ready_in_pass :
   assert property (@(posedge clk) disable iff (!rst_n) ls_bn_ready |-> ls_binning);
 
-  // The pool is never exhausted until the overflow reserve exists.
+  // The reserve keeps the pool from running dry, so overflow never comes
+  // from an allocation.
   a_pool_left :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ls_binning && !ax_bin_start |-> ls_free >= {23'd0, top_taken} + {24'd0, rec_take});
+      ls_binning && !ax_bin_start && !ax_bin_resume |->
+      ls_free >= {23'd0, top_taken} + {24'd0, rec_take});
+
+  a_room_tracks_free :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_binning && !$past(
+      ax_bin_start || ax_bin_resume
+  ) |-> ls_room == {1'b0, ls_free} - 26'd66);
+
+  // overflow stops at a REC, or at an APPEND of a triangle taken in tile order
+  a_overflow_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      declare_overflow |-> bn_lst_valid && (bn_lst_kind == 2'd0
+                                            || bn_lst_kind == 2'd1 && ls_large_active));
+
+  a_stopped_takes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ls_stop || ls_suspended || ls_rerecord |-> !ls_bn_ready);
+
+  a_overflow_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_overflow |-> $past(
+      lc_idle && lm_idle && !lt_apply_busy && ls_q_level == 5'd0
+  ));
+
+  a_overflow_then_suspend :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_overflow |-> ls_suspended);
+
+  a_resume_when_suspended :
+  assert property (@(posedge clk) disable iff (!rst_n) ax_bin_resume |-> ls_suspended);
+
+  // the waiting item is still there after the partial render
+  a_item_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_suspended |-> bn_lst_valid);
+
+  c_overflow_rec :
+  cover property (@(posedge clk) disable iff (!rst_n) declare_overflow && bn_lst_kind == 2'd0);
+
+  c_overflow_append :
+  cover property (@(posedge clk) disable iff (!rst_n) declare_overflow && bn_lst_kind == 2'd1);
+
+  c_rerecord :
+  cover property (@(posedge clk) disable iff (!rst_n) ls_rerecord && !$past(ls_rerecord));
 
   a_free_count :
   assert property (@(posedge clk) disable iff (!rst_n)
