@@ -233,6 +233,12 @@ module tn_rast_issue (
   wire tb_hand = sb_any && dc_tend_valid_q;
   wire tend_hold = !la_zq_q[0][TN_TD_LAST];
 
+  // The first tile of a reloading render gets its color loaded straight into
+  // the current buffer, so its quads wait for the handover even without a
+  // depth test. Every render starts at tile (0, 0).
+  wire first_reload_wait = rs_zt_valid && (rs_zt_kind == ZT_TILE) && rs_zt_tile[TN_TD_RELOAD]
+      && (rs_zt_tile[TN_TD_TX+:16] == 16'd0);
+
   reg dc_go;
   always @(*) begin
     dc_go = 1'b0;
@@ -240,7 +246,7 @@ module tn_rast_issue (
       case (hd_kind)
         IK_QUAD: begin
           if (hd_drop) dc_go = 1'b1;
-          else dc_go = !wt_full && (!hd_test || zt_free);
+          else dc_go = !wt_full && (hd_test ? zt_free : !first_reload_wait);
         end
         IK_TBEGIN: dc_go = (tb_now && zt_free || tb_hand) && !(dc_tend_valid_q && wt_full);
         IK_TEND:   dc_go = tend_hold || !wt_full;
