@@ -14,10 +14,17 @@ rm -rf "$work"
 mkdir -p "$work"
 (cd "$root" && git ls-files -z rtl dv syn Makefile | xargs -0 cp --parents -t "$work")
 
+# a line that moved is found again by its text; one that is gone ends the row
+trim() { sed 's/^[[:space:]]*//;s/[[:space:]]*$//'; }
 current=$(sed -n "${line}p" "$work/$file")
-if [ "$(echo "$current" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')" != "$old" ]; then
-  echo "$id: line $line of $file no longer reads as the table says"
-  exit 3
+if [ "$(echo "$current" | trim)" != "$old" ]; then
+  matches=$(awk -v want="$old" '{ t = $0; gsub(/^[ \t]+|[ \t]+$/, "", t); if (t == want) print NR }' "$work/$file")
+  if [ "$(echo "$matches" | grep -c .)" -ne 1 ]; then
+    echo "$id: gone"
+    exit 3
+  fi
+  line=$matches
+  current=$(sed -n "${line}p" "$work/$file")
 fi
 indent=$(echo "$current" | sed 's/[^[:space:]].*//')
 python3 - "$work/$file" "$line" "$indent$new" <<'PY'

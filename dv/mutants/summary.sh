@@ -9,6 +9,10 @@ while read -r line; do
   id=${line%%:*}
   verdict=${line#*: }
   [ "$verdict" = killed ] && continue
+  if [ "$verdict" = gone ] || [ "$verdict" = no-build ]; then
+    echo "$id $verdict: the row leaves the table"
+    continue
+  fi
   if [ -f "$waivers" ] && grep -q "^$id	" "$waivers"; then
     echo "$id $verdict, waived: $(grep "^$id	" "$waivers" | cut -f2)"
   else
