@@ -155,13 +155,17 @@ module tn_list (
   wire                 lc_idle;
   wire                 lc_flush = (ls_flush_state == FL_DRAIN);
   wire                 lc_burst_valid;
+  wire    [       1:0] lc_burst_entry;
   wire    [      23:0] lc_burst_granule;
   wire    [       1:0] lc_burst_first;
   wire    [       1:0] lc_burst_last;
-  wire    [       1:0] lm_burst_beat;
-  wire    [     127:0] lc_burst_data;
-  wire    [      15:0] lc_burst_strb;
+  wire                 lm_burst_take;
+  wire    [       1:0] lm_read_entry;
+  wire    [       1:0] lm_read_beat;
+  wire    [     127:0] lc_read_data;
+  wire    [      15:0] lc_read_strb;
   wire                 lm_burst_done;
+  wire    [       1:0] lm_done_entry;
   wire                 lm_idle;
   wire                 lm_rec_ready;
   wire    [       3:0] lm_ds_pending;
@@ -471,13 +475,17 @@ module tn_list (
       .lc_flush        (lc_flush),
       .lc_idle         (lc_idle),
       .lc_burst_valid  (lc_burst_valid),
+      .lc_burst_entry  (lc_burst_entry),
       .lc_burst_granule(lc_burst_granule),
       .lc_burst_first  (lc_burst_first),
       .lc_burst_last   (lc_burst_last),
-      .lc_burst_beat   (lm_burst_beat),
-      .lc_burst_data   (lc_burst_data),
-      .lc_burst_strb   (lc_burst_strb),
-      .lc_burst_done   (lm_burst_done)
+      .lc_burst_take   (lm_burst_take),
+      .lc_read_entry   (lm_read_entry),
+      .lc_read_beat    (lm_read_beat),
+      .lc_read_data    (lc_read_data),
+      .lc_read_strb    (lc_read_strb),
+      .lc_burst_done   (lm_burst_done),
+      .lc_done_entry   (lm_done_entry)
   );
 
   tn_list_mem u_mem (
@@ -514,13 +522,17 @@ module tn_list (
       .lm_fill_entry    (lm_fill_entry),
       .lm_fill_error    (lm_fill_error),
       .lm_burst_valid   (lc_burst_valid),
+      .lm_burst_entry   (lc_burst_entry),
       .lm_burst_granule (lc_burst_granule),
       .lm_burst_first   (lc_burst_first),
       .lm_burst_last    (lc_burst_last),
-      .lm_burst_beat    (lm_burst_beat),
-      .lm_burst_data    (lc_burst_data),
-      .lm_burst_strb    (lc_burst_strb),
+      .lm_burst_take    (lm_burst_take),
+      .lm_read_entry    (lm_read_entry),
+      .lm_read_beat     (lm_read_beat),
+      .lm_read_data     (lc_read_data),
+      .lm_read_strb     (lc_read_strb),
       .lm_burst_done    (lm_burst_done),
+      .lm_done_entry    (lm_done_entry),
       .ls_ar_valid      (ls_ar_valid),
       .ax_ls_ar_ready   (ax_ls_ar_ready),
       .ls_ar_addr       (ls_ar_addr),

@@ -1,9 +1,11 @@
 // Write-combining buffer for chunk words
 //
 // Up to three 32-bit chunk words arrive per clock and queue in flops. They
-// drain one per clock into four chunk-sized entries, so the words of one
-// chunk leave as a single burst of up to four beats with byte strobes. An
-// entry is sealed when its chunk is full, when space is needed or on flush.
+// drain one per clock into chunk-sized entries, so the words of one chunk leave
+// as a single burst of up to four beats with byte strobes. An entry is sealed
+// when its chunk is full, on flush, or when a word needs room, in which case
+// the open entry touched longest ago goes first. Sealed entries are offered to
+// the write engine one at a time and freed when their last beat has gone.
 
 module tn_list_combine (
     input  wire         clk,
@@ -15,14 +17,20 @@ module tn_list_combine (
     output wire         lc_room,
     input  wire         lc_flush,
     output wire         lc_idle,
+    // burst offer
     output wire         lc_burst_valid,
+    output wire [  1:0] lc_burst_entry,
     output wire [ 23:0] lc_burst_granule,
     output wire [  1:0] lc_burst_first,
     output wire [  1:0] lc_burst_last,
-    input  wire [  1:0] lc_burst_beat,
-    output wire [127:0] lc_burst_data,
-    output wire [ 15:0] lc_burst_strb,
-    input  wire         lc_burst_done
+    input  wire         lc_burst_take,
+    // data of an issued burst
+    input  wire [  1:0] lc_read_entry,
+    input  wire [  1:0] lc_read_beat,
+    output wire [127:0] lc_read_data,
+    output wire [ 15:0] lc_read_strb,
+    input  wire         lc_burst_done,
+    input  wire [  1:0] lc_done_entry
 );
 
   localparam integer QDEPTH = 12;
@@ -43,11 +51,11 @@ module tn_list_combine (
   // entries
   reg [NENT-1:0] lc_e_valid;
   reg [NENT-1:0] lc_e_sealed;
+  reg [NENT-1:0] lc_e_issued;
+  reg [NENT-1:0] lc_e_older  [  0:NENT-1];
   reg [  GW-1:0] lc_e_granule[  0:NENT-1];
   reg [    15:0] lc_e_mask   [  0:NENT-1];
   reg [   511:0] lc_e_data   [  0:NENT-1];
-  reg            lc_b_active;
-  reg [     1:0] lc_b_sel;
 
   function automatic [3:0] wrap_add;
     input [3:0] ptr;
@@ -96,41 +104,47 @@ module tn_list_combine (
   wire [31:0] lc_h_data = lc_q_data[lc_q_rd];
   wire lc_h_valid = (lc_q_level != 5'd0);
 
+  wire [NENT-1:0] lc_open = lc_e_valid & ~lc_e_sealed;
+  wire [NENT-1:0] lc_ready = lc_e_sealed & ~lc_e_issued;
+
   reg [NENT-1:0] lc_match;
+  reg [NENT-1:0] lc_oldest;
   reg [1:0] lc_match_idx;
   reg [1:0] lc_free_idx;
-  reg [1:0] lc_open_idx;
-  reg [1:0] lc_sealed_idx;
+  reg [1:0] lc_oldest_idx;
+  reg [1:0] lc_offer_idx;
   integer e;
+  integer f;
   always @(*) begin
     lc_match_idx  = 2'd0;
     lc_free_idx   = 2'd0;
-    lc_open_idx   = 2'd0;
-    lc_sealed_idx = 2'd0;
+    lc_oldest_idx = 2'd0;
+    lc_offer_idx  = 2'd0;
     for (e = NENT - 1; e >= 0; e = e - 1) begin
-      lc_match[e] = lc_e_valid[e] && !lc_e_sealed[e] && (lc_e_granule[e] == lc_h_granule);
+      lc_match[e]  = lc_open[e] && (lc_e_granule[e] == lc_h_granule);
+      lc_oldest[e] = lc_open[e];
+      for (f = 0; f < NENT; f = f + 1) begin
+        if (f != e && lc_open[f] && !lc_e_older[e][f]) lc_oldest[e] = 1'b0;
+      end
       if (lc_match[e]) lc_match_idx = e[1:0];
       if (!lc_e_valid[e]) lc_free_idx = e[1:0];
-      if (lc_e_valid[e] && !lc_e_sealed[e]) lc_open_idx = e[1:0];
-      if (lc_e_valid[e] && lc_e_sealed[e]) lc_sealed_idx = e[1:0];
+      if (lc_oldest[e]) lc_oldest_idx = e[1:0];
+      if (lc_ready[e]) lc_offer_idx = e[1:0];
     end
   end
 
   wire lc_any_match = |lc_match;
   wire lc_any_free = !(&lc_e_valid);
-  wire lc_any_open = |(lc_e_valid & ~lc_e_sealed);
-  wire lc_any_sealed = |(lc_e_valid & lc_e_sealed);
   wire [1:0] lc_target = lc_any_match ? lc_match_idx : lc_free_idx;
   assign lc_pop = lc_h_valid && (lc_any_match || lc_any_free);
-  wire lc_make_room = lc_h_valid && !lc_any_match && !lc_any_free && lc_any_open;
+  wire lc_make_room = lc_h_valid && !lc_any_match && !lc_any_free && (|lc_open);
 
-  // entry updates
+  // entry state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lc_e_valid  <= {NENT{1'b0}};
       lc_e_sealed <= {NENT{1'b0}};
-      lc_b_active <= 1'b0;
-      lc_b_sel    <= 2'd0;
+      lc_e_issued <= {NENT{1'b0}};
     end else begin
       if (lc_pop) begin
         lc_e_valid[lc_target] <= 1'b1;
@@ -139,18 +153,36 @@ module tn_list_combine (
         end
       end
       if (lc_make_room) begin
-        lc_e_sealed[lc_open_idx] <= 1'b1;
+        lc_e_sealed[lc_oldest_idx] <= 1'b1;
       end
       if (lc_flush) begin
         lc_e_sealed <= lc_e_sealed | lc_e_valid;
       end
-      if (lc_b_active && lc_burst_done) begin
-        lc_b_active <= 1'b0;
-        lc_e_valid[lc_b_sel] <= 1'b0;
-        lc_e_sealed[lc_b_sel] <= 1'b0;
-      end else if (!lc_b_active && lc_any_sealed) begin
-        lc_b_active <= 1'b1;
-        lc_b_sel    <= lc_sealed_idx;
+      if (lc_burst_take) begin
+        lc_e_issued[lc_offer_idx] <= 1'b1;
+      end
+      if (lc_burst_done) begin
+        lc_e_valid[lc_done_entry]  <= 1'b0;
+        lc_e_sealed[lc_done_entry] <= 1'b0;
+        lc_e_issued[lc_done_entry] <= 1'b0;
+      end
+    end
+  end
+
+  // Age order of the entries: the one a word just went to becomes the newest.
+  integer a;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (a = 0; a < NENT; a = a + 1) begin
+        lc_e_older[a] <= {NENT{1'b0}};
+      end
+    end else if (lc_pop) begin
+      for (a = 0; a < NENT; a = a + 1) begin
+        if (a[1:0] == lc_target) begin
+          lc_e_older[a] <= {NENT{1'b0}};
+        end else begin
+          lc_e_older[a][lc_target] <= 1'b1;
+        end
       end
     end
   end
@@ -167,9 +199,9 @@ module tn_list_combine (
     end
   end
 
-  // burst out of the selected entry
-  wire [15:0] lc_b_mask = lc_e_mask[lc_b_sel];
-  wire [3:0] lc_beat_used = {|lc_b_mask[15:12], |lc_b_mask[11:8], |lc_b_mask[7:4], |lc_b_mask[3:0]};
+  // offered burst
+  wire [15:0] lc_o_mask = lc_e_mask[lc_offer_idx];
+  wire [3:0] lc_beat_used = {|lc_o_mask[15:12], |lc_o_mask[11:8], |lc_o_mask[7:4], |lc_o_mask[3:0]};
   reg [1:0] lc_first;
   reg [1:0] lc_last;
   integer b;
@@ -184,14 +216,18 @@ module tn_list_combine (
     end
   end
 
-  wire [3:0] lc_beat_mask = lc_b_mask[lc_burst_beat*4+:4];
+  assign lc_burst_valid   = |lc_ready;
+  assign lc_burst_entry   = lc_offer_idx;
+  assign lc_burst_granule = lc_e_granule[lc_offer_idx];
+  assign lc_burst_first   = lc_first;
+  assign lc_burst_last    = lc_last;
 
-  assign lc_burst_valid = lc_b_active;
-  assign lc_burst_granule = lc_e_granule[lc_b_sel];
-  assign lc_burst_first = lc_first;
-  assign lc_burst_last = lc_last;
-  assign lc_burst_data = lc_e_data[lc_b_sel][lc_burst_beat*128+:128];
-  assign lc_burst_strb = {
+  // beats of an issued burst
+  wire [15:0] lc_r_mask = lc_e_mask[lc_read_entry];
+  wire [ 3:0] lc_beat_mask = lc_r_mask[lc_read_beat*4+:4];
+
+  assign lc_read_data = lc_e_data[lc_read_entry][lc_read_beat*128+:128];
+  assign lc_read_strb = {
     {4{lc_beat_mask[3]}}, {4{lc_beat_mask[2]}}, {4{lc_beat_mask[1]}}, {4{lc_beat_mask[0]}}
   };
   assign lc_idle = (lc_q_level == 5'd0) && !(|lc_e_valid);

@@ -1,10 +1,12 @@
 // List unit memory client: table clear, writes, write-back buffer and fills
 //
-// One write engine sends a burst at a time from five sources: the table clear,
-// table-entry write-backs, combined chunk bursts, primitive records and
-// draw-state records. Write-backs stay in a small buffer until their response
-// arrives, and a fill for a tile found there takes the data from the buffer,
-// so a table read never races a write of the same entry.
+// The write engine picks a burst from one of five sources (table clear,
+// table-entry write-backs, draw-state records, primitive records and combined
+// chunk bursts) in the clock its address register frees, so addresses run
+// ahead of the data and the beats of back-to-back bursts leave without a gap.
+// Write-backs stay in a small buffer until their response arrives, and a fill
+// for a tile found there takes the data from the buffer, so a table read never
+// races a write of the same entry.
 
 module tn_list_mem (
     input  wire         clk,
@@ -45,13 +47,17 @@ module tn_list_mem (
     output wire         lm_fill_error,
     // combined chunk bursts
     input  wire         lm_burst_valid,
+    input  wire [  1:0] lm_burst_entry,
     input  wire [ 23:0] lm_burst_granule,
     input  wire [  1:0] lm_burst_first,
     input  wire [  1:0] lm_burst_last,
-    output wire [  1:0] lm_burst_beat,
-    input  wire [127:0] lm_burst_data,
-    input  wire [ 15:0] lm_burst_strb,
+    output wire         lm_burst_take,
+    output wire [  1:0] lm_read_entry,
+    output wire [  1:0] lm_read_beat,
+    input  wire [127:0] lm_read_data,
+    input  wire [ 15:0] lm_read_strb,
     output wire         lm_burst_done,
+    output wire [  1:0] lm_done_entry,
     // memory client port
     output wire         ls_ar_valid,
     input  wire         ax_ls_ar_ready,
@@ -84,11 +90,13 @@ module tn_list_mem (
   `include "tn_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer VDEPTH = 8;
+  localparam integer VDEPTH = 16;
   localparam integer FILL_DEPTH = 8;
-  localparam integer TRACK_DEPTH = 32;
-  localparam [5:0] TRACK_FULL = 6'd32;
-  localparam [3:0] VROOM_LEVEL = 4'd6;
+  localparam integer TRACK_DEPTH = 64;
+  localparam [6:0] TRACK_LIMIT = 7'd63;
+  localparam [4:0] VROOM_LEVEL = 5'd14;
+  localparam integer WD_DEPTH = 4;
+  localparam [2:0] WD_FULL = 3'd4;
 
   // write sources
   localparam [2:0] SRC_CLEAR = 3'd0;
@@ -107,13 +115,17 @@ module tn_list_mem (
   reg [15:0] lm_clear_left;
   reg [5:0] lm_clear_out;
 
-  // record buffer
-  reg lm_rec_full;
-  reg [31:0] lm_rec_addr;
-  reg [511:0] lm_rec_buf;
+  // record buffers
+  reg [1:0] lm_rec_level;
+  reg [1:0] lm_rec_unissued;
+  reg lm_rec_wr;
+  reg lm_rec_issue;
+  reg [31:0] lm_rec_addr[0:1];
+  reg [511:0] lm_rec_buf[0:1];
 
   // draw-state requests
   reg [3:0] lm_ds_req;
+  reg [3:0] lm_ds_issued;
   reg [23:0] lm_ds_gran[0:3];
 
   // write-back buffer
@@ -121,26 +133,31 @@ module tn_list_mem (
   reg [63:0] lm_v_entry[0:VDEPTH-1];
   reg [VDEPTH-1:0] lm_v_used;
   reg [VDEPTH-1:0] lm_v_super;
-  reg [2:0] lm_v_head;
-  reg [2:0] lm_v_issue;
-  reg [2:0] lm_v_tail;
-  reg [3:0] lm_v_count;
-  reg [3:0] lm_v_unissued;
+  reg [3:0] lm_v_head;
+  reg [3:0] lm_v_issue;
+  reg [3:0] lm_v_tail;
+  reg [4:0] lm_v_count;
+  reg [4:0] lm_v_unissued;
 
-  // write engine
-  reg lm_wr_active;
-  reg [2:0] lm_wr_src;
-  reg [31:0] lm_wr_addr;
-  reg [3:0] lm_wr_len;
-  reg [3:0] lm_wr_beat;
-  reg lm_wr_aw_done;
-  reg lm_wr_w_done;
-  reg [1:0] lm_wr_slot;
-  reg [1:0] lm_wr_first;
+  // address stage
+  reg lm_aw_valid;
+  reg [31:0] lm_aw_addr;
+  reg [3:0] lm_aw_len;
+  reg [1:0] lm_aw_kind;
+
+  // Burst descriptors in pick order; the head one owns the data channel.
+  reg [2:0] lm_wd_src[0:WD_DEPTH-1];
+  reg [3:0] lm_wd_len[0:WD_DEPTH-1];
+  reg [1:0] lm_wd_first[0:WD_DEPTH-1];
+  reg [3:0] lm_wd_item[0:WD_DEPTH-1];
+  reg [1:0] lm_wd_wr;
+  reg [1:0] lm_wd_rd;
+  reg [2:0] lm_wd_level;
+  reg [3:0] lm_w_beat;
 
   // response tracking
   wire [1:0] lm_track_kind;
-  wire [5:0] lm_track_level;
+  wire [6:0] lm_track_level;
 
   // Bursts start only below the tracking depth and fills are limited to the
   // fill FIFO depth by the caller, so these FIFO outputs are not needed.
@@ -155,20 +172,25 @@ module tn_list_mem (
 
   wire lm_aw_fire = ls_aw_valid && ax_ls_aw_ready;
   wire lm_w_fire = ls_w_valid && ax_ls_w_ready;
-  wire lm_w_last_fire = lm_w_fire && ls_w_last;
+  wire lm_w_done = lm_w_fire && ls_w_last;
   wire lm_b_fire = ax_ls_b_valid;
-  wire         lm_wr_finish = lm_wr_active && (lm_wr_aw_done || lm_aw_fire)
-                              && (lm_wr_w_done || lm_w_last_fire);
 
-  // pending draw-state slot, lowest first
-  reg lm_ds_any;
+  // head descriptor
+  wire [2:0] lm_h_src = lm_wd_src[lm_wd_rd];
+  wire [3:0] lm_h_len = lm_wd_len[lm_wd_rd];
+  wire [1:0] lm_h_first = lm_wd_first[lm_wd_rd];
+  wire [3:0] lm_h_item = lm_wd_item[lm_wd_rd];
+  wire lm_done_record = lm_w_done && (lm_h_src == SRC_RECORD);
+  wire lm_done_state = lm_w_done && (lm_h_src == SRC_STATE);
+
+  // draw-state slot to issue, lowest first
+  wire [3:0] lm_ds_wait = lm_ds_req & ~lm_ds_issued;
   reg [1:0] lm_ds_pick;
   integer s;
   always @(*) begin
-    lm_ds_any  = |lm_ds_req;
     lm_ds_pick = 2'd0;
     for (s = 3; s >= 0; s = s - 1) begin
-      if (lm_ds_req[s]) lm_ds_pick = s[1:0];
+      if (lm_ds_wait[s]) lm_ds_pick = s[1:0];
     end
   end
 
@@ -178,98 +200,144 @@ module tn_list_mem (
   wire [ 4:0] lm_clear_len1 = ({7'd0, lm_to_4k} < lm_clear_beats) ? lm_to_4k[4:0]
                                                                   : lm_clear_beats[4:0];
 
-  // source choice
-  wire lm_can_start = !lm_wr_active && (lm_track_level < TRACK_FULL);
+  // Source choice. Records jump ahead of chunk bursts only when both record
+  // buffers are taken, because that is when the binner stops.
+  wire lm_rec_waiting = (lm_rec_unissued != 2'd0);
+  wire lm_rec_urgent = lm_rec_waiting && (lm_rec_level == 2'd2);
+  wire lm_can_start = (!lm_aw_valid || lm_aw_fire) && (lm_wd_level != WD_FULL)
+                      && (lm_track_level < TRACK_LIMIT);
   wire lm_pick_clear = lm_clear_left != 16'd0;
-  wire lm_pick_victim = !lm_pick_clear && (lm_v_unissued != 4'd0);
-  wire lm_pick_combine = !lm_pick_clear && !lm_pick_victim && lm_burst_valid;
-  wire lm_pick_record = !lm_pick_clear && !lm_pick_victim && !lm_burst_valid && lm_rec_full;
-  wire lm_pick_state = !lm_pick_clear && !lm_pick_victim && !lm_burst_valid && !lm_rec_full
-                       && lm_ds_any;
-  wire lm_start_burst = lm_can_start && (lm_pick_clear || lm_pick_victim || lm_pick_combine
-                                         || lm_pick_record || lm_pick_state);
+  wire lm_pick_victim = !lm_pick_clear && (lm_v_unissued != 5'd0);
+  wire lm_pick_state = !lm_pick_clear && !lm_pick_victim && (lm_ds_wait != 4'd0);
+  wire lm_pick_rec_first = !lm_pick_clear && !lm_pick_victim && !lm_pick_state && lm_rec_urgent;
+  wire lm_pick_combine = !lm_pick_clear && !lm_pick_victim && !lm_pick_state && !lm_rec_urgent
+                         && lm_burst_valid;
+  wire lm_pick_record = lm_pick_rec_first
+                        || (!lm_pick_clear && !lm_pick_victim && !lm_pick_state && !lm_burst_valid
+                            && lm_rec_waiting);
+  wire lm_start_burst = lm_can_start && (lm_pick_clear || lm_pick_victim || lm_pick_state
+                                         || lm_pick_combine || lm_pick_record);
 
   wire [31:0] lm_victim_addr = lm_pb_base + {13'd0, lm_v_tile[lm_v_issue][15:1], 4'd0};
   wire [31:0] lm_combine_addr = lm_pool_base + {2'd0, lm_burst_granule, lm_burst_first, 4'd0};
   wire [31:0] lm_state_addr = lm_pool_base + {2'd0, lm_ds_gran[lm_ds_pick], 6'd0};
 
-  // write engine
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lm_wr_active  <= 1'b0;
-      lm_wr_src     <= SRC_CLEAR;
-      lm_wr_addr    <= 32'd0;
-      lm_wr_len     <= 4'd0;
-      lm_wr_beat    <= 4'd0;
-      lm_wr_aw_done <= 1'b0;
-      lm_wr_w_done  <= 1'b0;
-      lm_wr_slot    <= 2'd0;
-      lm_wr_first   <= 2'd0;
+  // burst picked this clock
+  reg [2:0] lm_new_src;
+  reg [31:0] lm_new_addr;
+  reg [3:0] lm_new_len;
+  reg [3:0] lm_new_item;
+  always @(*) begin
+    if (lm_pick_clear) begin
+      lm_new_src  = SRC_CLEAR;
+      lm_new_addr = lm_clear_addr;
+      lm_new_len  = lm_clear_len1[3:0] - 4'd1;
+      lm_new_item = 4'd0;
+    end else if (lm_pick_victim) begin
+      lm_new_src  = SRC_VICTIM;
+      lm_new_addr = lm_victim_addr;
+      lm_new_len  = 4'd0;
+      lm_new_item = lm_v_issue;
+    end else if (lm_pick_state) begin
+      lm_new_src  = SRC_STATE;
+      lm_new_addr = lm_state_addr;
+      lm_new_len  = 4'd1;
+      lm_new_item = {2'b00, lm_ds_pick};
+    end else if (lm_pick_combine) begin
+      lm_new_src  = SRC_COMBINE;
+      lm_new_addr = lm_combine_addr;
+      lm_new_len  = {2'b00, lm_burst_last - lm_burst_first};
+      lm_new_item = {2'b00, lm_burst_entry};
     end else begin
-      if (lm_start_burst) begin
-        lm_wr_active  <= 1'b1;
-        lm_wr_beat    <= 4'd0;
-        lm_wr_aw_done <= 1'b0;
-        lm_wr_w_done  <= 1'b0;
-        lm_wr_slot    <= lm_ds_pick;
-        lm_wr_first   <= lm_burst_first;
-        if (lm_pick_clear) begin
-          lm_wr_src  <= SRC_CLEAR;
-          lm_wr_addr <= lm_clear_addr;
-          lm_wr_len  <= lm_clear_len1[3:0] - 4'd1;
-        end else if (lm_pick_victim) begin
-          lm_wr_src  <= SRC_VICTIM;
-          lm_wr_addr <= lm_victim_addr;
-          lm_wr_len  <= 4'd0;
-        end else if (lm_pick_combine) begin
-          lm_wr_src  <= SRC_COMBINE;
-          lm_wr_addr <= lm_combine_addr;
-          lm_wr_len  <= {2'b00, lm_burst_last - lm_burst_first};
-        end else if (lm_pick_record) begin
-          lm_wr_src  <= SRC_RECORD;
-          lm_wr_addr <= lm_rec_addr;
-          lm_wr_len  <= 4'd3;
-        end else begin
-          lm_wr_src  <= SRC_STATE;
-          lm_wr_addr <= lm_state_addr;
-          lm_wr_len  <= 4'd1;
-        end
-      end else if (lm_wr_finish) begin
-        lm_wr_active <= 1'b0;
-      end else begin
-        if (lm_aw_fire) lm_wr_aw_done <= 1'b1;
-        if (lm_w_last_fire) lm_wr_w_done <= 1'b1;
-      end
-      if (lm_w_fire) begin
-        lm_wr_beat <= lm_wr_beat + 4'd1;
-      end
+      lm_new_src  = SRC_RECORD;
+      lm_new_addr = lm_rec_addr[lm_rec_issue];
+      lm_new_len  = 4'd3;
+      lm_new_item = {3'b000, lm_rec_issue};
     end
   end
 
-  assign ls_aw_valid = lm_wr_active && !lm_wr_aw_done;
-  assign ls_aw_addr  = lm_wr_addr;
-  assign ls_aw_len   = {4'd0, lm_wr_len};
-  assign ls_w_valid  = lm_wr_active && !lm_wr_w_done;
-  assign ls_w_last   = (lm_wr_beat == lm_wr_len);
+  reg [1:0] lm_new_kind;
+  always @(*) begin
+    case (lm_new_src)
+      SRC_CLEAR: lm_new_kind = RSP_CLEAR;
+      SRC_VICTIM: lm_new_kind = RSP_VICTIM;
+      default: lm_new_kind = RSP_PLAIN;
+    endcase
+  end
+
+  // address stage
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lm_aw_valid <= 1'b0;
+      lm_aw_addr  <= 32'd0;
+      lm_aw_len   <= 4'd0;
+      lm_aw_kind  <= RSP_PLAIN;
+    end else if (lm_start_burst) begin
+      lm_aw_valid <= 1'b1;
+      lm_aw_addr  <= lm_new_addr;
+      lm_aw_len   <= lm_new_len;
+      lm_aw_kind  <= lm_new_kind;
+    end else if (lm_aw_fire) begin
+      lm_aw_valid <= 1'b0;
+    end
+  end
+
+  assign ls_aw_valid = lm_aw_valid;
+  assign ls_aw_addr  = lm_aw_addr;
+  assign ls_aw_len   = {4'd0, lm_aw_len};
+
+  // descriptor queue and data beats
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lm_wd_wr    <= 2'd0;
+      lm_wd_rd    <= 2'd0;
+      lm_wd_level <= 3'd0;
+      lm_w_beat   <= 4'd0;
+    end else begin
+      if (lm_start_burst) begin
+        lm_wd_wr <= lm_wd_wr + 2'd1;
+      end
+      if (lm_w_done) begin
+        lm_wd_rd  <= lm_wd_rd + 2'd1;
+        lm_w_beat <= 4'd0;
+      end else if (lm_w_fire) begin
+        lm_w_beat <= lm_w_beat + 4'd1;
+      end
+      lm_wd_level <= lm_wd_level + {2'd0, lm_start_burst} - {2'd0, lm_w_done};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lm_start_burst) begin
+      lm_wd_src[lm_wd_wr]   <= lm_new_src;
+      lm_wd_len[lm_wd_wr]   <= lm_new_len;
+      lm_wd_first[lm_wd_wr] <= lm_burst_first;
+      lm_wd_item[lm_wd_wr]  <= lm_new_item;
+    end
+  end
+
+  assign ls_w_valid = (lm_wd_level != 3'd0);
+  assign ls_w_last  = (lm_w_beat == lm_h_len);
 
   // write data by source
-  wire [1:0] lm_beat2 = lm_wr_beat[1:0];
-  wire [63:0] lm_v_out = lm_v_entry[lm_v_issue];
-  wire lm_v_odd = lm_v_tile[lm_v_issue][0];
+  wire [1:0] lm_beat2 = lm_w_beat[1:0];
+  wire [63:0] lm_v_out = lm_v_entry[lm_h_item];
+  wire lm_v_odd = lm_v_tile[lm_h_item][0];
+  wire [511:0] lm_rec_out = lm_rec_buf[lm_h_item[0]];
   reg [127:0] lm_w_data;
   reg [15:0] lm_w_strb;
   always @(*) begin
-    case (lm_wr_src)
+    case (lm_h_src)
       SRC_VICTIM: begin
         lm_w_data = {lm_v_out, lm_v_out};
         lm_w_strb = lm_v_odd ? 16'hFF00 : 16'h00FF;
       end
       SRC_COMBINE: begin
-        lm_w_data = lm_burst_data;
-        lm_w_strb = lm_burst_strb;
+        lm_w_data = lm_read_data;
+        lm_w_strb = lm_read_strb;
       end
       SRC_RECORD: begin
-        lm_w_data = lm_rec_buf[lm_beat2*128+:128];
+        lm_w_data = lm_rec_out[lm_beat2*128+:128];
         lm_w_strb = 16'hFFFF;
       end
       SRC_STATE: begin
@@ -285,9 +353,12 @@ module tn_list_mem (
 
   assign ls_w_data     = lm_w_data;
   assign ls_w_strb     = lm_w_strb;
-  assign ls_slot_sel   = lm_wr_slot;
-  assign lm_burst_beat = lm_wr_first + lm_beat2;
-  assign lm_burst_done = lm_wr_finish && (lm_wr_src == SRC_COMBINE);
+  assign ls_slot_sel   = lm_h_item[1:0];
+  assign lm_burst_take = lm_start_burst && lm_pick_combine;
+  assign lm_read_entry = lm_h_item[1:0];
+  assign lm_read_beat  = lm_h_first + lm_beat2;
+  assign lm_burst_done = lm_w_done && (lm_h_src == SRC_COMBINE);
+  assign lm_done_entry = lm_h_item[1:0];
 
   // table clear
   wire lm_clear_pick = lm_start_burst && lm_pick_clear;
@@ -312,33 +383,49 @@ module tn_list_mem (
 
   wire lm_clear_done = (lm_clear_left == 16'd0) && (lm_clear_out == 6'd0);
 
-  // record buffer
+  // record buffers, freed in order as their last beat leaves
+  wire lm_rec_push = lm_rec_valid && lm_rec_ready;
+  wire lm_rec_pick = lm_start_burst && lm_pick_record;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lm_rec_full <= 1'b0;
-    end else if (lm_rec_valid && lm_rec_ready) begin
-      lm_rec_full <= 1'b1;
-    end else if (lm_wr_finish && lm_wr_src == SRC_RECORD) begin
-      lm_rec_full <= 1'b0;
+      lm_rec_level    <= 2'd0;
+      lm_rec_unissued <= 2'd0;
+      lm_rec_wr       <= 1'b0;
+      lm_rec_issue    <= 1'b0;
+    end else begin
+      if (lm_rec_push) begin
+        lm_rec_wr <= !lm_rec_wr;
+      end
+      if (lm_rec_pick) begin
+        lm_rec_issue <= !lm_rec_issue;
+      end
+      lm_rec_level    <= lm_rec_level + {1'b0, lm_rec_push} - {1'b0, lm_done_record};
+      lm_rec_unissued <= lm_rec_unissued + {1'b0, lm_rec_push} - {1'b0, lm_rec_pick};
     end
   end
 
   always @(posedge clk) begin
-    if (lm_rec_valid && lm_rec_ready) begin
-      lm_rec_buf  <= lm_rec_data;
-      lm_rec_addr <= lm_pool_base + {2'd0, lm_rec_granule, 6'd0};
+    if (lm_rec_push) begin
+      lm_rec_buf[lm_rec_wr]  <= lm_rec_data;
+      lm_rec_addr[lm_rec_wr] <= lm_pool_base + {2'd0, lm_rec_granule, 6'd0};
     end
   end
 
-  assign lm_rec_ready = !lm_rec_full;
+  assign lm_rec_ready = (lm_rec_level != 2'd2);
 
   // draw-state requests, cleared once the data has gone out
+  wire lm_ds_pick_now = lm_start_burst && lm_pick_state;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lm_ds_req <= 4'd0;
+      lm_ds_req    <= 4'd0;
+      lm_ds_issued <= 4'd0;
     end else begin
-      if (lm_wr_finish && lm_wr_src == SRC_STATE) begin
-        lm_ds_req[lm_wr_slot] <= 1'b0;
+      if (lm_ds_pick_now) begin
+        lm_ds_issued[lm_ds_pick] <= 1'b1;
+      end
+      if (lm_done_state) begin
+        lm_ds_req[lm_h_item[1:0]]    <= 1'b0;
+        lm_ds_issued[lm_h_item[1:0]] <= 1'b0;
       end
       if (lm_ds_valid) begin
         lm_ds_req[lm_ds_slot] <= 1'b1;
@@ -356,7 +443,7 @@ module tn_list_mem (
 
   // write-back buffer
   wire lm_v_pop = lm_b_fire && (lm_track_kind == RSP_VICTIM);
-  wire lm_v_issued = lm_wr_finish && (lm_wr_src == SRC_VICTIM);
+  wire lm_v_issued = lm_start_burst && lm_pick_victim;
   reg [VDEPTH-1:0] lm_fwd_match;
   reg [63:0] lm_fwd_data;
   integer v;
@@ -376,11 +463,11 @@ module tn_list_mem (
     if (!rst_n) begin
       lm_v_used     <= {VDEPTH{1'b0}};
       lm_v_super    <= {VDEPTH{1'b0}};
-      lm_v_head     <= 3'd0;
-      lm_v_issue    <= 3'd0;
-      lm_v_tail     <= 3'd0;
-      lm_v_count    <= 4'd0;
-      lm_v_unissued <= 4'd0;
+      lm_v_head     <= 4'd0;
+      lm_v_issue    <= 4'd0;
+      lm_v_tail     <= 4'd0;
+      lm_v_count    <= 5'd0;
+      lm_v_unissued <= 5'd0;
     end else begin
       if (lm_fwd_take) begin
         lm_v_super <= lm_v_super | lm_fwd_match;
@@ -388,17 +475,17 @@ module tn_list_mem (
       if (lm_vic_valid) begin
         lm_v_used[lm_v_tail]  <= 1'b1;
         lm_v_super[lm_v_tail] <= 1'b0;
-        lm_v_tail             <= lm_v_tail + 3'd1;
+        lm_v_tail             <= lm_v_tail + 4'd1;
       end
       if (lm_v_issued) begin
-        lm_v_issue <= lm_v_issue + 3'd1;
+        lm_v_issue <= lm_v_issue + 4'd1;
       end
       if (lm_v_pop) begin
         lm_v_used[lm_v_head] <= 1'b0;
-        lm_v_head            <= lm_v_head + 3'd1;
+        lm_v_head            <= lm_v_head + 4'd1;
       end
-      lm_v_count    <= lm_v_count + {3'd0, lm_vic_valid} - {3'd0, lm_v_pop};
-      lm_v_unissued <= lm_v_unissued + {3'd0, lm_vic_valid} - {3'd0, lm_v_issued};
+      lm_v_count    <= lm_v_count + {4'd0, lm_vic_valid} - {4'd0, lm_v_pop};
+      lm_v_unissued <= lm_v_unissued + {4'd0, lm_vic_valid} - {4'd0, lm_v_issued};
     end
   end
 
@@ -410,15 +497,6 @@ module tn_list_mem (
   end
 
   // response tracking, one entry per burst
-  reg [1:0] lm_aw_kind;
-  always @(*) begin
-    case (lm_wr_src)
-      SRC_CLEAR: lm_aw_kind = RSP_CLEAR;
-      SRC_VICTIM: lm_aw_kind = RSP_VICTIM;
-      default: lm_aw_kind = RSP_PLAIN;
-    endcase
-  end
-
   tn_fifo #(
       .WIDTH(2),
       .DEPTH(TRACK_DEPTH)
@@ -487,7 +565,8 @@ module tn_list_mem (
   assign lm_fill_entry = lm_rt_data[0] ? ax_ls_r_data[127:64] : ax_ls_r_data[63:0];
   assign lm_fill_error = (ax_ls_r_resp != TN_RESP_OKAY);
 
-  assign lm_idle = lm_clear_done && !lm_rec_full && (lm_ds_req == 4'd0) && (lm_v_count == 4'd0)
-                   && !lm_wr_active && (lm_track_level == 6'd0) && !lm_fr_valid && !lm_rt_valid;
+  assign lm_idle = lm_clear_done && (lm_rec_level == 2'd0) && (lm_ds_req == 4'd0)
+                   && (lm_v_count == 5'd0) && !lm_aw_valid && (lm_wd_level == 3'd0)
+                   && (lm_track_level == 7'd0) && !lm_fr_valid && !lm_rt_valid;
 
 endmodule
