@@ -97,6 +97,8 @@ module tn_list_mem (
   localparam [4:0] VROOM_LEVEL = 5'd14;
   localparam integer WD_DEPTH = 4;
   localparam [2:0] WD_FULL = 3'd4;
+  localparam integer CLEAR_DEPTH = 8;
+  localparam [5:0] CLEAR_MAX = 6'd8;
 
   // write sources
   localparam [2:0] SRC_CLEAR = 3'd0;
@@ -114,6 +116,7 @@ module tn_list_mem (
   reg [31:0] lm_clear_addr;
   reg [15:0] lm_clear_left;
   reg [5:0] lm_clear_out;
+  reg [15:0] lm_clear_acked;
 
   // record buffers
   reg [1:0] lm_rec_level;
@@ -200,21 +203,24 @@ module tn_list_mem (
   wire [ 4:0] lm_clear_len1 = ({7'd0, lm_to_4k} < lm_clear_beats) ? lm_to_4k[4:0]
                                                                   : lm_clear_beats[4:0];
 
-  // Source choice. Records jump ahead of chunk bursts only when both record
-  // buffers are taken, because that is when the binner stops.
+  // Source choice. The table clear fills idle clocks and goes first only
+  // when a fill waits for it. Records jump ahead of chunk bursts only when
+  // both record buffers are taken, because that is when the binner stops.
+  wire lm_fill_blocked;
   wire lm_rec_waiting = (lm_rec_unissued != 2'd0);
   wire lm_rec_urgent = lm_rec_waiting && (lm_rec_level == 2'd2);
+  wire lm_victim_waiting = (lm_v_unissued != 5'd0);
+  wire lm_state_waiting = (lm_ds_wait != 4'd0);
+  wire lm_other_waiting = lm_victim_waiting || lm_state_waiting || lm_rec_waiting || lm_burst_valid;
+  wire lm_clear_ready = (lm_clear_left != 16'd0) && (lm_clear_out < CLEAR_MAX);
   wire lm_can_start = (!lm_aw_valid || lm_aw_fire) && (lm_wd_level != WD_FULL)
                       && (lm_track_level < TRACK_LIMIT);
-  wire lm_pick_clear = lm_clear_left != 16'd0;
-  wire lm_pick_victim = !lm_pick_clear && (lm_v_unissued != 5'd0);
-  wire lm_pick_state = !lm_pick_clear && !lm_pick_victim && (lm_ds_wait != 4'd0);
-  wire lm_pick_rec_first = !lm_pick_clear && !lm_pick_victim && !lm_pick_state && lm_rec_urgent;
-  wire lm_pick_combine = !lm_pick_clear && !lm_pick_victim && !lm_pick_state && !lm_rec_urgent
-                         && lm_burst_valid;
-  wire lm_pick_record = lm_pick_rec_first
-                        || (!lm_pick_clear && !lm_pick_victim && !lm_pick_state && !lm_burst_valid
-                            && lm_rec_waiting);
+  wire lm_pick_clear = lm_clear_ready && (lm_fill_blocked || !lm_other_waiting);
+  wire lm_pick_victim = !lm_pick_clear && lm_victim_waiting;
+  wire lm_pick_state = !lm_pick_clear && !lm_victim_waiting && lm_state_waiting;
+  wire lm_pick_later = !lm_pick_clear && !lm_victim_waiting && !lm_state_waiting;
+  wire lm_pick_combine = lm_pick_later && !lm_rec_urgent && lm_burst_valid;
+  wire lm_pick_record = lm_pick_later && (lm_rec_urgent || !lm_burst_valid && lm_rec_waiting);
   wire lm_start_burst = lm_can_start && (lm_pick_clear || lm_pick_victim || lm_pick_state
                                          || lm_pick_combine || lm_pick_record);
 
@@ -383,6 +389,40 @@ module tn_list_mem (
 
   wire lm_clear_done = (lm_clear_left == 16'd0) && (lm_clear_out == 6'd0);
 
+  // Table beats whose clear has its response, counted in burst order
+  wire lm_clear_b = lm_b_fire && (lm_track_kind == RSP_CLEAR);
+  wire [4:0] lm_clear_b_len;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire lm_cl_ready;
+  wire lm_cl_valid;
+  wire [$clog2(CLEAR_DEPTH+1)-1:0] lm_cl_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tn_fifo #(
+      .WIDTH(5),
+      .DEPTH(CLEAR_DEPTH)
+  ) u_clear_track (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (lm_clear_pick),
+      .in_ready (lm_cl_ready),
+      .in_data  (lm_clear_len1),
+      .out_valid(lm_cl_valid),
+      .out_ready(lm_clear_b),
+      .out_data (lm_clear_b_len),
+      .level    (lm_cl_level)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lm_clear_acked <= 16'd0;
+    end else if (lm_start) begin
+      lm_clear_acked <= 16'd0;
+    end else if (lm_clear_b) begin
+      lm_clear_acked <= lm_clear_acked + {11'd0, lm_clear_b_len};
+    end
+  end
+
   // record buffers, freed in order as their last beat leaves
   wire lm_rec_push = lm_rec_valid && lm_rec_ready;
   wire lm_rec_pick = lm_start_burst && lm_pick_record;
@@ -516,14 +556,17 @@ module tn_list_mem (
 
   // fills
   wire lm_ar_fire = ls_ar_valid && ax_ls_ar_ready;
-  wire [37:0] lm_fill_req_data = {
-    lm_fill_req_line, lm_fill_req_tile[0], lm_pb_base + {13'd0, lm_fill_req_tile[15:1], 4'd0}
+  wire [52:0] lm_fill_req_data = {
+    lm_fill_req_tile[15:1],
+    lm_fill_req_line,
+    lm_fill_req_tile[0],
+    lm_pb_base + {13'd0, lm_fill_req_tile[15:1], 4'd0}
   };
   wire lm_fr_valid;
-  wire [37:0] lm_fr_data;
+  wire [52:0] lm_fr_data;
 
   tn_fifo #(
-      .WIDTH(38),
+      .WIDTH(53),
       .DEPTH(FILL_DEPTH)
   ) u_fill_req (
       .clk      (clk),
@@ -537,9 +580,12 @@ module tn_list_mem (
       .level    (lm_fr_level)
   );
 
-  assign ls_ar_valid = lm_fr_valid && lm_clear_done;
-  assign ls_ar_addr  = lm_fr_data[31:0];
-  assign ls_ar_len   = 8'd0;
+  // A fill reads its table beat only once the clear of that beat has its response.
+  wire lm_fill_cleared = ({1'b0, lm_fr_data[52:38]} < lm_clear_acked);
+  assign lm_fill_blocked = lm_fr_valid && !lm_fill_cleared;
+  assign ls_ar_valid = lm_fr_valid && lm_fill_cleared;
+  assign ls_ar_addr = lm_fr_data[31:0];
+  assign ls_ar_len = 8'd0;
 
   wire lm_rt_valid;
   wire [5:0] lm_rt_data;

@@ -115,10 +115,6 @@ module tn_list_sva (
   a_unique_forward :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(u_mem.lm_fwd_match));
 
-  // a fill never starts while its table entry is being cleared
-  a_read_after_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) ls_ar_valid |-> u_mem.lm_clear_done);
-
   // end of pass: nothing left behind
   a_done_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) ls_bin_done |-> $past(
