@@ -70,9 +70,9 @@ module tn_list (
 
   localparam integer NLINE = 32;
   localparam integer GW = TN_GRANULE_W;
-  localparam integer QDEPTH = 16;
-  localparam [4:0] QFULL = 5'd16;
-  localparam [3:0] MAX_FILLS = 4'd8;
+  localparam integer QDEPTH = 32;
+  localparam [5:0] QFULL = 6'd32;
+  localparam [4:0] MAX_FILLS = 5'd16;
   localparam [GW-1:0] GRANULE_MAX = {GW{1'b1}};
 
   // tail operations
@@ -107,11 +107,11 @@ module tn_list (
   reg     [    GW-1:0] ls_q_rec                                [  0:QDEPTH-1];
   reg     [    GW-1:0] ls_q_draw                               [  0:QDEPTH-1];
   reg     [       1:0] ls_q_slot                               [  0:QDEPTH-1];
-  reg     [       3:0] ls_q_wr;
-  reg     [       3:0] ls_q_rd;
-  reg     [       4:0] ls_q_level;
-  reg     [       4:0] ls_pend_count                           [   0:NLINE-1];
-  reg     [       3:0] ls_fills_out;
+  reg     [       4:0] ls_q_wr;
+  reg     [       4:0] ls_q_rd;
+  reg     [       5:0] ls_q_level;
+  reg     [       5:0] ls_pend_count                           [   0:NLINE-1];
+  reg     [       4:0] ls_fills_out;
 
   // tail cache
   wire                 lt_lookup_hit;
@@ -174,7 +174,7 @@ module tn_list (
   integer              i;
   always @(*) begin
     for (i = 0; i < NLINE; i = i + 1) begin
-      ls_line_busy[i] = (ls_pend_count[i] != 5'd0);
+      ls_line_busy[i] = (ls_pend_count[i] != 6'd0);
     end
   end
 
@@ -188,7 +188,7 @@ module tn_list (
   // resources for one more operation in the apply stage
   wire res_ok = lc_room && lm_vic_room;
   wire fill_slot = (ls_fills_out < MAX_FILLS);
-  wire q_empty = (ls_q_level == 5'd0);
+  wire q_empty = (ls_q_level == 6'd0);
   wire q_room = (ls_q_level != QFULL);
 
   // queue head
@@ -306,16 +306,16 @@ module tn_list (
       ls_cur_rec          <= {GW{1'b0}};
       ls_slot_known       <= 4'd0;
       ls_q_end            <= {QDEPTH{1'b0}};
-      ls_q_wr             <= 4'd0;
-      ls_q_rd             <= 4'd0;
-      ls_q_level          <= 5'd0;
-      ls_fills_out        <= 4'd0;
+      ls_q_wr             <= 5'd0;
+      ls_q_rd             <= 5'd0;
+      ls_q_level          <= 6'd0;
+      ls_fills_out        <= 5'd0;
       ls_bin_done         <= 1'b0;
       ls_cnt_binned       <= 1'b0;
       ls_slot_release     <= 1'b0;
       ls_slot_release_idx <= 2'd0;
       for (i = 0; i < NLINE; i = i + 1) begin
-        ls_pend_count[i] <= 5'd0;
+        ls_pend_count[i] <= 6'd0;
       end
     end else if (ax_bin_start) begin
       ls_binning      <= 1'b1;
@@ -326,15 +326,15 @@ module tn_list (
       ls_top          <= pass_granules;
       ls_free         <= {1'b0, pass_granules};
       ls_slot_known   <= 4'd0;
-      ls_q_wr         <= 4'd0;
-      ls_q_rd         <= 4'd0;
-      ls_q_level      <= 5'd0;
-      ls_fills_out    <= 4'd0;
+      ls_q_wr         <= 5'd0;
+      ls_q_rd         <= 5'd0;
+      ls_q_level      <= 6'd0;
+      ls_fills_out    <= 5'd0;
       ls_bin_done     <= 1'b0;
       ls_cnt_binned   <= 1'b0;
       ls_slot_release <= 1'b0;
       for (i = 0; i < NLINE; i = i + 1) begin
-        ls_pend_count[i] <= 5'd0;
+        ls_pend_count[i] <= 6'd0;
       end
     end else begin
       // records and granules
@@ -357,18 +357,18 @@ module tn_list (
       // pending queue
       if (q_push) begin
         ls_q_end[ls_q_wr] <= end_queue;
-        ls_q_wr <= ls_q_wr + 4'd1;
+        ls_q_wr <= ls_q_wr + 5'd1;
       end
       if (q_pop) begin
-        ls_q_rd <= ls_q_rd + 4'd1;
+        ls_q_rd <= ls_q_rd + 5'd1;
       end
-      ls_q_level <= ls_q_level + {4'd0, q_push} - {4'd0, q_pop};
+      ls_q_level <= ls_q_level + {5'd0, q_push} - {5'd0, q_pop};
       for (i = 0; i < NLINE; i = i + 1) begin
         ls_pend_count[i] <= ls_pend_count[i]
-            + {4'd0, (append_queue || append_miss) && (q_push_line == i[4:0])}
-            - {4'd0, replay_append && (head_line == i[4:0])};
+            + {5'd0, (append_queue || append_miss) && (q_push_line == i[4:0])}
+            - {5'd0, replay_append && (head_line == i[4:0])};
       end
-      ls_fills_out        <= ls_fills_out + {3'd0, miss_started} - {2'd0, fill_done_count};
+      ls_fills_out        <= ls_fills_out + {4'd0, miss_started} - {3'd0, fill_done_count};
 
       // slot release once a triangle's appends are in the cache
       ls_slot_release     <= end_now || replay_end;
@@ -386,7 +386,7 @@ module tn_list (
           end
         end
         FL_WAIT: begin
-          if (q_empty && ls_fills_out == 4'd0 && !lt_apply_busy) begin
+          if (q_empty && ls_fills_out == 5'd0 && !lt_apply_busy) begin
             ls_flush_state <= FL_SCAN;
             ls_flush_line  <= 5'd0;
           end

@@ -91,7 +91,7 @@ module tn_list_mem (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer VDEPTH = 16;
-  localparam integer FILL_DEPTH = 8;
+  localparam integer FILL_DEPTH = 16;
   localparam integer TRACK_DEPTH = 64;
   localparam [6:0] TRACK_LIMIT = 7'd63;
   localparam [4:0] VROOM_LEVEL = 5'd14;

@@ -31,10 +31,10 @@ module tn_list_sva (
     input wire [ 24:0] ls_free,
     input wire [  1:0] top_taken,
     input wire         rec_take,
-    input wire [  4:0] ls_q_level,
+    input wire [  5:0] ls_q_level,
     input wire         q_push,
     input wire         q_pop,
-    input wire [  3:0] ls_fills_out,
+    input wire [  4:0] ls_fills_out,
     input wire         miss_started,
     input wire         ls_op_valid,
     input wire         lt_apply_busy,
@@ -94,19 +94,19 @@ module tn_list_sva (
 
   // pending queue and fills stay within their depth
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) ls_q_level <= 5'd16);
+  assert property (@(posedge clk) disable iff (!rst_n) ls_q_level <= 6'd32);
 
   a_queue_push :
-  assert property (@(posedge clk) disable iff (!rst_n) q_push && !q_pop |-> ls_q_level < 5'd16);
+  assert property (@(posedge clk) disable iff (!rst_n) q_push && !q_pop |-> ls_q_level < 6'd32);
 
   a_queue_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) q_pop |-> ls_q_level != 5'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) q_pop |-> ls_q_level != 6'd0);
 
   a_fill_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) ls_fills_out <= 4'd8);
+  assert property (@(posedge clk) disable iff (!rst_n) ls_fills_out <= 5'd16);
 
   a_fill_start :
-  assert property (@(posedge clk) disable iff (!rst_n) miss_started |-> ls_fills_out < 4'd8);
+  assert property (@(posedge clk) disable iff (!rst_n) miss_started |-> ls_fills_out < 5'd16);
 
   // one tile lives in one line at most
   a_unique_tile :
@@ -118,7 +118,7 @@ module tn_list_sva (
   // end of pass: nothing left behind
   a_done_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) ls_bin_done |-> $past(
-      lc_idle && lm_idle && !lt_apply_busy && ls_q_level == 5'd0
+      lc_idle && lm_idle && !lt_apply_busy && ls_q_level == 6'd0
   ));
 
   a_no_op_after_done :
@@ -128,7 +128,7 @@ module tn_list_sva (
   assert property (@(posedge clk) disable iff (!rst_n) ls_slot_release |-> $past(ls_binning));
 
   c_queue_full :
-  cover property (@(posedge clk) disable iff (!rst_n) ls_q_level == 5'd16);
+  cover property (@(posedge clk) disable iff (!rst_n) ls_q_level == 6'd32);
 
   c_forward :
   cover property (@(posedge clk) disable iff (!rst_n) u_tail.lt_forward_take);
