@@ -5,8 +5,8 @@
 // chunk bursts) in the clock its address register frees, so addresses run
 // ahead of the data and the beats of back-to-back bursts leave without a gap.
 // Write-backs stay in a small buffer until their response arrives, and a fill
-// for a tile found there takes the data from the buffer, so a table read never
-// races a write of the same entry.
+// for a tile found there takes the newest one's data from the buffer, so a
+// table read never races a write of the same entry.
 
 module tn_list_mem (
     input  wire         clk,
@@ -36,7 +36,11 @@ module tn_list_mem (
     input  wire [ 15:0] lm_fwd_tile,
     output wire         lm_fwd_hit,
     output wire [ 63:0] lm_fwd_entry,
+    // A forward leaves the buffer as it is, because an entry is superseded
+    // only by a newer write-back of its tile.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire         lm_fwd_take,
+    /* verilator lint_on UNUSEDSIGNAL */
     // fills
     input  wire         lm_fill_req_valid,
     input  wire [  4:0] lm_fill_req_line,
@@ -116,6 +120,7 @@ module tn_list_mem (
   reg [31:0] lm_clear_addr;
   reg [15:0] lm_clear_left;
   reg [5:0] lm_clear_out;
+  reg [15:0] lm_clear_sent;
   reg [15:0] lm_clear_acked;
 
   // record buffers
@@ -203,10 +208,12 @@ module tn_list_mem (
   wire [ 4:0] lm_clear_len1 = ({7'd0, lm_to_4k} < lm_clear_beats) ? lm_to_4k[4:0]
                                                                   : lm_clear_beats[4:0];
 
-  // Source choice. The table clear fills idle clocks and goes first only
-  // when a fill waits for it. Records jump ahead of chunk bursts only when
-  // both record buffers are taken, because that is when the binner stops.
-  wire lm_fill_blocked;
+  // Source choice. The table clear goes first only when a fill waits for a
+  // beat not yet sent. Otherwise it takes idle clocks, one burst at a time,
+  // so a record never queues behind more than one 16-beat clear burst.
+  // Records jump ahead of chunk bursts only when both record buffers are
+  // taken, because that is when the binner stops.
+  wire lm_fill_unsent;
   wire lm_rec_waiting = (lm_rec_unissued != 2'd0);
   wire lm_rec_urgent = lm_rec_waiting && (lm_rec_level == 2'd2);
   wire lm_victim_waiting = (lm_v_unissued != 5'd0);
@@ -215,7 +222,8 @@ module tn_list_mem (
   wire lm_clear_ready = (lm_clear_left != 16'd0) && (lm_clear_out < CLEAR_MAX);
   wire lm_can_start = (!lm_aw_valid || lm_aw_fire) && (lm_wd_level != WD_FULL)
                       && (lm_track_level < TRACK_LIMIT);
-  wire lm_pick_clear = lm_clear_ready && (lm_fill_blocked || !lm_other_waiting);
+  wire lm_pick_clear = lm_clear_ready
+                       && (lm_fill_unsent || !lm_other_waiting && (lm_wd_level == 3'd0));
   wire lm_pick_victim = !lm_pick_clear && lm_victim_waiting;
   wire lm_pick_state = !lm_pick_clear && !lm_victim_waiting && lm_state_waiting;
   wire lm_pick_later = !lm_pick_clear && !lm_victim_waiting && !lm_state_waiting;
@@ -372,15 +380,18 @@ module tn_list_mem (
     if (!rst_n) begin
       lm_clear_addr <= 32'd0;
       lm_clear_left <= 16'd0;
+      lm_clear_sent <= 16'd0;
       lm_clear_out  <= 6'd0;
     end else if (lm_start) begin
       lm_clear_addr <= lm_pb_base;
       lm_clear_left <= lm_table_beats;
+      lm_clear_sent <= 16'd0;
       lm_clear_out  <= 6'd0;
     end else begin
       if (lm_clear_pick) begin
         lm_clear_addr <= lm_clear_addr + {23'd0, lm_clear_len1, 4'd0};
         lm_clear_left <= lm_clear_left - {11'd0, lm_clear_len1};
+        lm_clear_sent <= lm_clear_sent + {11'd0, lm_clear_len1};
       end
       lm_clear_out <= lm_clear_out + {5'd0, lm_clear_pick}
                       - {5'd0, lm_b_fire && (lm_track_kind == RSP_CLEAR)};
@@ -485,12 +496,14 @@ module tn_list_mem (
   wire lm_v_pop = lm_b_fire && (lm_track_kind == RSP_VICTIM);
   wire lm_v_issued = lm_start_burst && lm_pick_victim;
   reg [VDEPTH-1:0] lm_fwd_match;
+  reg [VDEPTH-1:0] lm_v_same;
   reg [63:0] lm_fwd_data;
   integer v;
   always @(*) begin
     lm_fwd_data = 64'd0;
     for (v = 0; v < VDEPTH; v = v + 1) begin
       lm_fwd_match[v] = lm_v_used[v] && !lm_v_super[v] && (lm_v_tile[v] == lm_fwd_tile);
+      lm_v_same[v] = lm_v_used[v] && (lm_v_tile[v] == lm_vic_tile);
       if (lm_fwd_match[v]) lm_fwd_data = lm_fwd_data | lm_v_entry[v];
     end
   end
@@ -509,10 +522,11 @@ module tn_list_mem (
       lm_v_count    <= 5'd0;
       lm_v_unissued <= 5'd0;
     end else begin
-      if (lm_fwd_take) begin
-        lm_v_super <= lm_v_super | lm_fwd_match;
-      end
+      // Only the newest write-back of a tile forwards. A line filled from it
+      // may leave clean, without a new write-back, and its next miss must
+      // find the same entry again rather than read memory.
       if (lm_vic_valid) begin
+        lm_v_super            <= lm_v_super | lm_v_same;
         lm_v_used[lm_v_tail]  <= 1'b1;
         lm_v_super[lm_v_tail] <= 1'b0;
         lm_v_tail             <= lm_v_tail + 4'd1;
@@ -581,8 +595,9 @@ module tn_list_mem (
   );
 
   // A fill reads its table beat only once the clear of that beat has its response.
-  wire lm_fill_cleared = ({1'b0, lm_fr_data[52:38]} < lm_clear_acked);
-  assign lm_fill_blocked = lm_fr_valid && !lm_fill_cleared;
+  wire [15:0] lm_fill_beat = {1'b0, lm_fr_data[52:38]};
+  wire lm_fill_cleared = (lm_fill_beat < lm_clear_acked);
+  assign lm_fill_unsent = lm_fr_valid && (lm_fill_beat >= lm_clear_sent);
   assign ls_ar_valid = lm_fr_valid && lm_fill_cleared;
   assign ls_ar_addr = lm_fr_data[31:0];
   assign ls_ar_len = 8'd0;

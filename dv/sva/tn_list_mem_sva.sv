@@ -198,7 +198,8 @@ module tn_list_mem_sva (
   // the table clear starts a pass with nothing in flight
   a_start_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lm_start |-> lm_wd_level == 3'd0 && !ls_aw_valid && lm_v_count == 5'd0);
+      lm_start |-> lm_wd_level == 3'd0 && !ls_aw_valid && lm_v_count == 5'd0
+                 && lm_track_level == 7'd0);
 
   c_aw_during_w :
   cover property (@(posedge clk) disable iff (!rst_n) aw_fire && w_fire && !w_done);
