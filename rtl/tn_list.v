@@ -73,9 +73,9 @@ module tn_list (
 
   localparam integer NLINE = 32;
   localparam integer GW = TN_GRANULE_W;
-  localparam integer QDEPTH = 16;
-  localparam [4:0] QFULL = 5'd16;
-  localparam [3:0] MAX_FILLS = 4'd8;
+  localparam integer QDEPTH = 32;
+  localparam [5:0] QFULL = 6'd32;
+  localparam [4:0] MAX_FILLS = 5'd16;
   localparam [GW-1:0] GRANULE_MAX = {GW{1'b1}};
 
   // Work already admitted can still take 49 granules: a chunk for each of 16
@@ -132,11 +132,11 @@ module tn_list (
   reg     [    GW-1:0] ls_q_rec                                [  0:QDEPTH-1];
   reg     [    GW-1:0] ls_q_draw                               [  0:QDEPTH-1];
   reg     [       1:0] ls_q_slot                               [  0:QDEPTH-1];
-  reg     [       3:0] ls_q_wr;
-  reg     [       3:0] ls_q_rd;
-  reg     [       4:0] ls_q_level;
-  reg     [       4:0] ls_pend_count                           [   0:NLINE-1];
-  reg     [       3:0] ls_fills_out;
+  reg     [       4:0] ls_q_wr;
+  reg     [       4:0] ls_q_rd;
+  reg     [       5:0] ls_q_level;
+  reg     [       5:0] ls_pend_count                           [   0:NLINE-1];
+  reg     [       4:0] ls_fills_out;
 
   // tail cache
   wire                 lt_lookup_hit;
@@ -180,13 +180,17 @@ module tn_list (
   wire                 lc_idle;
   wire                 lc_flush = (ls_flush_state == FL_DRAIN);
   wire                 lc_burst_valid;
+  wire    [       1:0] lc_burst_entry;
   wire    [      23:0] lc_burst_granule;
   wire    [       1:0] lc_burst_first;
   wire    [       1:0] lc_burst_last;
-  wire    [       1:0] lm_burst_beat;
-  wire    [     127:0] lc_burst_data;
-  wire    [      15:0] lc_burst_strb;
+  wire                 lm_burst_take;
+  wire    [       1:0] lm_read_entry;
+  wire    [       1:0] lm_read_beat;
+  wire    [     127:0] lc_read_data;
+  wire    [      15:0] lc_read_strb;
   wire                 lm_burst_done;
+  wire    [       1:0] lm_done_entry;
   wire                 lm_idle;
   wire                 lm_rec_ready;
   wire    [       3:0] lm_ds_pending;
@@ -195,7 +199,7 @@ module tn_list (
   integer              i;
   always @(*) begin
     for (i = 0; i < NLINE; i = i + 1) begin
-      ls_line_busy[i] = (ls_pend_count[i] != 5'd0);
+      ls_line_busy[i] = (ls_pend_count[i] != 6'd0);
     end
   end
 
@@ -218,7 +222,7 @@ module tn_list (
   // resources for one more operation in the apply stage
   wire res_ok = lc_room && lm_vic_room;
   wire fill_slot = (ls_fills_out < MAX_FILLS);
-  wire q_empty = (ls_q_level == 5'd0);
+  wire q_empty = (ls_q_level == 6'd0);
   wire q_room = (ls_q_level != QFULL);
 
   // queue head
@@ -343,17 +347,17 @@ module tn_list (
       ls_cur_rec          <= {GW{1'b0}};
       ls_slot_known       <= 4'd0;
       ls_q_end            <= {QDEPTH{1'b0}};
-      ls_q_wr             <= 4'd0;
-      ls_q_rd             <= 4'd0;
-      ls_q_level          <= 5'd0;
-      ls_fills_out        <= 4'd0;
+      ls_q_wr             <= 5'd0;
+      ls_q_rd             <= 5'd0;
+      ls_q_level          <= 6'd0;
+      ls_fills_out        <= 5'd0;
       ls_bin_done         <= 1'b0;
       ls_overflow         <= 1'b0;
       ls_cnt_binned       <= 1'b0;
       ls_slot_release     <= 1'b0;
       ls_slot_release_idx <= 2'd0;
       for (i = 0; i < NLINE; i = i + 1) begin
-        ls_pend_count[i] <= 5'd0;
+        ls_pend_count[i] <= 6'd0;
       end
     end else if (pass_start) begin
       // A resume keeps the triangle that stopped the last pass waiting at
@@ -371,16 +375,16 @@ module tn_list (
       ls_free         <= {1'b0, pass_granules};
       ls_room         <= ls_limit_q;
       ls_slot_known   <= 4'd0;
-      ls_q_wr         <= 4'd0;
-      ls_q_rd         <= 4'd0;
-      ls_q_level      <= 5'd0;
-      ls_fills_out    <= 4'd0;
+      ls_q_wr         <= 5'd0;
+      ls_q_rd         <= 5'd0;
+      ls_q_level      <= 6'd0;
+      ls_fills_out    <= 5'd0;
       ls_bin_done     <= 1'b0;
       ls_overflow     <= 1'b0;
       ls_cnt_binned   <= 1'b0;
       ls_slot_release <= 1'b0;
       for (i = 0; i < NLINE; i = i + 1) begin
-        ls_pend_count[i] <= 5'd0;
+        ls_pend_count[i] <= 6'd0;
       end
     end else begin
       // records and granules
@@ -417,18 +421,18 @@ module tn_list (
       // pending queue
       if (q_push) begin
         ls_q_end[ls_q_wr] <= end_queue;
-        ls_q_wr <= ls_q_wr + 4'd1;
+        ls_q_wr <= ls_q_wr + 5'd1;
       end
       if (q_pop) begin
-        ls_q_rd <= ls_q_rd + 4'd1;
+        ls_q_rd <= ls_q_rd + 5'd1;
       end
-      ls_q_level <= ls_q_level + {4'd0, q_push} - {4'd0, q_pop};
+      ls_q_level <= ls_q_level + {5'd0, q_push} - {5'd0, q_pop};
       for (i = 0; i < NLINE; i = i + 1) begin
         ls_pend_count[i] <= ls_pend_count[i]
-            + {4'd0, (append_queue || append_miss) && (q_push_line == i[4:0])}
-            - {4'd0, replay_append && (head_line == i[4:0])};
+            + {5'd0, (append_queue || append_miss) && (q_push_line == i[4:0])}
+            - {5'd0, replay_append && (head_line == i[4:0])};
       end
-      ls_fills_out        <= ls_fills_out + {3'd0, miss_started} - {2'd0, fill_done_count};
+      ls_fills_out        <= ls_fills_out + {4'd0, miss_started} - {3'd0, fill_done_count};
 
       // slot release once a triangle's appends are in the cache
       ls_slot_release     <= end_now || replay_end;
@@ -447,7 +451,7 @@ module tn_list (
           end
         end
         FL_WAIT: begin
-          if (q_empty && ls_fills_out == 4'd0 && !lt_apply_busy) begin
+          if (q_empty && ls_fills_out == 5'd0 && !lt_apply_busy) begin
             ls_flush_state <= FL_SCAN;
             ls_flush_line  <= 5'd0;
           end
@@ -569,13 +573,17 @@ module tn_list (
       .lc_flush        (lc_flush),
       .lc_idle         (lc_idle),
       .lc_burst_valid  (lc_burst_valid),
+      .lc_burst_entry  (lc_burst_entry),
       .lc_burst_granule(lc_burst_granule),
       .lc_burst_first  (lc_burst_first),
       .lc_burst_last   (lc_burst_last),
-      .lc_burst_beat   (lm_burst_beat),
-      .lc_burst_data   (lc_burst_data),
-      .lc_burst_strb   (lc_burst_strb),
-      .lc_burst_done   (lm_burst_done)
+      .lc_burst_take   (lm_burst_take),
+      .lc_read_entry   (lm_read_entry),
+      .lc_read_beat    (lm_read_beat),
+      .lc_read_data    (lc_read_data),
+      .lc_read_strb    (lc_read_strb),
+      .lc_burst_done   (lm_burst_done),
+      .lc_done_entry   (lm_done_entry)
   );
 
   tn_list_mem u_mem (
@@ -612,13 +620,17 @@ module tn_list (
       .lm_fill_entry    (lm_fill_entry),
       .lm_fill_error    (lm_fill_error),
       .lm_burst_valid   (lc_burst_valid),
+      .lm_burst_entry   (lc_burst_entry),
       .lm_burst_granule (lc_burst_granule),
       .lm_burst_first   (lc_burst_first),
       .lm_burst_last    (lc_burst_last),
-      .lm_burst_beat    (lm_burst_beat),
-      .lm_burst_data    (lc_burst_data),
-      .lm_burst_strb    (lc_burst_strb),
+      .lm_burst_take    (lm_burst_take),
+      .lm_read_entry    (lm_read_entry),
+      .lm_read_beat     (lm_read_beat),
+      .lm_read_data     (lc_read_data),
+      .lm_read_strb     (lc_read_strb),
       .lm_burst_done    (lm_burst_done),
+      .lm_done_entry    (lm_done_entry),
       .ls_ar_valid      (ls_ar_valid),
       .ax_ls_ar_ready   (ax_ls_ar_ready),
       .ls_ar_addr       (ls_ar_addr),
