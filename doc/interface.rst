@@ -157,7 +157,7 @@ framebuffer contents equal those of a frame rendered in one pass.
 ``STATUS.RENDERING`` is set during partial renders as well.
 
 The frame-start check requires ``PB_SIZE`` to hold the tile table, the
-reserve of 64 granules and 6 more granules. A frame that fails the check sets
+reserve of 96 granules and 6 more granules. A frame that fails the check sets
 ``ERROR.POOL_SMALL`` and ends at once with frame-done, without accepting a
 packet or writing memory.
 
@@ -380,9 +380,9 @@ The list unit keeps the free count ``F`` of the pass, the ``G`` granules less
 the records and the granules taken from the top. A triangle whose bounding box
 holds ``n`` tiles has the worst case ``W = n + 2`` (a record, a chunk per tile
 and a draw-state record). The block admits it at its ``REC`` item only when
-``F >= 64 + W``. The reserve of 64 granules covers the work admitted before
-and still in flight, which can take at most 49 granules: a chunk for each of
-the 16 queued appends and the one being applied, and a chunk to close the
+``F >= 96 + W``. The reserve of 96 granules covers the work admitted before
+and still in flight, which can take at most 65 granules: a chunk for each of
+the 32 queued appends and the one being applied, and a chunk to close the
 open run of each of the 32 tail-cache lines. The rest covers the admission
 flags, which are registered and so one clock behind ``F``. The pool therefore
 never runs dry, and an overflow is never caused by an allocation.
@@ -393,9 +393,9 @@ and the partial render runs. The next pass starts with a cleared tile table
 and an empty pool, and the first triangle of every draw-state slot writes that
 state's record again. Binning then takes the triangle that waited.
 
-A triangle is large when ``W > G - 64``, so that it would not fit even an empty
-pool. It is admitted when ``F >= 67`` (a record, a draw state and one chunk),
-and each of its ``APPEND`` items is then taken only while ``F >= 66``. An
+A triangle is large when ``W > G - 96``, so that it would not fit even an empty
+pool. It is admitted when ``F >= 99`` (a record, a draw state and one chunk),
+and each of its ``APPEND`` items is then taken only while ``F >= 98``. An
 overflow can thus stop it between two tiles. The next pass writes its record
 again (``CNT_BINNED`` counts it once more) and appends it to the remaining
 tiles in raster order. For example, a screen-wide triangle on a 128-tile target

@@ -84,12 +84,12 @@ gives every ``REC`` the next record index, even when no ``APPEND`` follows.
 
 tn_list admits each triangle at its ``REC`` against the reserve, as the
 Interface specification states under Reserve and overflow. It keeps a second
-count, the room, equal to the free count less 66, and registers three flags
+count, the room, equal to the free count less 98, and registers three flags
 from it every clock: room of at least ``bn_lst_ntiles`` for a normal ``REC``,
 room of at least one for a large ``REC``, and room of at least zero for each
 ``APPEND`` of a large triangle. The flags are one clock old when used, which is
 safe because the pool shrinks by at most three granules a clock and the
-reserve has 15 to spare. ``bn_lst_ntiles`` is set in tn_bin before the ``REC``
+reserve has 31 to spare. ``bn_lst_ntiles`` is set in tn_bin before the ``REC``
 reaches the FIFO head and holds until it is taken, so it is valid for the flag.
 
 When a flag fails, tn_list stops taking items and probes, runs the same flush

@@ -82,7 +82,7 @@ module tn_list (
   // queued appends and the one being applied, and one for closing the open run
   // of each of the 32 lines. The admission flags are registered and the pool
   // drops by at most 3 granules a clock, so 64 leaves room for that lag.
-  localparam integer RESERVE = 64;
+  localparam integer RESERVE = 96;
   localparam integer RW = GW + 2;
   localparam [RW-1:0] ROOM_START = RESERVE[RW-1:0] + 2;
 

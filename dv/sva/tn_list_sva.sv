@@ -101,7 +101,7 @@ module tn_list_sva (
   a_room_tracks_free :
   assert property (@(posedge clk) disable iff (!rst_n) ls_binning && !$past(
       ax_bin_start || ax_bin_resume
-  ) |-> ls_room == {1'b0, ls_free} - 26'd66);
+  ) |-> ls_room == {1'b0, ls_free} - 26'd98);
 
   // overflow stops at a REC, or at an APPEND of a triangle taken in tile order
   a_overflow_boundary :

@@ -5,8 +5,8 @@ import random
 from tnref import arith
 from tnref.scene import Scene
 
-# 128x64 at 4x is 32 tiles, four table granules; the pool holds 110 granules
-PB_SIZE = (4 + 110) * 64
+# 128x64 at 4x is 32 tiles, four table granules; the pool holds 142 granules
+PB_SIZE = (4 + 142) * 64
 
 
 def build(seed):

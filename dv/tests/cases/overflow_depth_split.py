@@ -3,8 +3,8 @@
 from tnref import arith
 from tnref.scene import Scene, face
 
-# 128x64 at 1x is 8 tiles; the pool holds 84 granules
-PB_SIZE = (1 + 84) * 64
+# 128x64 at 1x is 8 tiles; the pool holds 116 granules
+PB_SIZE = (1 + 116) * 64
 
 
 def build(seed):

@@ -3,8 +3,8 @@
 from tnref import arith
 from tnref.scene import Scene
 
-# 128x64 at 1x is 8 tiles; the pool holds 84 granules, a few draws a pass
-PB_SIZE = (1 + 84) * 64
+# 128x64 at 1x is 8 tiles; the pool holds 116 granules, a few draws a pass
+PB_SIZE = (1 + 116) * 64
 
 BLENDS = [
     (arith.BF_SRC_ALPHA, arith.BF_INV_SRC_ALPHA, arith.BOP_ADD),

@@ -3,9 +3,9 @@
 from tnref import arith
 from tnref.scene import Scene
 
-# 512x256 at 1x is 128 tiles and 16 table granules; the pool holds 100 granules,
+# 512x256 at 1x is 128 tiles and 16 table granules; the pool holds 132 granules,
 # so a screen-wide triangle needs several passes
-PB_SIZE = (16 + 100) * 64
+PB_SIZE = (16 + 132) * 64
 
 
 def build(seed):

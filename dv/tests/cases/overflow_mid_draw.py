@@ -5,8 +5,8 @@ import random
 from tnref import arith
 from tnref.scene import Scene
 
-# 128x64 at 1x is 8 tiles, one table granule; the pool holds 100 granules
-PB_SIZE = (1 + 100) * 64
+# 128x64 at 1x is 8 tiles, one table granule; the pool holds 132 granules
+PB_SIZE = (1 + 132) * 64
 
 
 def build(seed):

@@ -8,7 +8,7 @@ from tnref.scene import Scene
 PLUSARGS = "+mem_lat=100"
 
 # 1024x64 at 1x is 64 tiles, twice the tail cache; the table takes 8 granules
-PB_SIZE = (8 + 110) * 64
+PB_SIZE = (8 + 142) * 64
 
 
 def build(seed):
