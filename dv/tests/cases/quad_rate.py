@@ -1,4 +1,4 @@
-"""Quad rate: overlapping triangles with 8 to 16-pixel boxes at 1x under a depth test."""
+"""Quad rate: overlapping triangles with 8 to 16-pixel boxes at 1x under a depth test that every covered sample passes."""
 
 import random
 
@@ -23,7 +23,11 @@ def build(seed):
                     box = rng.randint(8, 16)
                     x = min(32 * tx + rng.randint(0, 31), 127 - box)
                     y = min(32 * ty + rng.randint(0, 31), 127 - box)
-                    scene.tri_raw(small_triangle(rng, x, y, box), handle, rng.getrandbits(1))
+                    # each triangle nearer than every earlier one, so the
+                    # depth test keeps every covered quad in flight
+                    near = 0xF00000 - 16 * (handle - 0x30000)
+                    vertices = small_triangle(rng, x, y, box, z_range=(near - 8, near))
+                    scene.tri_raw(vertices, handle, rng.getrandbits(1))
                     handle += 1
     scene.end()
     return scene
