@@ -49,6 +49,33 @@ test-top:
 	PYTHONPATH=$(ROOT)/dv/model $(PYTHON) -m tnref.accuracy
 	$(PYTHON) dv/run_tests.py $(BUILD)/top --jobs $(JOBS)
 
+# SymbiYosys proofs, one run per task of every dv/formal/*.sby. A proof that
+# fails, errors, runs past ten minutes or ends undecided fails the target.
+SBY          ?= sby
+FORMAL_LIMIT ?= 600
+FORMAL_DIR   := $(abspath $(BUILD))/formal
+
+formal:
+	@mkdir -p $(FORMAL_DIR)
+	@set -e; failed=0; cd dv/formal; \
+	for file in *.sby; do \
+	  name=$$(basename $$file .sby); \
+	  tasks=$$($(SBY) --dumptasks $$file); \
+	  for task in $${tasks:-.}; do \
+	    run=$$name; arg=; \
+	    if [ "$$task" != . ]; then run=$${name}_$$task; arg=$$task; fi; \
+	    start=$$(date +%s); \
+	    if timeout $(FORMAL_LIMIT) $(SBY) -f -d $(FORMAL_DIR)/$$run $$file $$arg >$(FORMAL_DIR)/$$run.log 2>&1 \
+	       && grep -q '^PASS' $(FORMAL_DIR)/$$run/status; then \
+	      result=PASS; \
+	    else \
+	      result=FAIL; failed=1; \
+	    fi; \
+	    echo "formal: $$run $$result $$(( $$(date +%s) - start )) s"; \
+	  done; \
+	done; \
+	[ $$failed -eq 0 ] || { echo "formal: some proofs did not pass, see $(FORMAL_DIR)"; exit 1; }
+
 # Murphi models of the list and depth protocols (outside CI)
 model:
 	@mkdir -p $(BUILD)/model

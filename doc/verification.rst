@@ -368,3 +368,107 @@ The tests run under pytest or as plain scripts::
   python3 dv/model/tests/test_render.py
   python3 dv/model/tests/test_check.py
   python3 dv/model/tests/test_scenes.py
+
+Formal proofs
+-------------
+
+The ordering and ownership rules of tn_order and tn_list are also proved with
+SymbiYosys at small sizes. Each proof has a harness in ``dv/formal/`` that
+instantiates the unit with its size parameters turned down (``NTAG``,
+``NSEQ`` and ``NPOS`` of tn_order, ``NTAG`` of tn_order_tags), drives every
+input freely within the interface rules and binds a small checker into the
+unit for the properties that need internal state. ``make formal`` runs every
+task of every ``.sby`` file in that folder into ``$(BUILD)/formal`` and fails
+when a proof fails, errors, runs past ten minutes or ends undecided.
+
+The harnesses keep to these interface rules:
+
+- Reset is asserted in the first clock. The tag, order and scoreboard
+  proofs may assert it again at any clock, with traffic in flight.
+- tn_rast items hold while stalled. A late quad is counted on the scoreboard
+  in the clock it is first presented, as tn_rast does when it decides, and a
+  late tile end is counted at position 0.
+- The depth port answers every ``TEST`` four clocks after acceptance and
+  color reads come back two clocks later. Ready inputs are free.
+- Shader returns come in any order. The release-order proof also sends stray
+  returns and returns of quads that are still in the request buffer. The
+  bound and scoreboard proofs return only quads that the shader has received,
+  and the scoreboard proof leaves out draw-state and gradient items, which
+  never enter the queue.
+- The list harness sends ``REC``, ``APPEND`` and ``TRI_END`` in order and
+  ``EOF`` once, answers single-beat reads in order and answers a write burst
+  only after its last beat. One pass starts right after reset.
+
+In the release-order proof every item carries its allocation number in its
+``zq`` field (quads) or tile descriptor (tile ends), so the check does not
+trust the queue pointers. The bound, scoreboard and granule proofs watch one
+item that the solver picks (a quad number, a position or a granule).
+
+=============  ======================================  ==============  ======================  ===========  ===========  ======  ========
+proof          property                                module          size                    method       depth        result  run time
+=============  ======================================  ==============  ======================  ===========  ===========  ======  ========
+tags           no tag lost or duplicated, the pool     tn_order_tags   8 tags                  k-induction  complete     pass    96 s
+               never hands out a tag in flight, and                                            (yices)      (k = 4)
+               a return frees its tag and steers to
+               the entry it was taken for
+order          release in allocation order with the    tn_order        2 tags, 4 entries,      BMC          20 clocks    pass    74 s
+               payload intact, so in order at every                    4 positions, 1x and 4x  (abc bmc3)
+               position
+bound          every quad released within B = 14       tn_order        2 tags, 2 entries       BMC          19 clocks    pass    80 s
+               clocks of acceptance, with the shader                                           (abc bmc3)
+               returning within L = 2 clocks and the
+               request, depth and token ports never
+               stalled for more than 1 clock
+scoreboard     no early depth write at P while an      tn_order and    2 tags, 2 entries,      BMC          16 clocks    pass    58 s
+               older late quad at P is pending         an abstract     4 positions             (abc bmc3)
+                                                       rasterizer
+granules       no granule handed out twice in a pass,  tn_list         64 granules, 16 tiles   BMC          24 clocks    pass    17 s
+               records stay below the chunks and                                               (yices)
+               draw-state records
+=============  ======================================  ==============  ======================  ===========  ===========  ======  ========
+
+Run times are from one ``make formal``, which took about six minutes in
+all. The list task ``reach`` (a cover run of 20 clocks) shows that the
+granule proof sees a chunk and two records taken, so its depth reaches real
+allocations.
+
+The bounded proofs are short, so note what they leave out:
+
+- A bound of B = 14 at a depth of 19 clocks only judges quads accepted in
+  the first five clocks after reset, with at most one entry ahead. B = 10
+  fails there. Deeper runs did not finish in five minutes, so the bound at
+  the real queue depth is not proved. In simulation ``a_release_progress``
+  is a watchdog of 4,096 clocks instead.
+- The scoreboard proof follows the first late quad at the watched position
+  and assumes that no second late quad is decided there until the first one
+  has its last depth answer. That is the case of the design review's first
+  row. Two late quads at one position are checked in simulation only
+  (``a_sb_covers_late``).
+- The first depth answer of a late quad comes about 14 clocks after it is
+  presented, so 16 clocks reach one answer but not a second one. A
+  scoreboard that frees the position at the first answer of a quad with two
+  sample words fails this proof only at clock 17, and clock 18 took more than
+  five minutes. That fault is caught in the unit testbench by the
+  scoreboard's underflow check.
+- The granule proof runs with a pool far larger than 24 clocks can use. Pool
+  exhaustion belongs to the overflow reserve and is not covered.
+
+Every proved property is also a concurrent assertion in the bound checkers,
+where it runs against the full-size design in the unit and top-level
+testbenches:
+
+=============================  ==================  ============================================
+property                       checker             assertions
+=============================  ==================  ============================================
+tags                           tn_order_sva        ``a_tag_once``, ``a_free_tail``,
+                                                   ``a_return_hit``, ``a_return_steer``
+release order                  tn_order_sva        ``a_release_order``, ``a_release_returned``
+release bound                  tn_order_sva        ``a_release_progress``
+scoreboard                     tn_order_sva        ``a_sb_covers_late``
+granules                       tn_list_sva         ``a_granule_once``, ``a_regions_apart``
+=============================  ==================  ============================================
+
+The simulation checkers keep a shadow of the queue built from the rasterizer
+and shader ports, so ``a_release_order`` compares every released entry with
+the one allocated in its turn, and ``a_sb_covers_late`` counts each late quad
+from its decision to the depth answer of its last sample word.

@@ -39,7 +39,11 @@ module tn_list_sva (
     input wire         ls_op_valid,
     input wire         lt_apply_busy,
     input wire         lc_idle,
-    input wire         lm_idle
+    input wire         lm_idle,
+    input wire         lt_alloc,
+    input wire         draw_alloc,
+    input wire [ 23:0] top_less_one,
+    input wire [ 23:0] draw_granule
 );
 
   // read and write requests hold until taken
@@ -143,6 +147,44 @@ module tn_list_sva (
   c_rec_stall :
   cover property (@(posedge clk) disable iff (!rst_n)
       bn_lst_valid && bn_lst_kind == 2'd0 && !ls_bn_ready);
+
+  // No granule is handed out twice in a pass. The record of taken granules
+  // moves on the falling edge, when this clock's allocations are settled, and
+  // leaves a flag for the next rising edge.
+  bit   granule_taken  [logic [23:0]];
+  logic granules_fresh;
+
+  always @(negedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      granule_taken.delete();
+      granules_fresh <= 1'b1;
+    end else if (ax_bin_start) begin
+      granule_taken.delete();
+      granules_fresh <= 1'b1;
+    end else begin
+      automatic logic fresh = 1'b1;
+      if (rec_take) begin
+        fresh = fresh && !granule_taken.exists(ls_rec_count);
+        granule_taken[ls_rec_count] = 1'b1;
+      end
+      if (lt_alloc) begin
+        fresh = fresh && !granule_taken.exists(top_less_one);
+        granule_taken[top_less_one] = 1'b1;
+      end
+      if (draw_alloc) begin
+        fresh = fresh && !granule_taken.exists(draw_granule);
+        granule_taken[draw_granule] = 1'b1;
+      end
+      granules_fresh <= fresh;
+    end
+  end
+
+  a_granule_once :
+  assert property (@(posedge clk) disable iff (!rst_n || ax_bin_start) granules_fresh);
+
+  // records grow up to the top region and never into it
+  a_regions_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_binning |-> ls_rec_count <= ls_top_granule);
 
 endmodule
 

@@ -203,21 +203,23 @@ module tn_order_sva (
     longint      born;
   } shadow_t;
 
-  shadow_t    shadow       [$];
-  longint     cycle;
-  logic       shadow_hit;
-  logic       steer_match;
-  logic       release_match;
-  logic       release_returned;
-  logic       head_in_time;
-  logic       late_there;
+  shadow_t shadow           [$];
+  longint  cycle;
+  logic    shadow_hit;
+  logic    steer_match;
+  logic    release_match;
+  logic    release_returned;
+  logic    head_in_time;
+  longint  head_since;
+  logic    late_there;
 
   localparam longint RELEASE_LIMIT = 4096;
 
-  // pending late quads per position, and late depth words still to answer
+  // pending late quads per position, and late depth words still to answer.
+  // A pending depth handover counts at position 0 until tn_tile takes it.
   int         late_pending [256];
-  logic [8:0] words_waiting[$];
-  logic [8:0] words_asked  [$];
+  logic [8:0] words_waiting[  $];
+  logic [8:0] words_asked  [  $];
 
   function automatic logic [7:0] position(input logic [3:0] qx, input logic [3:0] qy);
     return cfg_msaa ? {2'b00, qy[2:0], qx[2:0]} : {qy, qx};
@@ -239,9 +241,13 @@ module tn_order_sva (
       release_returned <= 1'b1;
       head_in_time     <= 1'b1;
       late_there       <= 1'b0;
+      head_since       <= 0;
     end else begin
       automatic logic hit = 1'b0;
       automatic logic steer = 1'b1;
+
+      // the watchdog times an entry from the clock it becomes the oldest
+      if (r1_advance || shadow.size() == 0) head_since <= cycle + 1;
 
       // checks against the state before this clock
       foreach (shadow[i]) begin
@@ -258,7 +264,7 @@ module tn_order_sva (
             && rq_read[12+:4] == shadow[0].qy
             && (shadow[0].tile || (rq_read[1] == shadow[0].late && rq_read[16+:16] == shadow[0].mask));
         release_returned <= shadow[0].tile || (shadow[0].returned && rt_read[160+:4] == shadow[0].discard);
-        head_in_time <= cycle - shadow[0].born < RELEASE_LIMIT;
+        head_in_time <= cycle - head_since < RELEASE_LIMIT;
       end else begin
         release_match    <= !r1_advance;
         release_returned <= 1'b1;
@@ -285,7 +291,8 @@ module tn_order_sva (
           for (int p = 0; p < 4; p++) begin
             for (int smp = 0; smp < 4; smp++) begin
               if (cfg_msaa ? (gone.mask[4*p+smp] && !gone.discard[p])
-                           : (smp == 0 && gone.mask[p] && !gone.discard[p])) live[smp] = 1'b1;
+                           : (smp == 0 && gone.mask[p] && !gone.discard[p]))
+                live[smp] = 1'b1;
             end
           end
           for (int smp = 0; smp < 4; smp++) begin
@@ -301,14 +308,15 @@ module tn_order_sva (
       if (od_zt_valid && tl_zo_ready && od_zt_kind == 1'b0 && words_waiting.size() != 0) begin
         words_asked.push_back(words_waiting.pop_front());
       end
+      if (od_zt_valid && tl_zo_ready && od_zt_kind == 1'b1) late_pending[0]--;
       if (tl_zo_valid && words_asked.size() != 0) begin
         automatic logic [8:0] answered = words_asked.pop_front();
         if (answered[8]) late_pending[answered[7:0]]--;
       end
       if (alloc) begin
         shadow.push_back('{tile: in_tile, late: rs_od_late, qx: rs_od_x[4:1], qy: rs_od_y[4:1],
-                           mask: rs_od_mask, tag: take_tag, seq: alloc_idx, returned: 1'b0,
-                           discard: 4'd0, born: cycle});
+                         mask: rs_od_mask, tag: take_tag, seq: alloc_idx, returned: 1'b0,
+                         discard: 4'd0, born: cycle});
       end
     end
   end

@@ -1,0 +1,35 @@
+# tn_list with a 64-granule pool and 16 tiles
+[tasks]
+granules
+reach
+
+[options]
+granules: mode bmc
+granules: depth 24
+reach: mode cover
+reach: depth 20
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I . -f files.f --top fv_list -G POOL=64
+prep -top fv_list
+memory_map
+
+[files]
+../../rtl/include/tn_defs.vh
+../../rtl/tn_list.v
+../../rtl/tn_list_tail.v
+../../rtl/tn_list_combine.v
+../../rtl/tn_list_mem.v
+../../rtl/tn_fifo.v
+fv_list.sv
+
+[file files.f]
+tn_list.v
+tn_list_tail.v
+tn_list_combine.v
+tn_list_mem.v
+tn_fifo.v
+fv_list.sv
