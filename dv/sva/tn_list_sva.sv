@@ -193,7 +193,7 @@ module tn_list_sva (
   cover property (@(posedge clk) disable iff (!rst_n)
       bn_lst_valid && bn_lst_kind == 2'd0 && !ls_bn_ready);
 
-  // No granule is handed out twice in a pass. The record of taken granules
+  // No granule is handed out twice in a pass (a resume starts a new pass). The record of taken granules
   // moves on the falling edge, when this clock's allocations are settled, and
   // leaves a flag for the next rising edge.
   bit   granule_taken  [logic [23:0]];
@@ -203,7 +203,7 @@ module tn_list_sva (
     if (!rst_n) begin
       granule_taken.delete();
       granules_fresh <= 1'b1;
-    end else if (ax_bin_start) begin
+    end else if (ax_bin_start || ax_bin_resume) begin
       granule_taken.delete();
       granules_fresh <= 1'b1;
     end else begin
@@ -225,7 +225,8 @@ module tn_list_sva (
   end
 
   a_granule_once :
-  assert property (@(posedge clk) disable iff (!rst_n || ax_bin_start) granules_fresh);
+  assert property (@(posedge clk) disable iff (!rst_n || ax_bin_start || ax_bin_resume)
+      granules_fresh);
 
   // records grow up to the top region and never into it
   a_regions_apart :
