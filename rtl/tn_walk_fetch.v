@@ -2,10 +2,11 @@
 //
 // Commands from the front end are issued in order on the record port. A run
 // is fetched in bursts of up to four records into a ring of 512-bit record
-// slots, and a draw state is looked up in a four-line cache keyed by granule
-// and fetched on a miss. Responses on one ID come back in issue order, so the
-// ring needs no tags. An output queue keeps the items in list order, and the
-// output stage sends one item per clock once its data is in.
+// slots, kept as four 128-bit lane RAMs with one beat each, and a draw state
+// is looked up in a four-line cache keyed by granule and fetched on a miss.
+// Responses on one ID come back in issue order, so the ring needs no tags. An
+// output queue keeps the items in list order, and the output stage sends one
+// item per clock once its data is in.
 
 module tn_walk_fetch #(
     parameter integer NSLOT  = 16,
@@ -56,6 +57,8 @@ module tn_walk_fetch #(
   localparam integer REF_W = 5;
   localparam integer BURST_RECS = 4;
   localparam integer BEAT_W = TN_AXI_DATA_W;
+  localparam integer REC_BEATS = TN_RECORD_W / BEAT_W;
+  localparam integer LINE_W = 2 * BEAT_W;
 
   localparam [1:0] IS_CMD = 2'd0;
   localparam [1:0] IS_LOOKUP = 2'd1;
@@ -65,6 +68,7 @@ module tn_walk_fetch #(
   integer             line;
   integer             step;
   integer             index;
+  integer             entry;
 
   // ---------------------------------------------------------------------------
   // command queue
@@ -263,23 +267,23 @@ module tn_walk_fetch #(
   // ---------------------------------------------------------------------------
   // responses in issue order
 
-  reg              wk_r_ready_q;
-  reg              wk_st_beat_q;
-  reg              wk_st_err_q;
-  reg  [ SLOT_W:0] wk_wr_q;
-  reg  [      1:0] wk_wr_beat_q;
-  reg              wk_rec_err_q;
-  reg  [NSLOT-1:0] wk_slot_err_q;
-  wire [      2:0] wk_rord_head;
-  wire             wk_rord_empty;
+  reg                  wk_r_ready_q;
+  reg                  wk_st_beat_q;
+  reg                  wk_st_err_q;
+  reg  [     SLOT_W:0] wk_wr_q;
+  reg  [REC_BEATS-1:0] wk_wr_lane_q;
+  reg                  wk_rec_err_q;
+  reg  [    NSLOT-1:0] wk_slot_err_q;
+  wire [          2:0] wk_rord_head;
+  wire                 wk_rord_empty;
 
-  wire             wk_r_beat = ax_wkr_r_valid && wk_r_ready_q && !wk_rord_empty;
-  wire             wk_r_state = wk_rord_head[2];
-  wire [      1:0] wk_r_line = wk_rord_head[1:0];
-  wire             wk_r_err = ax_wkr_r_resp[1];
-  wire             wk_st_beat = wk_r_beat && wk_r_state;
-  wire             wk_rc_beat = wk_r_beat && !wk_r_state;
-  wire             wk_rc_done = wk_rc_beat && (wk_wr_beat_q == 2'd3);
+  wire                 wk_r_beat = ax_wkr_r_valid && wk_r_ready_q && !wk_rord_empty;
+  wire                 wk_r_state = wk_rord_head[2];
+  wire [          1:0] wk_r_line = wk_rord_head[1:0];
+  wire                 wk_r_err = ax_wkr_r_resp[1];
+  wire                 wk_st_beat = wk_r_beat && wk_r_state;
+  wire                 wk_rc_beat = wk_r_beat && !wk_r_state;
+  wire                 wk_rc_done = wk_rc_beat && wk_wr_lane_q[REC_BEATS-1];
 
   /* verilator lint_off PINCONNECTEMPTY */
   // outstanding bursts are bounded by the record and line reservations
@@ -307,7 +311,7 @@ module tn_walk_fetch #(
       wk_st_beat_q  <= 1'b0;
       wk_st_err_q   <= 1'b0;
       wk_wr_q       <= {(SLOT_W + 1) {1'b0}};
-      wk_wr_beat_q  <= 2'd0;
+      wk_wr_lane_q  <= {{(REC_BEATS - 1) {1'b0}}, 1'b1};
       wk_rec_err_q  <= 1'b0;
       wk_slot_err_q <= {NSLOT{1'b0}};
     end else begin
@@ -316,7 +320,7 @@ module tn_walk_fetch #(
         wk_st_beat_q <= 1'b0;
         wk_st_err_q  <= 1'b0;
         wk_wr_q      <= {(SLOT_W + 1) {1'b0}};
-        wk_wr_beat_q <= 2'd0;
+        wk_wr_lane_q <= {{(REC_BEATS - 1) {1'b0}}, 1'b1};
         wk_rec_err_q <= 1'b0;
       end else begin
         if (wk_st_beat) begin
@@ -324,7 +328,7 @@ module tn_walk_fetch #(
           wk_st_err_q  <= ax_wkr_r_last ? 1'b0 : (wk_st_err_q || wk_r_err);
         end
         if (wk_rc_beat) begin
-          wk_wr_beat_q <= wk_wr_beat_q + 2'd1;
+          wk_wr_lane_q <= {wk_wr_lane_q[REC_BEATS-2:0], wk_wr_lane_q[REC_BEATS-1]};
           wk_rec_err_q <= wk_rc_done ? 1'b0 : (wk_rec_err_q || wk_r_err);
         end
         if (wk_rc_done) begin
@@ -347,72 +351,38 @@ module tn_walk_fetch #(
   // ---------------------------------------------------------------------------
   // record buffer
 
-  // Each beat is written into its own 128-bit lane of the slot, so a whole
-  // record comes out in one read.
-  reg [SLOT_W:0] wk_rd_q;
-  reg wk_rv_q;
-  reg wk_rv_err_q;
+  // Each beat is written whole into its own lane RAM, so no write mask fans
+  // out from logic, and a full record still comes out in one read.
+  reg  [       SLOT_W:0] wk_rd_q;
+  reg                    wk_rv_q;
+  reg                    wk_rv_err_q;
   wire [TN_RECORD_W-1:0] wk_ram_rd_data;
-  wire wk_rv_take;
-  wire wk_rec_rd = (wk_wr_q != wk_rd_q) && (!wk_rv_q || wk_rv_take);
+  wire [  REC_BEATS-1:0] wk_lane_wr = {REC_BEATS{wk_rc_beat}} & wk_wr_lane_q;
+  wire                   wk_rec_rd;
+  wire                   wk_rv_take;
 
-  wire [TN_RECORD_W-1:0] wk_lane_mask = {
-    {BEAT_W{wk_wr_beat_q == 2'd3}},
-    {BEAT_W{wk_wr_beat_q == 2'd2}},
-    {BEAT_W{wk_wr_beat_q == 2'd1}},
-    {BEAT_W{wk_wr_beat_q == 2'd0}}
-  };
-
-  tn_ram_1r1w #(
-      .DEPTH (NSLOT),
-      .WIDTH (TN_RECORD_W),
-      .ADDR_W(SLOT_W)
-  ) u_records (
-      .clk    (clk),
-      .wr_en  (wk_rc_beat),
-      .wr_addr(wk_wr_q[SLOT_W-1:0]),
-      .wr_data({4{ax_wkr_r_data}}),
-      .wr_mask(wk_lane_mask),
-      .rd_en  (wk_rec_rd),
-      .rd_addr(wk_rd_q[SLOT_W-1:0]),
-      .rd_data(wk_ram_rd_data)
-  );
-
-  // The RAM's read register is the record stage. It keeps its record while
-  // rd_en is low, so a record waiting for tn_rast needs no extra copy.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wk_rd_q     <= {(SLOT_W + 1) {1'b0}};
-      wk_rv_q     <= 1'b0;
-      wk_rv_err_q <= 1'b0;
-    end else if (wk_start) begin
-      wk_rd_q <= {(SLOT_W + 1) {1'b0}};
-      wk_rv_q <= 1'b0;
-    end else begin
-      if (wk_rec_rd) begin
-        wk_rd_q     <= wk_rd_q + 1'b1;
-        wk_rv_q     <= 1'b1;
-        wk_rv_err_q <= wk_slot_err_q[wk_rd_q[SLOT_W-1:0]];
-      end else if (wk_rv_take) begin
-        wk_rv_q <= 1'b0;
-      end
+  genvar lane;
+  generate
+    for (lane = 0; lane < REC_BEATS; lane = lane + 1) begin : g_lane
+      tn_ram_1r1w #(
+          .DEPTH (NSLOT),
+          .WIDTH (BEAT_W),
+          .ADDR_W(SLOT_W)
+      ) u_records (
+          .clk    (clk),
+          .wr_en  (wk_lane_wr[lane]),
+          .wr_addr(wk_wr_q[SLOT_W-1:0]),
+          .wr_data(ax_wkr_r_data),
+          .wr_mask({BEAT_W{1'b1}}),
+          .rd_en  (wk_rec_rd),
+          .rd_addr(wk_rd_q[SLOT_W-1:0]),
+          .rd_data(wk_ram_rd_data[lane*BEAT_W+:BEAT_W])
+      );
     end
-  end
-
-  // slot reservations: taken at issue, given back once the slot is read out
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wk_resv_q <= {(SLOT_W + 1) {1'b0}};
-    end else if (wk_start) begin
-      wk_resv_q <= {(SLOT_W + 1) {1'b0}};
-    end else begin
-      wk_resv_q <= wk_resv_q + (wk_run_issue ? {{(SLOT_W - 2) {1'b0}}, wk_nrec} : {(SLOT_W + 1) {1'b0}}) -
-                   {{SLOT_W{1'b0}}, wk_rec_rd};
-    end
-  end
+  endgenerate
 
   // ---------------------------------------------------------------------------
-  // output queue and stage
+  // output queue
 
   wire [OQ_W-1:0] wk_oq_head;
   wire            wk_oq_empty;
@@ -440,29 +410,93 @@ module tn_walk_fetch #(
 
   reg wk_out_valid_q;
   reg [1:0] wk_out_kind_q;
-  reg [511:0] wk_out_data_q;
+  reg [TN_RECORD_W-1:0] wk_out_data_q;
   reg [6:0] wk_out_run_q;
 
   wire [1:0] wk_oq_kind = wk_oq_head[OQ_W-1-:2];
   wire [1:0] wk_oq_line = wk_oq_head[1:0];
   wire [6:0] wk_oq_len = wk_oq_head[6:0];
-  wire wk_out_free = !wk_out_valid_q || rs_wk_ready;
 
   wire wk_is_mark  = !wk_oq_empty &&
                      ((wk_oq_kind == TN_WK_TILE_BEGIN) || (wk_oq_kind == TN_WK_TILE_END));
   wire wk_is_state = !wk_oq_empty && (wk_oq_kind == TN_WK_STATE);
   wire wk_is_prim = !wk_oq_empty && (wk_oq_kind == TN_WK_PRIM);
 
-  wire wk_emit_mark = wk_is_mark && wk_out_free;
-  wire wk_emit_state = wk_is_state && wk_line_filled_q[wk_oq_line] && wk_out_free;
+  // head item ready to leave, or to be dropped
+  wire wk_cand_state = wk_is_state && wk_line_filled_q[wk_oq_line];
+  wire wk_cand_prim = wk_is_prim && wk_rv_q && !wk_rv_err_q;
+  wire wk_cand_any = wk_is_mark || wk_cand_state || wk_cand_prim;
   wire wk_drop_state = wk_is_state && wk_line_err_q[wk_oq_line];
-  wire wk_emit_prim = wk_is_prim && wk_rv_q && !wk_rv_err_q && wk_out_free;
   wire wk_drop_prim = wk_is_prim && wk_rv_q && wk_rv_err_q;
-  wire wk_st_done = wk_emit_state || wk_drop_state;
+  wire wk_run_last = (wk_out_run_q + 7'd1 == wk_oq_len);
+  wire wk_slot_avail = (wk_wr_q != wk_rd_q);
 
-  assign wk_rv_take = wk_emit_prim || wk_drop_prim;
-  assign wk_oq_pop  = wk_emit_mark || wk_st_done ||
-                      (wk_rv_take && (wk_out_run_q + 7'd1 == wk_oq_len));
+  // rs_wk_ready comes late from tn_rast, so each decision below is split
+  // into a part known from our own registers (_now) and a part that also
+  // needs the ready, and the ready enters at the last gate.
+  wire wk_out_free = !wk_out_valid_q || rs_wk_ready;
+
+  wire wk_rv_take_now = wk_drop_prim || (wk_cand_prim && !wk_out_valid_q);
+  wire wk_rv_take_rdy = wk_cand_prim;
+  wire wk_st_done_now = wk_drop_state || (wk_cand_state && !wk_out_valid_q);
+  wire wk_st_done_rdy = wk_cand_state;
+  wire wk_rec_rd_now = wk_slot_avail && (!wk_rv_q || wk_rv_take_now);
+  wire wk_rec_rd_rdy = wk_slot_avail && wk_cand_prim;
+  wire wk_pop_now = (wk_is_mark && !wk_out_valid_q) || wk_st_done_now ||
+                    (wk_rv_take_now && wk_run_last);
+  wire wk_pop_rdy = wk_is_mark || wk_cand_state || (wk_cand_prim && wk_run_last);
+
+  assign wk_rv_take = wk_rv_take_now || (wk_rv_take_rdy && rs_wk_ready);
+  wire wk_st_done = wk_st_done_now || (wk_st_done_rdy && rs_wk_ready);
+  assign wk_rec_rd = wk_rec_rd_now || (wk_rec_rd_rdy && rs_wk_ready);
+  assign wk_oq_pop = wk_pop_now || (wk_pop_rdy && rs_wk_ready);
+
+  // ---------------------------------------------------------------------------
+  // record stage
+
+  // The RAM read register is the record stage. It keeps its record while
+  // rd_en is low, so a record waiting for tn_rast needs no extra copy.
+  wire [SLOT_W:0] wk_rd_next = wk_rd_q + 1'b1;
+  wire            wk_rd_err = wk_slot_err_q[wk_rd_q[SLOT_W-1:0]];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wk_rd_q     <= {(SLOT_W + 1) {1'b0}};
+      wk_rv_q     <= 1'b0;
+      wk_rv_err_q <= 1'b0;
+    end else if (wk_start) begin
+      wk_rd_q <= {(SLOT_W + 1) {1'b0}};
+      wk_rv_q <= 1'b0;
+    end else if (wk_rec_rd) begin
+      wk_rd_q     <= wk_rd_next;
+      wk_rv_q     <= 1'b1;
+      wk_rv_err_q <= wk_rd_err;
+    end else if (wk_rv_take) begin
+      wk_rv_q <= 1'b0;
+    end
+  end
+
+  // slot reservations: taken at issue, given back once the slot is read out
+  wire [SLOT_W:0] wk_resv_sum = wk_resv_q + (wk_run_issue ? {{(SLOT_W - 2) {1'b0}}, wk_nrec} :
+                                             {(SLOT_W + 1) {1'b0}});
+  wire [SLOT_W:0] wk_resv_less = wk_resv_sum - 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wk_resv_q <= {(SLOT_W + 1) {1'b0}};
+    end else if (wk_start) begin
+      wk_resv_q <= {(SLOT_W + 1) {1'b0}};
+    end else if (wk_rec_rd) begin
+      wk_resv_q <= wk_resv_less;
+    end else begin
+      wk_resv_q <= wk_resv_sum;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // output stage
+
+  wire [6:0] wk_run_next = wk_run_last ? 7'd0 : wk_out_run_q + 7'd1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -473,23 +507,27 @@ module tn_walk_fetch #(
       wk_out_valid_q <= 1'b0;
       wk_out_run_q   <= 7'd0;
     end else begin
+      wk_out_valid_q <= wk_cand_any || (wk_out_valid_q && !rs_wk_ready);
       if (wk_out_free) begin
-        wk_out_valid_q <= wk_emit_mark || wk_emit_state || wk_emit_prim;
-        wk_out_kind_q  <= wk_oq_kind;
+        wk_out_kind_q <= wk_oq_kind;
       end
       if (wk_rv_take) begin
-        wk_out_run_q <= wk_oq_pop ? 7'd0 : wk_out_run_q + 7'd1;
+        wk_out_run_q <= wk_run_next;
       end
     end
   end
 
+  // The data register loads whenever the stage is free, whatever the head
+  // holds, so its 512-bit enable is only the free term and the source
+  // select comes from the queue head alone.
+  wire [TN_RECORD_W-1:0] wk_out_next = (wk_oq_kind == TN_WK_PRIM) ? wk_ram_rd_data :
+                                       (wk_oq_kind == TN_WK_STATE) ?
+                                       {{(TN_RECORD_W - LINE_W) {1'b0}}, wk_line_data_q[wk_oq_line]} :
+                                       {{(TN_RECORD_W - TN_TD_W) {1'b0}}, wk_oq_head[TN_TD_W-1:0]};
+
   always @(posedge clk) begin
-    if (wk_emit_mark) begin
-      wk_out_data_q <= {492'd0, wk_oq_head[TN_TD_W-1:0]};
-    end else if (wk_emit_state) begin
-      wk_out_data_q <= {256'd0, wk_line_data_q[wk_oq_line]};
-    end else if (wk_emit_prim) begin
-      wk_out_data_q <= wk_ram_rd_data;
+    if (wk_out_free) begin
+      wk_out_data_q <= wk_out_next;
     end
   end
 
@@ -499,6 +537,22 @@ module tn_walk_fetch #(
 
   // ---------------------------------------------------------------------------
   // cache line bookkeeping
+
+  // reference count with and without this clock's STATE leaving
+  reg [REF_W-1:0] wk_ref_kept[0:NLINE-1];
+  reg [REF_W-1:0] wk_ref_held[0:NLINE-1];
+
+  always @(*) begin
+    for (entry = 0; entry < NLINE; entry = entry + 1) begin
+      if (wk_st_line_push && (wk_st_line == entry[1:0])) begin
+        wk_ref_kept[entry] = wk_line_ref_q[entry] + 1'b1;
+        wk_ref_held[entry] = wk_line_ref_q[entry];
+      end else begin
+        wk_ref_kept[entry] = wk_line_ref_q[entry];
+        wk_ref_held[entry] = wk_line_ref_q[entry] - 1'b1;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -533,13 +587,13 @@ module tn_walk_fetch #(
           wk_line_filled_q[wk_r_line] <= 1'b1;
         end
       end
+
+      // the late done term selects between two sums prepared in advance
       for (index = 0; index < NLINE; index = index + 1) begin
-        if (wk_st_line_push && (wk_st_line == index[1:0]) &&
-            !(wk_st_done && (wk_oq_line == index[1:0]))) begin
-          wk_line_ref_q[index] <= wk_line_ref_q[index] + 1'b1;
-        end else if (wk_st_done && (wk_oq_line == index[1:0]) &&
-                     !(wk_st_line_push && (wk_st_line == index[1:0]))) begin
-          wk_line_ref_q[index] <= wk_line_ref_q[index] - 1'b1;
+        if (wk_st_done && (wk_oq_line == index[1:0])) begin
+          wk_line_ref_q[index] <= wk_ref_held[index];
+        end else begin
+          wk_line_ref_q[index] <= wk_ref_kept[index];
         end
       end
     end
