@@ -476,20 +476,22 @@ module tn_walk_fetch #(
     end
   end
 
-  // slot reservations: taken at issue, given back once the slot is read out
-  wire [SLOT_W:0] wk_resv_sum = wk_resv_q + (wk_run_issue ? {{(SLOT_W - 2) {1'b0}}, wk_nrec} :
-                                             {(SLOT_W + 1) {1'b0}});
-  wire [SLOT_W:0] wk_resv_less = wk_resv_sum - 1'b1;
+  // Slot reservations are taken at issue and given back one clock after the
+  // slot is read out. The late return keeps rs_wk_ready out of the count and
+  // only ever holds back an issue by one clock.
+  reg wk_rec_rd_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wk_resv_q <= {(SLOT_W + 1) {1'b0}};
+      wk_rec_rd_q <= 1'b0;
+      wk_resv_q   <= {(SLOT_W + 1) {1'b0}};
     end else if (wk_start) begin
-      wk_resv_q <= {(SLOT_W + 1) {1'b0}};
-    end else if (wk_rec_rd) begin
-      wk_resv_q <= wk_resv_less;
+      wk_rec_rd_q <= 1'b0;
+      wk_resv_q   <= {(SLOT_W + 1) {1'b0}};
     end else begin
-      wk_resv_q <= wk_resv_sum;
+      wk_rec_rd_q <= wk_rec_rd;
+      wk_resv_q <= wk_resv_q + (wk_run_issue ? {{(SLOT_W - 2) {1'b0}}, wk_nrec} : {(SLOT_W + 1) {1'b0}}) -
+                   {{SLOT_W{1'b0}}, wk_rec_rd_q};
     end
   end
 

@@ -263,7 +263,20 @@ module tn_walk_fetch_sva #(
     input logic            wk_victim_any,
     input logic            wk_rs_valid,
     input logic            rs_wk_ready,
-    input logic [     1:0] wk_rs_kind
+    input logic [     1:0] wk_rs_kind,
+    input logic [     3:0] wk_wr_lane_q,
+    input logic [     3:0] wk_lane_wr,
+    input logic            wk_rc_done,
+    input logic            wk_slot_avail,
+    input logic            wk_out_free,
+    input logic            wk_is_mark,
+    input logic            wk_cand_state,
+    input logic            wk_cand_prim,
+    input logic            wk_drop_state,
+    input logic            wk_drop_prim,
+    input logic            wk_run_last,
+    input logic            wk_st_done,
+    input logic            wk_oq_pop
 );
 
   wire [SLOT_W:0] filled = wk_wr_q - wk_rd_q;
@@ -291,6 +304,29 @@ module tn_walk_fetch_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) wk_rv_take |-> wk_rv_q);
   a_miss_victim :
   assert property (@(posedge clk) disable iff (!rst_n) wk_st_miss |-> wk_victim_any);
+
+  // one lane RAM per beat, in beat order
+  a_lane_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(wk_wr_lane_q));
+  a_lane_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wk_lane_wr == (wk_rc_beat ? wk_wr_lane_q : 4'd0));
+  a_slot_done :
+  assert property (@(posedge clk) disable iff (!rst_n) wk_rc_done |-> wk_lane_wr[3]);
+
+  // the decisions split around rs_wk_ready equal their plain forms
+  a_split_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wk_rv_take == (wk_drop_prim || (wk_cand_prim && wk_out_free)));
+  a_split_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wk_rec_rd == (wk_slot_avail && (!wk_rv_q || wk_rv_take)));
+  a_split_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wk_st_done == (wk_drop_state || (wk_cand_state && wk_out_free)));
+  a_split_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wk_oq_pop == ((wk_is_mark && wk_out_free) || wk_st_done || (wk_rv_take && wk_run_last)));
 
   c_prim_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n)
