@@ -126,9 +126,9 @@ The walker runs a fetcher ahead of its decoder. The fetcher reads tile-table
 entries and chunks into two chunk slots, follows a link as soon as the chunk's
 last beat brings it, and reads the next tile's table entry and first chunk
 while the current tile is still being decoded. Records of a run are fetched in
-bursts into a 32-record buffer of whole 512-bit records (``REC_SLOTS``), each
-beat written into its own 128-bit lane, so a buffered record leaves in one
-clock. Draw-state records are fetched in order with the records on the same
+bursts into a 32-record buffer of whole 512-bit records (``REC_SLOTS``), built
+as four 32x128 lane RAMs, one per beat, each written with its own enable and no
+mask, so a buffered record leaves in one clock. Draw-state records are fetched in order with the records on the same
 port. A render start in the first clocks after reset waits until the pass
 geometry has settled.
 
