@@ -77,28 +77,40 @@ def shuffled(lines, seed):
     return out.stdout.splitlines()
 
 
+def existing_rows():
+    if not TABLE.exists():
+        return []
+    return [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line.strip()]
+
+
 def main():
     if TABLE.exists() and "--append" not in sys.argv:
         sys.exit("mutants.tsv exists; rows are only appended (--append)")
-    pool = [row for unit in UNITS for row in candidates(unit)]
+    rows = existing_rows()
+    taken = {(row[2], row[6]) for row in rows}
+    wanted = {"control": PER_CLASS - sum(row[4] == "control" for row in rows),
+              "data": PER_CLASS - sum(row[4] == "data" for row in rows)}
+    pool = [row for unit in UNITS for row in candidates(unit)
+            if (str(row[1]), row[5].strip()) not in taken]
     keyed = {f"{i:05d}": row for i, row in enumerate(pool)}
     chosen = []
     for kind in ("control", "data"):
+        if wanted[kind] <= 0:
+            continue
         keys = [k for k, row in keyed.items() if row[3] == kind]
         picked, units_seen = [], {}
-        for key in shuffled(keys, 20261220 if kind == "control" else 20261221):
+        seed = (20261220 if kind == "control" else 20261221) + len(rows)
+        for key in shuffled(keys, seed):
             unit = keyed[key][0]
             # spread the draw so that no unit takes more than a quarter
             if units_seen.get(unit, 0) >= PER_CLASS // 4 + 1:
                 continue
             units_seen[unit] = units_seen.get(unit, 0) + 1
-            picked.append(keyed[key])
-            if len(picked) == PER_CLASS:
+            if len(picked) >= wanted[kind]:
                 break
+            picked.append(keyed[key])
         chosen += picked
-    start = 1
-    if TABLE.exists():
-        start += sum(1 for line in TABLE.read_text().splitlines()[1:] if line.strip())
+    start = 1 + max([int(row[0][1:]) for row in rows] or [0])
     with TABLE.open("a") as table:
         if start == 1:
             table.write("id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest\n")
