@@ -36,6 +36,10 @@ elab:
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 	@echo "elab: clean"
 
+# Scenes that also run on further seeds (memory contents, latencies, reset values)
+SEEDED_SCENES := many_small mesh_256x128 stencil_ops msaa_4x_depth discard_late \
+  late_then_early_backpressure backpressure_mesh overflow_mid_draw reset_in_flight stray_return
+
 # Tests: unit testbenches of the hardest units, then the top level
 test: test-unit test-top
 
@@ -48,6 +52,10 @@ test-top:
 	PYTHONPATH=$(ROOT)/dv/model $(PYTHON) dv/model/tests/test_arith.py
 	PYTHONPATH=$(ROOT)/dv/model $(PYTHON) -m tnref.accuracy
 	$(PYTHON) dv/run_tests.py $(BUILD)/top --jobs $(JOBS)
+	@for seed in 2 3; do \
+	  $(PYTHON) dv/run_tests.py $(BUILD)/top --jobs $(JOBS) --no-build --seed $$seed \
+	    --scenes $(SEEDED_SCENES) || exit 1; \
+	done
 
 # SymbiYosys proofs, one run per task of every dv/formal/*.sby. A proof that
 # fails, errors, runs past ten minutes or ends undecided fails the target.

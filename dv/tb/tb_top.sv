@@ -100,8 +100,13 @@ module tb_top;
   // mid-frame, and the drivers then rerun the whole frame.
   initial begin
     int reset_at;
+    // Silicon flops clear on the level of their reset, but simulated ones
+    // only on its edge. The synchronizer therefore starts released, so the
+    // first reset edge below also falls on the reset of every unit.
+    force u_dut.u_reset_sync.sync_q = 2'b11;
     rst_n = 1'b1;
-    #2 rst_n = 1'b0;
+    #1 release u_dut.u_reset_sync.sync_q;
+    #1 rst_n = 1'b0;
     repeat (8) @(negedge clk);
     rst_n = 1'b1;
     if ($value$plusargs("reset_at=%d", reset_at)) begin
