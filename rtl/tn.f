@@ -14,8 +14,10 @@ rtl/tn_list_mem.v
 rtl/tn_list_tail.v
 rtl/tn_mul18.v
 rtl/tn_order.v
+rtl/tn_order_queue.v
 rtl/tn_order_release.v
 rtl/tn_order_sb.v
+rtl/tn_order_tables.v
 rtl/tn_order_tags.v
 rtl/tn_order_zcalc.v
 rtl/tn_ram_1r1w.v

@@ -56,7 +56,7 @@ module tn_blend (
   function automatic [CH_W-1:0] ones;
     input [WIDTH_W-1:0] bits;
     begin
-      ones = CH_W'((11'd1 << bits) - 11'd1);
+      ones = ~({CH_W{1'b1}} << bits);
     end
   endfunction
 
@@ -139,12 +139,15 @@ module tn_blend (
 
   function automatic [SLOT_W-1:0] pack;
     input [1:0] fmt;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Alpha is at most eight bits wide, so its top two bits are always zero.
     input [NCHAN*CH_W-1:0] chans;
+    /* verilator lint_on UNUSEDSIGNAL */
     begin
       case (fmt)
         TN_CFMT_RGB10A2: pack = {chans[31:30], chans[29:0]};
         TN_CFMT_RGB565:  pack = {16'd0, chans[4:0], chans[15:10], chans[24:20]};
-        default:         pack = {8'(chans[39:30]), chans[27:20], chans[17:10], chans[7:0]};
+        default:         pack = {chans[37:30], chans[27:20], chans[17:10], chans[7:0]};
       endcase
     end
   endfunction
@@ -224,15 +227,15 @@ module tn_blend (
         end
 
         // stage 2: products plus half an LSB
-        wire [PROD_W-1:0] half = PROD_W'(1) << (bits - 4'd1);
+        wire [PROD_W-1:0] half = {{(PROD_W - 1) {1'b0}}, 1'b1} << (bits - 4'd1);
         reg  [PROD_W-1:0] b2_src_prod_q;
         reg  [PROD_W-1:0] b2_dst_prod_q;
         reg  [  CH_W-1:0] b2_src_q;
         reg  [  CH_W-1:0] b2_dst_q;
 
         always @(posedge clk) begin
-          b2_src_prod_q <= PROD_W'(b1_src_q * b1_src_factor_q) + half;
-          b2_dst_prod_q <= PROD_W'(b1_dst_q * b1_dst_factor_q) + half;
+          b2_src_prod_q <= b1_src_q * b1_src_factor_q + half;
+          b2_dst_prod_q <= b1_dst_q * b1_dst_factor_q + half;
           b2_src_q      <= b1_src_q;
           b2_dst_q      <= b1_dst_q;
         end
@@ -240,8 +243,15 @@ module tn_blend (
         // stage 3: rounding, operation and saturation
         wire [PROD_W-1:0] src_round = b2_src_prod_q + (b2_src_prod_q >> bits);
         wire [PROD_W-1:0] dst_round = b2_dst_prod_q + (b2_dst_prod_q >> bits);
-        wire [    CH_W:0] src_term = (CH_W + 1)'(src_round >> bits);
-        wire [    CH_W:0] dst_term = (CH_W + 1)'(dst_round >> bits);
+        /* verilator lint_off UNUSEDSIGNAL */
+        // A rounded product shifted down by the channel width fits eleven bits.
+        wire [PROD_W-1:0] src_shift = src_round >> bits;
+        wire [PROD_W-1:0] dst_shift = dst_round >> bits;
+        /* verilator lint_on UNUSEDSIGNAL */
+        wire [    CH_W:0] src_term = src_shift[CH_W:0];
+        wire [    CH_W:0] dst_term = dst_shift[CH_W:0];
+        wire [  CH_W-1:0] src_less_dst = src_term[CH_W-1:0] - dst_term[CH_W-1:0];
+        wire [  CH_W-1:0] dst_less_src = dst_term[CH_W-1:0] - src_term[CH_W-1:0];
         wire [    CH_W:0] sum = src_term + dst_term;
         wire [    CH_W:0] one_wide = {1'b0, one};
         wire [       2:0] op = IS_ALPHA ? b2_alpha_op_q : b2_rgb_op_q;
@@ -250,10 +260,10 @@ module tn_blend (
         always @(*) begin
           case (op)
             TN_BOP_SUB: begin
-              blended = (src_term > dst_term) ? CH_W'(src_term - dst_term) : {CH_W{1'b0}};
+              blended = (src_term > dst_term) ? src_less_dst : {CH_W{1'b0}};
             end
             TN_BOP_REV_SUB: begin
-              blended = (dst_term > src_term) ? CH_W'(dst_term - src_term) : {CH_W{1'b0}};
+              blended = (dst_term > src_term) ? dst_less_src : {CH_W{1'b0}};
             end
             TN_BOP_MIN: blended = (b2_src_q < b2_dst_q) ? b2_src_q : b2_dst_q;
             TN_BOP_MAX: blended = (b2_src_q > b2_dst_q) ? b2_src_q : b2_dst_q;

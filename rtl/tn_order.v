@@ -186,65 +186,42 @@ module tn_order (
   // ---------------------------------------------------------------------------
   // Draw-state and gradient tables
 
-  reg [ST_W-1:0] state_table_q[TN_NSTATE];
-  reg [TN_GRAD_W-1:0] grad_x_q[TN_NGRAD];
-  reg [TN_GRAD_W-1:0] grad_y_q[TN_NGRAD];
-  reg [REF_W-1:0] state_refs_q[TN_NSTATE];
-  reg [REF_W-1:0] grad_refs_q[TN_NGRAD];
-
-  always @(posedge clk) begin
-    if (in_fire && in_state) begin
-      state_table_q[rs_od_state_idx] <= rs_od_state[TN_DS_USED_W-1:ST_LSB];
-    end
-    if (in_fire && in_grad) begin
-      grad_x_q[rs_od_grad_idx] <= rs_od_gx;
-      grad_y_q[rs_od_grad_idx] <= rs_od_gy;
-    end
-  end
-
-  // reference counts, dropped once release has read the table
   wire r1_advance;
   wire r1_quad;
   wire r1_late;
   wire [TN_STATE_IDX_W-1:0] r1_state_idx;
   wire [TN_GRAD_IDX_W-1:0] r1_grad_idx;
+  wire [ST_W-1:0] r1_state;
+  wire [TN_GRAD_W-1:0] r1_gx;
+  wire [TN_GRAD_W-1:0] r1_gy;
 
-  genvar entry;
-  generate
-    for (entry = 0; entry < TN_NSTATE; entry = entry + 1) begin : g_state_ref
-      wire up = alloc_quad && (rs_od_state_idx == entry[TN_STATE_IDX_W-1:0]);
-      wire down = r1_advance && r1_quad && (r1_state_idx == entry[TN_STATE_IDX_W-1:0]);
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          state_refs_q[entry] <= {REF_W{1'b0}};
-        end else if (up && !down) begin
-          state_refs_q[entry] <= state_refs_q[entry] + 1'b1;
-        end else if (down && !up) begin
-          state_refs_q[entry] <= state_refs_q[entry] - 1'b1;
-        end
-      end
-
-      assign od_state_free[entry] = (state_refs_q[entry] == {REF_W{1'b0}});
-    end
-
-    for (entry = 0; entry < TN_NGRAD; entry = entry + 1) begin : g_grad_ref
-      wire up = alloc_quad && rs_od_late && (rs_od_grad_idx == entry[TN_GRAD_IDX_W-1:0]);
-      wire down = r1_advance && r1_late && (r1_grad_idx == entry[TN_GRAD_IDX_W-1:0]);
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          grad_refs_q[entry] <= {REF_W{1'b0}};
-        end else if (up && !down) begin
-          grad_refs_q[entry] <= grad_refs_q[entry] + 1'b1;
-        end else if (down && !up) begin
-          grad_refs_q[entry] <= grad_refs_q[entry] - 1'b1;
-        end
-      end
-
-      assign od_grad_free[entry] = (grad_refs_q[entry] == {REF_W{1'b0}});
-    end
-  endgenerate
+  tn_order_tables #(
+      .ST_W (ST_W),
+      .REF_W(REF_W)
+  ) u_tables (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .state_load     (in_fire && in_state),
+      .state_load_idx (rs_od_state_idx),
+      .state_load_data(rs_od_state[TN_DS_USED_W-1:ST_LSB]),
+      .grad_load      (in_fire && in_grad),
+      .grad_load_idx  (rs_od_grad_idx),
+      .grad_load_x    (rs_od_gx),
+      .grad_load_y    (rs_od_gy),
+      .hold_quad      (alloc_quad),
+      .hold_late      (rs_od_late),
+      .hold_state_idx (rs_od_state_idx),
+      .hold_grad_idx  (rs_od_grad_idx),
+      .read_quad      (r1_advance && r1_quad),
+      .read_late      (r1_advance && r1_late),
+      .read_state_idx (r1_state_idx),
+      .read_grad_idx  (r1_grad_idx),
+      .read_state     (r1_state),
+      .read_grad_x    (r1_gx),
+      .read_grad_y    (r1_gy),
+      .state_free     (od_state_free),
+      .grad_free      (od_grad_free)
+  );
 
   // ---------------------------------------------------------------------------
   // Shader requests
@@ -344,56 +321,31 @@ module tn_order (
   // ---------------------------------------------------------------------------
   // Queue: ready bits in flops, entries in two RAMs
 
-  reg  [NSEQ-1:0] ready_q;
+  wire [NSEQ-1:0] ready_q;
   wire            r0_fire;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ready_q <= {NSEQ{1'b0}};
-    end else begin
-      if (alloc_tile) begin
-        ready_q[alloc_idx] <= 1'b1;
-      end
-      if (ret_hit) begin
-        ready_q[ret_seq] <= 1'b1;
-      end
-      if (r0_fire) begin
-        ready_q[head_idx] <= 1'b0;
-      end
-    end
-  end
-
   wire [RQ_W-1:0] rq_read;
   wire [RT_W-1:0] rt_read;
 
-  tn_ram_1r1w #(
-      .DEPTH (NSEQ),
-      .WIDTH (RQ_W),
-      .ADDR_W(QIDX_W)
-  ) u_request_ram (
-      .clk    (clk),
-      .wr_en  (alloc),
-      .wr_addr(alloc_idx),
-      .wr_data(rq_write),
-      .wr_mask({RQ_W{1'b1}}),
-      .rd_en  (r0_fire),
-      .rd_addr(head_idx),
-      .rd_data(rq_read)
-  );
-
-  tn_ram_1r1w #(
-      .DEPTH (NSEQ),
-      .WIDTH (RT_W),
-      .ADDR_W(QIDX_W)
-  ) u_return_ram (
-      .clk    (clk),
-      .wr_en  (ret_hit),
-      .wr_addr(ret_seq),
-      .wr_data({ret_discard_q, ret_color_q}),
-      .wr_mask({RT_W{1'b1}}),
-      .rd_en  (r0_fire),
-      .rd_addr(head_idx),
-      .rd_data(rt_read)
+  tn_order_queue #(
+      .NSEQ  (NSEQ),
+      .QIDX_W(QIDX_W),
+      .RQ_W  (RQ_W),
+      .RT_W  (RT_W)
+  ) u_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .alloc       (alloc),
+      .alloc_ready (alloc_tile),
+      .alloc_idx   (alloc_idx),
+      .alloc_data  (rq_write),
+      .ret_hit     (ret_hit),
+      .ret_seq     (ret_seq),
+      .ret_data    ({ret_discard_q, ret_color_q}),
+      .head_take   (r0_fire),
+      .head_idx    (head_idx),
+      .ready       (ready_q),
+      .head_request(rq_read),
+      .head_return (rt_read)
   );
 
   // ---------------------------------------------------------------------------
@@ -430,7 +382,6 @@ module tn_order (
 
   wire [TN_MASK_W-1:0] r1_mask = rq_read[RQ_MASK+:TN_MASK_W];
   wire [NPIX-1:0] r1_discard = rt_read[RT_DISCARD+:NPIX];
-  wire [ST_W-1:0] r1_state = state_table_q[r1_state_idx];
 
   // live samples, sample-major: bit 4*s + p, discarded pixels removed
   reg [TN_MASK_W-1:0] r1_live;
@@ -480,7 +431,7 @@ module tn_order (
 
   // lowest sample index still to send
   wire [1:0] r2_sample = r2_left_q[0] ? 2'd0 : r2_left_q[1] ? 2'd1 : r2_left_q[2] ? 2'd2 : 2'd3;
-  wire [NPIX-1:0] r2_sample_bit = NPIX'(1) << r2_sample;
+  wire [NPIX-1:0] r2_sample_bit = {{(NPIX - 1) {1'b0}}, 1'b1} << r2_sample;
   wire [NPIX-1:0] r2_left_next = r2_left_q & ~r2_sample_bit;
   wire r2_empty_quad = (r2_left_q == {NPIX{1'b0}});
   wire r2_last = r2_tile_q || (r2_left_next == {NPIX{1'b0}});
@@ -512,8 +463,8 @@ module tn_order (
       r2_blend_q <= r1_blend;
       r2_zs_q <= r1_state[TN_ZS_LSB-ST_LSB+:TN_ZS_W];
       r2_zq_q <= rq_read[RQ_ZQ+:TN_ZP_W];
-      r2_gx_q <= grad_x_q[r1_grad_idx];
-      r2_gy_q <= grad_y_q[r1_grad_idx];
+      r2_gx_q <= r1_gx;
+      r2_gy_q <= r1_gy;
     end else if (r2_emit) begin
       r2_left_q <= r2_left_next;
     end

@@ -77,7 +77,8 @@ module tn_order_release (
   localparam integer SLOT_W = 3;
   localparam integer PTR_W = SLOT_W + 1;
   localparam integer LEVEL_W = SLOT_W + 1;
-  localparam [LEVEL_W-1:0] FULL_LEVEL = LEVEL_W'(NSLOT);
+  localparam [31:0] NSLOT_32 = NSLOT;
+  localparam [LEVEL_W-1:0] FULL_LEVEL = NSLOT_32[LEVEL_W-1:0];
   localparam integer BLEND_W = 67;
   localparam integer BL_EN = 0;
   localparam integer BL_WMASK = 1;
@@ -118,15 +119,15 @@ module tn_order_release (
   reg  [     NSLOT-1:0] slot_last_q;
   reg  [     NSLOT-1:0] slot_filled_q;
   reg  [     NSLOT-1:0] slot_passed_q;
-  reg  [           7:0] slot_word_q                        [NSLOT];
-  reg  [           7:0] slot_pos_q                         [NSLOT];
-  reg  [     NLANE-1:0] slot_lanes_q                       [NSLOT];
-  reg  [     NLANE-1:0] slot_pass_q                        [NSLOT];
+  reg  [           7:0] slot_word_q                        [0:NSLOT-1];
+  reg  [           7:0] slot_pos_q                         [0:NSLOT-1];
+  reg  [     NLANE-1:0] slot_lanes_q                       [0:NSLOT-1];
+  reg  [     NLANE-1:0] slot_pass_q                        [0:NSLOT-1];
   reg  [     NSLOT-1:0] slot_facing_q;
-  reg  [TN_COLOR_W-1:0] slot_color_q                       [NSLOT];
-  reg  [   BLEND_W-1:0] slot_blend_q                       [NSLOT];
-  reg  [   TN_ZS_W-1:0] slot_zs_q                          [NSLOT];
-  reg  [  4*TN_Z_W-1:0] slot_depth_q                       [NSLOT];
+  reg  [TN_COLOR_W-1:0] slot_color_q                       [0:NSLOT-1];
+  reg  [   BLEND_W-1:0] slot_blend_q                       [0:NSLOT-1];
+  reg  [   TN_ZS_W-1:0] slot_zs_q                          [0:NSLOT-1];
+  reg  [  4*TN_Z_W-1:0] slot_depth_q                       [0:NSLOT-1];
 
   wire [    SLOT_W-1:0] wr_slot = wr_ptr_q[SLOT_W-1:0];
   wire [    SLOT_W-1:0] test_slot = test_ptr_q[SLOT_W-1:0];
@@ -166,8 +167,8 @@ module tn_order_release (
   assign sb_dec_drop_pos = hand_sent ? 8'd0 : slot_pos_q[test_slot];
 
   // tests in flight, answered in order without ready
-  reg  [SLOT_W-1:0] track_slot_q                                       [NSLOT];
-  reg  [       7:0] track_pos_q                                        [NSLOT];
+  reg  [SLOT_W-1:0] track_slot_q                                       [0:NSLOT-1];
+  reg  [       7:0] track_pos_q                                        [0:NSLOT-1];
   reg  [ NSLOT-1:0] track_last_q;
   reg  [ PTR_W-1:0] track_wr_q;
   reg  [ PTR_W-1:0] track_rd_q;

@@ -16,30 +16,58 @@ module tn_order_sb #(
     output wire       any
 );
 
+  // A count holds the late quads of one position that are decided and not yet
+  // tested. They sit in the ordered queue (128), in tn_rast's issue stages
+  // or in the release back end (r1, r2 and 8 word slots), and position 0 also
+  // counts the pending handovers, which are queue entries too. That stays
+  // well below 255, so eight bits never wrap.
   localparam integer COUNT_W = 8;
   localparam integer POS_SPACE = 256;
+  localparam integer DELTA_W = 2;
 
+  // Decrements land one clock late. Their positions come from tn_tile's
+  // answer and ready, and a late decrement only keeps a position busy longer.
+  reg       dec_test_q;
+  reg [7:0] dec_test_pos_q;
+  reg       dec_drop_q;
+  reg [7:0] dec_drop_pos_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_test_q <= 1'b0;
+      dec_drop_q <= 1'b0;
+    end else begin
+      dec_test_q <= dec_test;
+      dec_drop_q <= dec_drop;
+    end
+  end
+
+  always @(posedge clk) begin
+    dec_test_pos_q <= dec_test_pos;
+    dec_drop_pos_q <= dec_drop_pos;
+  end
+
+  // counters
   wire [NPOS-1:0] pending;
-
-  // positions above a cut-down scoreboard never count
-  wire [POS_SPACE-1:0] pending_all = POS_SPACE'(pending);
 
   genvar pos;
   generate
     for (pos = 0; pos < NPOS; pos = pos + 1) begin : g_pos
-      reg [COUNT_W-1:0] count_q;
-      wire up = inc && (inc_pos == pos[7:0]);
-      wire down_test = dec_test && (dec_test_pos == pos[7:0]);
-      wire down_drop = dec_drop && (dec_drop_pos == pos[7:0]);
-      wire [COUNT_W-1:0] step = {{(COUNT_W - 1) {1'b0}}, up}
-                              - {{(COUNT_W - 1) {1'b0}}, down_test}
-                              - {{(COUNT_W - 1) {1'b0}}, down_drop};
+      localparam [7:0] POS = pos;
+
+      reg  [COUNT_W-1:0] count_q;
+      wire               up = inc && (inc_pos == POS);
+      wire               down_test = dec_test_q && (dec_test_pos_q == POS);
+      wire               down_drop = dec_drop_q && (dec_drop_pos_q == POS);
+
+      // net change +1, 0, -1 or -2 as a two-bit signed value
+      wire [DELTA_W-1:0] delta = {1'b0, up} - {1'b0, down_test} - {1'b0, down_drop};
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           count_q <= {COUNT_W{1'b0}};
-        end else if (up || down_test || down_drop) begin
-          count_q <= count_q + step;
+        end else begin
+          count_q <= count_q + {{(COUNT_W - DELTA_W) {delta[DELTA_W-1]}}, delta};
         end
       end
 
@@ -47,7 +75,32 @@ module tn_order_sb #(
     end
   endgenerate
 
+  // positions above a cut-down scoreboard never count
+  wire [POS_SPACE-1:0] pending_all;
+
+  generate
+    if (NPOS < POS_SPACE) begin : g_cut
+      assign pending_all = {{(POS_SPACE - NPOS) {1'b0}}, pending};
+    end else begin : g_full
+      assign pending_all = pending;
+    end
+  endgenerate
+
   assign busy = pending_all[query_pos];
-  assign any  = |pending;
+
+  // The flag is registered to keep the 256-input reduction out of tn_rast's
+  // cycle. It includes this clock's increment, so it is never low while a
+  // count is held, and it falls one or two clocks after the last count.
+  reg any_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      any_q <= 1'b0;
+    end else begin
+      any_q <= (|pending) || inc;
+    end
+  end
+
+  assign any = any_q;
 
 endmodule

@@ -32,23 +32,32 @@ module tn_order_tags #(
   localparam integer POOL_W = $clog2(NTAG);
   localparam integer TAG_SPACE = 1 << TN_TAG_W;
   localparam integer LEVEL_W = POOL_W + 1;
-  localparam [LEVEL_W-1:0] FULL_LEVEL = LEVEL_W'(NTAG);
+  localparam [31:0] NTAG_32 = NTAG;
+  localparam [LEVEL_W-1:0] FULL_LEVEL = NTAG_32[LEVEL_W-1:0];
 
   // free list, a FIFO of tags that starts holding every tag
-  reg  [ TN_TAG_W-1:0] free_tag_q                               [NTAG];
+  reg  [ TN_TAG_W-1:0] free_tag_q     [0:NTAG-1];
   reg  [   POOL_W-1:0] free_head_q;
   reg  [   POOL_W-1:0] free_tail_q;
   reg  [  LEVEL_W-1:0] free_level_q;
 
   // tags at the shaders
   reg  [     NTAG-1:0] in_flight_q;
-  reg  [   QIDX_W-1:0] tag_seq_q                                [NTAG];
+  reg  [   QIDX_W-1:0] tag_seq_q      [0:NTAG-1];
   reg  [     NTAG-1:0] tag_late_q;
 
   // tags above a cut-down pool are never in flight
-  wire [TAG_SPACE-1:0] in_flight_tags = TAG_SPACE'(in_flight_q);
+  wire [TAG_SPACE-1:0] in_flight_tags;
 
-  wire                 give_back;
+  generate
+    if (NTAG < TAG_SPACE) begin : g_cut
+      assign in_flight_tags = {{(TAG_SPACE - NTAG) {1'b0}}, in_flight_q};
+    end else begin : g_full
+      assign in_flight_tags = in_flight_q;
+    end
+  endgenerate
+
+  wire give_back;
 
   assign tag_avail = (free_level_q != {LEVEL_W{1'b0}});
   assign take_tag = free_tag_q[free_head_q];
@@ -85,10 +94,12 @@ module tn_order_tags #(
   genvar slot;
   generate
     for (slot = 0; slot < NTAG; slot = slot + 1) begin : g_free
+      localparam [31:0] SLOT = slot;
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          free_tag_q[slot] <= TN_TAG_W'(slot);
-        end else if (give_back && (free_tail_q == POOL_W'(slot))) begin
+          free_tag_q[slot] <= SLOT[TN_TAG_W-1:0];
+        end else if (give_back && (free_tail_q == SLOT[POOL_W-1:0])) begin
           free_tag_q[slot] <= ret_tag;
         end
       end

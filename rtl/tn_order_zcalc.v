@@ -31,7 +31,7 @@ module tn_order_zcalc (
   localparam integer LOW_W = 30;
   localparam integer HIGH_W = SUM_W - LOW_W;
   localparam integer NLANE = 4;
-  localparam [SUM_W-1:0] ROUND_HALF = SUM_W'(1) << (TN_ZFRAC - 1);
+  localparam [SUM_W-1:0] ROUND_HALF = {{(SUM_W - 1) {1'b0}}, 1'b1} << (TN_ZFRAC - 1);
   localparam [TN_Z_W-1:0] Z_MAX = {TN_Z_W{1'b1}};
 
   function automatic [2*SUM_W-1:0] csa;
@@ -124,10 +124,10 @@ module tn_order_zcalc (
   // lane steps of one pixel (8 eighths), then the low half of the add
   reg              z3_valid_q;
   reg [       2:0] z3_slot_q;
-  reg [ LOW_W-1:0] z3_low_q       [NLANE];
+  reg [ LOW_W-1:0] z3_low_q       [0:NLANE-1];
   reg [ NLANE-1:0] z3_low_carry_q;
-  reg [HIGH_W-1:0] z3_high_sum_q  [NLANE];
-  reg [HIGH_W-1:0] z3_high_carry_q[NLANE];
+  reg [HIGH_W-1:0] z3_high_sum_q  [0:NLANE-1];
+  reg [HIGH_W-1:0] z3_high_carry_q[0:NLANE-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -3,8 +3,11 @@
 ROOT  := $(abspath ../../..)
 BUILD ?= $(ROOT)/build/unit_order
 SEED  ?= 1
+SVA   ?= $(ROOT)/dv/sva/tn_order_sva.sv
 
 RTL := $(ROOT)/rtl/tn_order.v \
+       $(ROOT)/rtl/tn_order_queue.v \
+       $(ROOT)/rtl/tn_order_tables.v \
        $(ROOT)/rtl/tn_order_tags.v \
        $(ROOT)/rtl/tn_order_sb.v \
        $(ROOT)/rtl/tn_order_zcalc.v \
@@ -13,7 +16,7 @@ RTL := $(ROOT)/rtl/tn_order.v \
        $(ROOT)/rtl/tn_ram_1r1w.v
 
 TB := tb_order_ref.sv \
-      $(ROOT)/dv/sva/tn_order_sva.sv \
+      $(SVA) \
       tb_order.sv
 
 .PHONY: run build clean
