@@ -27,10 +27,7 @@ module tn_order (
     input  wire [  1:0] rs_od_state_idx,
     input  wire [  2:0] rs_od_grad_idx,
     input  wire [ 57:0] rs_od_zq,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the depth, stencil and blend fields of a draw state are kept here.
     input  wire [255:0] rs_od_state,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [ 38:0] rs_od_gx,
     input  wire [ 38:0] rs_od_gy,
     input  wire [ 19:0] rs_od_tile,
@@ -122,9 +119,7 @@ module tn_order (
   localparam integer RT_DISCARD = TN_COLOR_W;
   localparam integer RT_W = TN_COLOR_W + NPIX;
 
-  // draw-state bits kept by the order unit
-  localparam integer ST_LSB = TN_ZS_LSB;
-  localparam integer ST_W = TN_DS_USED_W - ST_LSB;
+  // blend fields of a draw state
   localparam integer BLEND_W = 67;
 
   // shader request buffer entry
@@ -191,19 +186,25 @@ module tn_order (
   wire r1_late;
   wire [TN_STATE_IDX_W-1:0] r1_state_idx;
   wire [TN_GRAD_IDX_W-1:0] r1_grad_idx;
-  wire [ST_W-1:0] r1_state;
   wire [TN_GRAD_W-1:0] r1_gx;
   wire [TN_GRAD_W-1:0] r1_gy;
 
+  wire state_drop;
+  wire [TN_STATE_IDX_W-1:0] state_drop_idx;
+  wire [TN_STATE_IDX_W-1:0] zs_idx;
+  wire [TN_ZS_W-1:0] zs;
+  wire [TN_STATE_IDX_W-1:0] blend_idx;
+  wire [BLEND_W-1:0] blend;
+  wire [TN_NSTATE-1:0] blend_en;
+
   tn_order_tables #(
-      .ST_W (ST_W),
       .REF_W(REF_W)
   ) u_tables (
       .clk            (clk),
       .rst_n          (rst_n),
       .state_load     (in_fire && in_state),
       .state_load_idx (rs_od_state_idx),
-      .state_load_data(rs_od_state[TN_DS_USED_W-1:ST_LSB]),
+      .state_load_data(rs_od_state),
       .grad_load      (in_fire && in_grad),
       .grad_load_idx  (rs_od_grad_idx),
       .grad_load_x    (rs_od_gx),
@@ -212,13 +213,17 @@ module tn_order (
       .hold_late      (rs_od_late),
       .hold_state_idx (rs_od_state_idx),
       .hold_grad_idx  (rs_od_grad_idx),
-      .read_quad      (r1_advance && r1_quad),
-      .read_late      (r1_advance && r1_late),
-      .read_state_idx (r1_state_idx),
-      .read_grad_idx  (r1_grad_idx),
-      .read_state     (r1_state),
-      .read_grad_x    (r1_gx),
-      .read_grad_y    (r1_gy),
+      .grad_drop      (r1_advance && r1_late),
+      .grad_idx       (r1_grad_idx),
+      .grad_x         (r1_gx),
+      .grad_y         (r1_gy),
+      .state_drop     (state_drop),
+      .state_drop_idx (state_drop_idx),
+      .zs_idx         (zs_idx),
+      .zs             (zs),
+      .blend_idx      (blend_idx),
+      .blend          (blend),
+      .blend_en       (blend_en),
       .state_free     (od_state_free),
       .grad_free      (od_grad_free)
   );
@@ -401,11 +406,6 @@ module tn_order (
     end
   end
 
-  wire [BLEND_W-1:0] r1_blend = {
-    r1_state[TN_DS_CONST+4*TN_CHAN_W-1-ST_LSB:TN_DS_RGB_SRC-ST_LSB],
-    r1_state[TN_DS_WMASK+3-ST_LSB:TN_DS_BLEND_EN-ST_LSB]
-  };
-
   // ---------------------------------------------------------------------------
   // Splitter r2: one word per sample index with live samples
 
@@ -418,8 +418,7 @@ module tn_order (
   reg [TN_MASK_W-1:0] r2_live_q;
   reg [NPIX-1:0] r2_left_q;
   reg [TN_COLOR_W-1:0] r2_color_q;
-  reg [BLEND_W-1:0] r2_blend_q;
-  reg [TN_ZS_W-1:0] r2_zs_q;
+  reg [TN_STATE_IDX_W-1:0] r2_state_q;
   reg [TN_ZP_W-1:0] r2_zq_q;
   reg [TN_GRAD_W-1:0] r2_gx_q;
   reg [TN_GRAD_W-1:0] r2_gy_q;
@@ -460,8 +459,7 @@ module tn_order (
       r2_left_q <= r1_tile ? {NPIX{1'b0}} : r1_left;
       r2_color_q  <= r1_tile ? {{(TN_COLOR_W - 2 * TN_TD_W) {1'b0}}, rq_read[RQ_ZQ+:2*TN_TD_W]}
                              : rt_read[RT_COLOR+:TN_COLOR_W];
-      r2_blend_q <= r1_blend;
-      r2_zs_q <= r1_state[TN_ZS_LSB-ST_LSB+:TN_ZS_W];
+      r2_state_q <= r1_state_idx;
       r2_zq_q <= rq_read[RQ_ZQ+:TN_ZP_W];
       r2_gx_q <= r1_gx;
       r2_gy_q <= r1_gy;
@@ -473,8 +471,6 @@ module tn_order (
   // word address and scoreboard position
   wire [TN_WADDR_W-1:0] r2_word = (cfg_msaa == TN_MSAA_4X) ? {r2_sample, r2_qy_q[2:0], r2_qx_q[2:0]}
                                                            : {r2_qy_q, r2_qx_q};
-  wire [TN_WADDR_W-1:0] r2_pos = (cfg_msaa == TN_MSAA_4X) ? {2'b00, r2_qy_q[2:0], r2_qx_q[2:0]}
-                                                          : {r2_qy_q, r2_qx_q};
 
   // sample offset in eighths of a pixel
   reg [2:0] r2_ox;
@@ -539,6 +535,7 @@ module tn_order (
   tn_order_release u_release (
       .clk            (clk),
       .rst_n          (rst_n),
+      .cfg_msaa       (cfg_msaa),
       .cfg_color_fmt  (cfg_color_fmt),
       .wf_space       (wf_space),
       .wf_slot        (wf_slot),
@@ -548,12 +545,17 @@ module tn_order (
       .emit_late      (r2_late_q),
       .emit_last      (r2_last),
       .emit_word      (r2_word),
-      .emit_pos       (r2_pos),
       .emit_lanes     (r2_live_q[NPIX*r2_sample+:NPIX]),
       .emit_facing    (r2_facing_q),
       .emit_color     (r2_color_q),
-      .emit_blend     (r2_blend_q),
-      .emit_zs        (r2_zs_q),
+      .emit_state     (r2_state_q),
+      .zs_idx         (zs_idx),
+      .zs             (zs),
+      .blend_idx      (blend_idx),
+      .blend          (blend),
+      .blend_en       (blend_en),
+      .state_drop     (state_drop),
+      .state_drop_idx (state_drop_idx),
       .fill_valid     (fill_valid),
       .fill_slot      (fill_slot),
       .fill_depth     (fill_depth),

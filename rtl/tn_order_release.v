@@ -12,6 +12,7 @@
 module tn_order_release (
     input  wire         clk,
     input  wire         rst_n,
+    input  wire         cfg_msaa,
     input  wire [  1:0] cfg_color_fmt,
     // words from the splitter
     output wire         wf_space,
@@ -22,12 +23,18 @@ module tn_order_release (
     input  wire         emit_late,
     input  wire         emit_last,
     input  wire [  7:0] emit_word,
-    input  wire [  7:0] emit_pos,
     input  wire [  3:0] emit_lanes,
     input  wire         emit_facing,
     input  wire [159:0] emit_color,
-    input  wire [ 66:0] emit_blend,
-    input  wire [ 85:0] emit_zs,
+    input  wire [  1:0] emit_state,
+    // draw-state table, held until the quad's last word has read it
+    output wire [  1:0] zs_idx,
+    input  wire [ 85:0] zs,
+    output wire [  1:0] blend_idx,
+    input  wire [ 66:0] blend,
+    input  wire [  3:0] blend_en,
+    output wire         state_drop,
+    output wire [  1:0] state_drop_idx,
     // lane depths of late words
     input  wire         fill_valid,
     input  wire [  2:0] fill_slot,
@@ -79,7 +86,6 @@ module tn_order_release (
   localparam integer LEVEL_W = SLOT_W + 1;
   localparam [31:0] NSLOT_32 = NSLOT;
   localparam [LEVEL_W-1:0] FULL_LEVEL = NSLOT_32[LEVEL_W-1:0];
-  localparam integer BLEND_W = 67;
   localparam integer BL_EN = 0;
   localparam integer BL_WMASK = 1;
   localparam integer BL_RGB_SRC = 5;
@@ -107,6 +113,15 @@ module tn_order_release (
     end
   endfunction
 
+  // scoreboard position of a word
+  function automatic [TN_WADDR_W-1:0] position;
+    input msaa;
+    input [TN_WADDR_W-1:0] word;
+    begin
+      position = (msaa == TN_MSAA_4X) ? {2'b00, word[5:0]} : word;
+    end
+  endfunction
+
   // word buffer
   reg  [     PTR_W-1:0] wr_ptr_q;
   reg  [     PTR_W-1:0] test_ptr_q;
@@ -120,13 +135,11 @@ module tn_order_release (
   reg  [     NSLOT-1:0] slot_filled_q;
   reg  [     NSLOT-1:0] slot_passed_q;
   reg  [           7:0] slot_word_q                        [0:NSLOT-1];
-  reg  [           7:0] slot_pos_q                         [0:NSLOT-1];
   reg  [     NLANE-1:0] slot_lanes_q                       [0:NSLOT-1];
   reg  [     NLANE-1:0] slot_pass_q                        [0:NSLOT-1];
   reg  [     NSLOT-1:0] slot_facing_q;
   reg  [TN_COLOR_W-1:0] slot_color_q                       [0:NSLOT-1];
-  reg  [   BLEND_W-1:0] slot_blend_q                       [0:NSLOT-1];
-  reg  [   TN_ZS_W-1:0] slot_zs_q                          [0:NSLOT-1];
+  reg  [           1:0] slot_state_q                       [0:NSLOT-1];
   reg  [  4*TN_Z_W-1:0] slot_depth_q                       [0:NSLOT-1];
 
   wire [    SLOT_W-1:0] wr_slot = wr_ptr_q[SLOT_W-1:0];
@@ -152,7 +165,8 @@ module tn_order_release (
   assign od_zt_word = slot_word_q[test_slot];
   assign od_zt_mask = test_token ? {NLANE{1'b0}} : slot_lanes_q[test_slot];
   assign od_zt_depth = slot_depth_q[test_slot];
-  assign od_zt_zs = slot_zs_q[test_slot];
+  assign zs_idx = slot_state_q[test_slot];
+  assign od_zt_zs = zs;
   assign od_zt_facing = slot_facing_q[test_slot];
   assign od_zt_tile = slot_color_q[test_slot][TN_TD_W+:TN_TD_W];
 
@@ -164,19 +178,19 @@ module tn_order_release (
                  && slot_last_q[test_slot];
 
   assign sb_dec_drop = drop_quad || hand_sent;
-  assign sb_dec_drop_pos = hand_sent ? 8'd0 : slot_pos_q[test_slot];
+  assign sb_dec_drop_pos = hand_sent ? 8'd0 : position(cfg_msaa, slot_word_q[test_slot]);
 
   // tests in flight, answered in order without ready
   reg  [SLOT_W-1:0] track_slot_q                                       [0:NSLOT-1];
-  reg  [       7:0] track_pos_q                                        [0:NSLOT-1];
-  reg  [ NSLOT-1:0] track_last_q;
   reg  [ PTR_W-1:0] track_wr_q;
   reg  [ PTR_W-1:0] track_rd_q;
 
   wire [SLOT_W-1:0] answer_slot = track_slot_q[track_rd_q[SLOT_W-1:0]];
 
-  assign sb_dec_test = tl_zo_valid && track_last_q[track_rd_q[SLOT_W-1:0]];
-  assign sb_dec_test_pos = track_pos_q[track_rd_q[SLOT_W-1:0]];
+  // The answered slot cannot leave before its answer, so its word and last
+  // flag are still there.
+  assign sb_dec_test = tl_zo_valid && slot_last_q[answer_slot];
+  assign sb_dec_test_pos = position(cfg_msaa, slot_word_q[answer_slot]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,8 +209,6 @@ module tn_order_release (
   always @(posedge clk) begin
     if (test_sent) begin
       track_slot_q[track_wr_q[SLOT_W-1:0]] <= test_slot;
-      track_pos_q[track_wr_q[SLOT_W-1:0]]  <= slot_pos_q[test_slot];
-      track_last_q[track_wr_q[SLOT_W-1:0]] <= slot_last_q[test_slot];
     end
   end
 
@@ -245,12 +257,10 @@ module tn_order_release (
       slot_late_q[wr_slot]   <= emit_late;
       slot_last_q[wr_slot]   <= emit_last;
       slot_word_q[wr_slot]   <= emit_word;
-      slot_pos_q[wr_slot]    <= emit_pos;
       slot_lanes_q[wr_slot]  <= emit_lanes;
       slot_facing_q[wr_slot] <= emit_facing;
       slot_color_q[wr_slot]  <= emit_color;
-      slot_blend_q[wr_slot]  <= emit_blend;
-      slot_zs_q[wr_slot]     <= emit_zs;
+      slot_state_q[wr_slot]  <= emit_state;
     end
     if (fill_valid) begin
       slot_depth_q[fill_slot] <= fill_depth;
@@ -288,9 +298,9 @@ module tn_order_release (
   reg [TN_COLOR_W-1:0] c0_color_q;
   reg [TN_COLOR_W-1:0] c1_color_q;
   reg [TN_COLOR_W-1:0] c2_color_q;
-  reg [BLEND_W-1:0] c0_blend_q;
-  reg [BLEND_W-1:0] c1_blend_q;
-  reg [BLEND_W-1:0] c2_blend_q;
+  reg [1:0] c0_state_q;
+  reg [1:0] c1_state_q;
+  reg [1:0] c2_state_q;
   reg [TN_WORD_W-1:0] b1_dst_q;
   reg [TN_WORD_W-1:0] b2_dst_q;
   reg [TN_WORD_W-1:0] h1_data_q;
@@ -306,7 +316,7 @@ module tn_order_release (
   wire [NLANE-1:0] head_lanes = head_late ? (slot_lanes_q[head_slot] & slot_pass_q[head_slot])
                                           : slot_lanes_q[head_slot];
   wire [7:0] head_word = slot_word_q[head_slot];
-  wire head_blends = slot_blend_q[head_slot][BL_EN];
+  wire head_blends = blend_en[slot_state_q[head_slot]];
   wire head_hazard = head_blends && ((c0_valid_q && (c0_word_q == head_word))
                                   || (c1_valid_q && (c1_word_q == head_word)));
   wire head_writes = head_present && head_is_word && !head_wait_pass && (head_lanes != {NLANE{1'b0}});
@@ -378,16 +388,16 @@ module tn_order_release (
       c0_word_q  <= head_word;
       c0_lanes_q <= head_lanes;
       c0_color_q <= slot_color_q[head_slot];
-      c0_blend_q <= slot_blend_q[head_slot];
+      c0_state_q <= slot_state_q[head_slot];
     end
     c1_word_q  <= c0_word_q;
     c1_lanes_q <= c0_lanes_q;
     c1_color_q <= c0_color_q;
-    c1_blend_q <= c0_blend_q;
+    c1_state_q <= c0_state_q;
     c2_word_q  <= c1_word_q;
     c2_lanes_q <= c1_lanes_q;
     c2_color_q <= c1_color_q;
-    c2_blend_q <= c1_blend_q;
+    c2_state_q <= c1_state_q;
     b1_word_q  <= c2_word_q;
     b1_lanes_q <= c2_lanes_q;
     b1_dst_q   <= dst_c2;
@@ -409,18 +419,45 @@ module tn_order_release (
       .cfg_color_fmt(cfg_color_fmt),
       .src_color    (c2_color_q),
       .dst_word     (dst_c2),
-      .blend_en     (c2_blend_q[BL_EN]),
-      .write_mask   (c2_blend_q[BL_WMASK+:4]),
-      .rgb_src      (c2_blend_q[BL_RGB_SRC+:4]),
-      .rgb_dst      (c2_blend_q[BL_RGB_DST+:4]),
-      .rgb_op       (c2_blend_q[BL_RGB_OP+:3]),
-      .alpha_src    (c2_blend_q[BL_A_SRC+:4]),
-      .alpha_dst    (c2_blend_q[BL_A_DST+:4]),
-      .alpha_op     (c2_blend_q[BL_A_OP+:3]),
-      .const_color  (c2_blend_q[BL_CONST+:40]),
+      .blend_en     (blend[BL_EN]),
+      .write_mask   (blend[BL_WMASK+:4]),
+      .rgb_src      (blend[BL_RGB_SRC+:4]),
+      .rgb_dst      (blend[BL_RGB_DST+:4]),
+      .rgb_op       (blend[BL_RGB_OP+:3]),
+      .alpha_src    (blend[BL_A_SRC+:4]),
+      .alpha_dst    (blend[BL_A_DST+:4]),
+      .alpha_op     (blend[BL_A_OP+:3]),
+      .const_color  (blend[BL_CONST+:40]),
       .keep_word    (keep_b2),
       .result_word  (write_data)
   );
+
+  assign blend_idx = c2_state_q;
+
+  // A quad lets go of its draw state when its last word has passed c2, where
+  // the blend reads the table. Skipped words wait the same two clocks, because
+  // an older word of the quad may still be in c0 or c1.
+  reg [2:0] drop_valid_q;
+  reg [1:0] drop_idx0_q;
+  reg [1:0] drop_idx1_q;
+  reg [1:0] drop_idx2_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_valid_q <= 3'b000;
+    end else begin
+      drop_valid_q <= {drop_valid_q[1:0], (head_to_color || head_skip) && slot_last_q[head_slot]};
+    end
+  end
+
+  always @(posedge clk) begin
+    drop_idx0_q <= slot_state_q[head_slot];
+    drop_idx1_q <= drop_idx0_q;
+    drop_idx2_q <= drop_idx1_q;
+  end
+
+  assign state_drop     = drop_valid_q[2];
+  assign state_drop_idx = drop_idx2_q;
 
   assign od_ct_rd_valid = c0_valid_q;
   assign od_ct_rd_word  = c0_word_q;

@@ -25,8 +25,12 @@ module tn_order_sb #(
   localparam integer POS_SPACE = 256;
   localparam integer DELTA_W = 2;
 
-  // Decrements land one clock late. Their positions come from tn_tile's
-  // answer and ready, and a late decrement only keeps a position busy longer.
+  // Every change lands one clock late, which takes tn_rast's decision and
+  // tn_tile's answer and ready out of the counter cycle. The busy answer
+  // bypasses the held increment. A late decrement only keeps a position busy
+  // longer.
+  reg       inc_q;
+  reg [7:0] inc_pos_q;
   reg       dec_test_q;
   reg [7:0] dec_test_pos_q;
   reg       dec_drop_q;
@@ -34,15 +38,18 @@ module tn_order_sb #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      inc_q      <= 1'b0;
       dec_test_q <= 1'b0;
       dec_drop_q <= 1'b0;
     end else begin
+      inc_q      <= inc;
       dec_test_q <= dec_test;
       dec_drop_q <= dec_drop;
     end
   end
 
   always @(posedge clk) begin
+    inc_pos_q      <= inc_pos;
     dec_test_pos_q <= dec_test_pos;
     dec_drop_pos_q <= dec_drop_pos;
   end
@@ -56,9 +63,17 @@ module tn_order_sb #(
       localparam [7:0] POS = pos;
 
       reg  [COUNT_W-1:0] count_q;
-      wire               up = inc && (inc_pos == POS);
+      wire               up;
       wire               down_test = dec_test_q && (dec_test_pos_q == POS);
       wire               down_drop = dec_drop_q && (dec_drop_pos_q == POS);
+
+      // Position 0 counts at once, so a handover count is in place by the time
+      // tn_rast's late TILE item is queued, even in the same clock.
+      if (pos == 0) begin : g_now
+        assign up = inc && (inc_pos == POS);
+      end else begin : g_late
+        assign up = inc_q && (inc_pos_q == POS);
+      end
 
       // net change +1, 0, -1 or -2 as a two-bit signed value
       wire [DELTA_W-1:0] delta = {1'b0, up} - {1'b0, down_test} - {1'b0, down_drop};
@@ -86,18 +101,19 @@ module tn_order_sb #(
     end
   endgenerate
 
-  assign busy = pending_all[query_pos];
+  assign busy = pending_all[query_pos] || (inc_q && (inc_pos_q == query_pos));
 
   // The flag is registered to keep the 256-input reduction out of tn_rast's
-  // cycle. It includes this clock's increment, so it is never low while a
-  // count is held, and it falls one or two clocks after the last count.
+  // cycle. It includes the increments not yet counted, so it is never low
+  // while a late quad is pending, and it falls two clocks after the last
+  // count.
   reg any_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       any_q <= 1'b0;
     end else begin
-      any_q <= (|pending) || inc;
+      any_q <= (|pending) || inc_q || inc;
     end
   end
 

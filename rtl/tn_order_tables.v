@@ -1,34 +1,38 @@
 // Draw-state and gradient tables with their reference counts
 
 module tn_order_tables #(
-    parameter integer ST_W  = 148,
     parameter integer REF_W = 8
 ) (
-    input  wire            clk,
-    input  wire            rst_n,
+    input  wire         clk,
+    input  wire         rst_n,
     // loads from tn_rast
-    input  wire            state_load,
-    input  wire [     1:0] state_load_idx,
-    input  wire [ST_W-1:0] state_load_data,
-    input  wire            grad_load,
-    input  wire [     2:0] grad_load_idx,
-    input  wire [    38:0] grad_load_x,
-    input  wire [    38:0] grad_load_y,
+    input  wire         state_load,
+    input  wire [  1:0] state_load_idx,
+    input  wire [255:0] state_load_data,
+    input  wire         grad_load,
+    input  wire [  2:0] grad_load_idx,
+    input  wire [ 38:0] grad_load_x,
+    input  wire [ 38:0] grad_load_y,
     // a queued quad holds its entries
-    input  wire            hold_quad,
-    input  wire            hold_late,
-    input  wire [     1:0] hold_state_idx,
-    input  wire [     2:0] hold_grad_idx,
-    // release reads them and lets go
-    input  wire            read_quad,
-    input  wire            read_late,
-    input  wire [     1:0] read_state_idx,
-    input  wire [     2:0] read_grad_idx,
-    output wire [ST_W-1:0] read_state,
-    output wire [    38:0] read_grad_x,
-    output wire [    38:0] read_grad_y,
-    output wire [     3:0] state_free,
-    output wire [     7:0] grad_free
+    input  wire         hold_quad,
+    input  wire         hold_late,
+    input  wire [  1:0] hold_state_idx,
+    input  wire [  2:0] hold_grad_idx,
+    // gradients are read as the quad leaves the queue
+    input  wire         grad_drop,
+    input  wire [  2:0] grad_idx,
+    output wire [ 38:0] grad_x,
+    output wire [ 38:0] grad_y,
+    // draw state is read by the word buffer until the quad's last word
+    input  wire         state_drop,
+    input  wire [  1:0] state_drop_idx,
+    input  wire [  1:0] zs_idx,
+    output wire [ 85:0] zs,
+    input  wire [  1:0] blend_idx,
+    output wire [ 66:0] blend,
+    output wire [  3:0] blend_en,
+    output wire [  3:0] state_free,
+    output wire [  7:0] grad_free
 );
 
   // The shared include holds every unit's constants, so most are unused here.
@@ -36,15 +40,33 @@ module tn_order_tables #(
   `include "tn_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  reg [ST_W-1:0] state_table_q[0:TN_NSTATE-1];
+  // Blend fields are kept as {constant, factors and operations, write mask,
+  // enable}, so the enable is bit 0.
+  localparam integer CONST_W = 4 * TN_CHAN_W;
+  localparam integer FUNC_W = TN_DS_CONST - TN_DS_RGB_SRC;
+  localparam integer BLEND_W = CONST_W + FUNC_W + 5;
+
+  reg [TN_ZS_W-1:0] zs_table_q[0:TN_NSTATE-1];
+  reg [BLEND_W-1:0] blend_table_q[0:TN_NSTATE-1];
   reg [TN_GRAD_W-1:0] grad_x_q[0:TN_NGRAD-1];
   reg [TN_GRAD_W-1:0] grad_y_q[0:TN_NGRAD-1];
   reg [REF_W-1:0] state_refs_q[0:TN_NSTATE-1];
   reg [REF_W-1:0] grad_refs_q[0:TN_NGRAD-1];
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Bits 3:0 are the packet type, and the cull mode only matters to tn_setup.
+  wire [TN_STATE_W-1:0] load = state_load_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always @(posedge clk) begin
     if (state_load) begin
-      state_table_q[state_load_idx] <= state_load_data;
+      zs_table_q[state_load_idx] <= load[TN_ZS_LSB+:TN_ZS_W];
+      blend_table_q[state_load_idx] <= {
+        load[TN_DS_CONST+:CONST_W],
+        load[TN_DS_RGB_SRC+:FUNC_W],
+        load[TN_DS_WMASK+:4],
+        load[TN_DS_BLEND_EN]
+      };
     end
     if (grad_load) begin
       grad_x_q[grad_load_idx] <= grad_load_x;
@@ -52,9 +74,10 @@ module tn_order_tables #(
     end
   end
 
-  assign read_state  = state_table_q[read_state_idx];
-  assign read_grad_x = grad_x_q[read_grad_idx];
-  assign read_grad_y = grad_y_q[read_grad_idx];
+  assign zs     = zs_table_q[zs_idx];
+  assign blend  = blend_table_q[blend_idx];
+  assign grad_x = grad_x_q[grad_idx];
+  assign grad_y = grad_y_q[grad_idx];
 
   // reference counts
   genvar entry;
@@ -63,7 +86,7 @@ module tn_order_tables #(
       localparam [TN_STATE_IDX_W-1:0] IDX = entry;
 
       wire up = hold_quad && (hold_state_idx == IDX);
-      wire down = read_quad && (read_state_idx == IDX);
+      wire down = state_drop && (state_drop_idx == IDX);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -76,13 +99,14 @@ module tn_order_tables #(
       end
 
       assign state_free[entry] = (state_refs_q[entry] == {REF_W{1'b0}});
+      assign blend_en[entry]   = blend_table_q[entry][0];
     end
 
     for (entry = 0; entry < TN_NGRAD; entry = entry + 1) begin : g_grad_ref
       localparam [TN_GRAD_IDX_W-1:0] IDX = entry;
 
       wire up = hold_quad && hold_late && (hold_grad_idx == IDX);
-      wire down = read_late && (read_grad_idx == IDX);
+      wire down = grad_drop && (grad_idx == IDX);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
