@@ -53,6 +53,38 @@ module tn_blend (
     end
   endfunction
 
+  // Shifts by the channel width are written out per format with constant
+  // amounts, so they become wiring and a three-way mux rather than barrel
+  // shifters. The widths must match chan_bits.
+  function automatic [PROD_W-1:0] down_width;
+    input [1:0] fmt;
+    input integer chan;
+    input [PROD_W-1:0] value;
+    begin
+      case (fmt)
+        TN_CFMT_RGB10A2: down_width = (chan == ALPHA) ? value >> 2 : value >> 10;
+        TN_CFMT_RGB565:
+        down_width = (chan == 1) ? value >> 6 : (chan == ALPHA) ? value >> 8 : value >> 5;
+        default: down_width = value >> 8;
+      endcase
+    end
+  endfunction
+
+  // a 10-bit unorm value taken at the channel width
+  function automatic [CH_W-1:0] narrow;
+    input [1:0] fmt;
+    input integer chan;
+    input [CH_W-1:0] value;
+    begin
+      case (fmt)
+        TN_CFMT_RGB10A2: narrow = (chan == ALPHA) ? value >> 8 : value;
+        TN_CFMT_RGB565:
+        narrow = (chan == 1) ? value >> 4 : (chan == ALPHA) ? value >> 2 : value >> 5;
+        default: narrow = value >> 2;
+      endcase
+    end
+  endfunction
+
   function automatic [CH_W-1:0] ones;
     input [WIDTH_W-1:0] bits;
     begin
@@ -202,22 +234,21 @@ module tn_blend (
         localparam [0:0] IS_ALPHA = (chan == ALPHA) ? 1'b1 : 1'b0;
 
         wire [WIDTH_W-1:0] bits = chan_bits(cfg_color_fmt, chan);
-        wire [   CH_W-1:0] one = ones(bits);
-        wire [WIDTH_W-1:0] drop = 4'd10 - bits;
-        wire [   CH_W-1:0] src = src_color[(4*lane+chan)*CH_W+:CH_W] >> drop;
-        wire [   CH_W-1:0] src_a = src_color[(4*lane+ALPHA)*CH_W+:CH_W] >> drop;
-        wire [   CH_W-1:0] cst = const_color[chan*CH_W+:CH_W] >> drop;
-        wire [   CH_W-1:0] cst_a = const_color[ALPHA*CH_W+:CH_W] >> drop;
-        wire [   CH_W-1:0] dst = unpack(cfg_color_fmt, dst_slot, chan);
-        wire [   CH_W-1:0] dst_a = dst_alpha(cfg_color_fmt, dst_slot[31:24], bits);
-        wire [        3:0] src_code = IS_ALPHA ? alpha_src : rgb_src;
-        wire [        3:0] dst_code = IS_ALPHA ? alpha_dst : rgb_dst;
+        wire [CH_W-1:0] one = ones(bits);
+        wire [CH_W-1:0] src = narrow(cfg_color_fmt, chan, src_color[(4*lane+chan)*CH_W+:CH_W]);
+        wire [CH_W-1:0] src_a = narrow(cfg_color_fmt, chan, src_color[(4*lane+ALPHA)*CH_W+:CH_W]);
+        wire [CH_W-1:0] cst = narrow(cfg_color_fmt, chan, const_color[chan*CH_W+:CH_W]);
+        wire [CH_W-1:0] cst_a = narrow(cfg_color_fmt, chan, const_color[ALPHA*CH_W+:CH_W]);
+        wire [CH_W-1:0] dst = unpack(cfg_color_fmt, dst_slot, chan);
+        wire [CH_W-1:0] dst_a = dst_alpha(cfg_color_fmt, dst_slot[31:24], bits);
+        wire [3:0] src_code = IS_ALPHA ? alpha_src : rgb_src;
+        wire [3:0] dst_code = IS_ALPHA ? alpha_dst : rgb_dst;
 
         // stage 1: operands and factors
-        reg  [   CH_W-1:0] b1_src_q;
-        reg  [   CH_W-1:0] b1_dst_q;
-        reg  [   CH_W-1:0] b1_src_factor_q;
-        reg  [   CH_W-1:0] b1_dst_factor_q;
+        reg [CH_W-1:0] b1_src_q;
+        reg [CH_W-1:0] b1_dst_q;
+        reg [CH_W-1:0] b1_src_factor_q;
+        reg [CH_W-1:0] b1_dst_factor_q;
 
         always @(posedge clk) begin
           b1_src_q        <= src;
@@ -241,21 +272,25 @@ module tn_blend (
         end
 
         // stage 3: rounding, operation and saturation
-        wire [PROD_W-1:0] src_round = b2_src_prod_q + (b2_src_prod_q >> bits);
-        wire [PROD_W-1:0] dst_round = b2_dst_prod_q + (b2_dst_prod_q >> bits);
+        wire [PROD_W-1:0] src_round = b2_src_prod_q + down_width(
+            cfg_color_fmt, chan, b2_src_prod_q
+        );
+        wire [PROD_W-1:0] dst_round = b2_dst_prod_q + down_width(
+            cfg_color_fmt, chan, b2_dst_prod_q
+        );
         /* verilator lint_off UNUSEDSIGNAL */
         // A rounded product shifted down by the channel width fits eleven bits.
-        wire [PROD_W-1:0] src_shift = src_round >> bits;
-        wire [PROD_W-1:0] dst_shift = dst_round >> bits;
+        wire [PROD_W-1:0] src_shift = down_width(cfg_color_fmt, chan, src_round);
+        wire [PROD_W-1:0] dst_shift = down_width(cfg_color_fmt, chan, dst_round);
         /* verilator lint_on UNUSEDSIGNAL */
-        wire [    CH_W:0] src_term = src_shift[CH_W:0];
-        wire [    CH_W:0] dst_term = dst_shift[CH_W:0];
-        wire [  CH_W-1:0] src_less_dst = src_term[CH_W-1:0] - dst_term[CH_W-1:0];
-        wire [  CH_W-1:0] dst_less_src = dst_term[CH_W-1:0] - src_term[CH_W-1:0];
-        wire [    CH_W:0] sum = src_term + dst_term;
-        wire [    CH_W:0] one_wide = {1'b0, one};
-        wire [       2:0] op = IS_ALPHA ? b2_alpha_op_q : b2_rgb_op_q;
-        reg  [  CH_W-1:0] blended;
+        wire [CH_W:0] src_term = src_shift[CH_W:0];
+        wire [CH_W:0] dst_term = dst_shift[CH_W:0];
+        wire [CH_W-1:0] src_less_dst = src_term[CH_W-1:0] - dst_term[CH_W-1:0];
+        wire [CH_W-1:0] dst_less_src = dst_term[CH_W-1:0] - src_term[CH_W-1:0];
+        wire [CH_W:0] sum = src_term + dst_term;
+        wire [CH_W:0] one_wide = {1'b0, one};
+        wire [2:0] op = IS_ALPHA ? b2_alpha_op_q : b2_rgb_op_q;
+        reg [CH_W-1:0] blended;
 
         always @(*) begin
           case (op)
