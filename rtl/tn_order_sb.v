@@ -28,30 +28,33 @@ module tn_order_sb #(
   // Every change lands one clock late, which takes tn_rast's decision and
   // tn_tile's answer and ready out of the counter cycle. The busy answer
   // bypasses the held increment. A late decrement only keeps a position busy
-  // longer.
-  reg       inc_q;
-  reg [7:0] inc_pos_q;
-  reg       dec_test_q;
-  reg [7:0] dec_test_pos_q;
-  reg       dec_drop_q;
-  reg [7:0] dec_drop_pos_q;
+  // longer. Positions are held as two one-hot halves, so each counter decodes
+  // its own position with a single AND.
+  localparam integer HALF = 16;
+
+  reg [HALF-1:0] inc_hi_q;
+  reg [HALF-1:0] inc_lo_q;
+  reg [HALF-1:0] test_hi_q;
+  reg [HALF-1:0] test_lo_q;
+  reg [HALF-1:0] drop_hi_q;
+  reg [HALF-1:0] drop_lo_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inc_q      <= 1'b0;
-      dec_test_q <= 1'b0;
-      dec_drop_q <= 1'b0;
+      inc_hi_q  <= {HALF{1'b0}};
+      inc_lo_q  <= {HALF{1'b0}};
+      test_hi_q <= {HALF{1'b0}};
+      test_lo_q <= {HALF{1'b0}};
+      drop_hi_q <= {HALF{1'b0}};
+      drop_lo_q <= {HALF{1'b0}};
     end else begin
-      inc_q      <= inc;
-      dec_test_q <= dec_test;
-      dec_drop_q <= dec_drop;
+      inc_hi_q  <= {{(HALF - 1) {1'b0}}, inc} << inc_pos[7:4];
+      inc_lo_q  <= {{(HALF - 1) {1'b0}}, inc} << inc_pos[3:0];
+      test_hi_q <= {{(HALF - 1) {1'b0}}, dec_test} << dec_test_pos[7:4];
+      test_lo_q <= {{(HALF - 1) {1'b0}}, dec_test} << dec_test_pos[3:0];
+      drop_hi_q <= {{(HALF - 1) {1'b0}}, dec_drop} << dec_drop_pos[7:4];
+      drop_lo_q <= {{(HALF - 1) {1'b0}}, dec_drop} << dec_drop_pos[3:0];
     end
-  end
-
-  always @(posedge clk) begin
-    inc_pos_q      <= inc_pos;
-    dec_test_pos_q <= dec_test_pos;
-    dec_drop_pos_q <= dec_drop_pos;
   end
 
   // counters
@@ -60,19 +63,17 @@ module tn_order_sb #(
   genvar pos;
   generate
     for (pos = 0; pos < NPOS; pos = pos + 1) begin : g_pos
-      localparam [7:0] POS = pos;
-
       reg  [COUNT_W-1:0] count_q;
       wire               up;
-      wire               down_test = dec_test_q && (dec_test_pos_q == POS);
-      wire               down_drop = dec_drop_q && (dec_drop_pos_q == POS);
+      wire               down_test = test_hi_q[pos/HALF] && test_lo_q[pos%HALF];
+      wire               down_drop = drop_hi_q[pos/HALF] && drop_lo_q[pos%HALF];
 
       // Position 0 counts at once, so a handover count is in place by the time
       // tn_rast's late TILE item is queued, even in the same clock.
       if (pos == 0) begin : g_now
-        assign up = inc && (inc_pos == POS);
+        assign up = inc && (inc_pos == 8'd0);
       end else begin : g_late
-        assign up = inc_q && (inc_pos_q == POS);
+        assign up = inc_hi_q[pos/HALF] && inc_lo_q[pos%HALF];
       end
 
       // net change +1, 0, -1 or -2 as a two-bit signed value
@@ -101,7 +102,7 @@ module tn_order_sb #(
     end
   endgenerate
 
-  assign busy = pending_all[query_pos] || (inc_q && (inc_pos_q == query_pos));
+  assign busy = pending_all[query_pos] || (inc_hi_q[query_pos[7:4]] && inc_lo_q[query_pos[3:0]]);
 
   // The flag is registered to keep the 256-input reduction out of tn_rast's
   // cycle. It includes the increments not yet counted, so it is never low
@@ -113,7 +114,7 @@ module tn_order_sb #(
     if (!rst_n) begin
       any_q <= 1'b0;
     end else begin
-      any_q <= (|pending) || inc_q || inc;
+      any_q <= (|pending) || (|inc_hi_q) || inc;
     end
   end
 
