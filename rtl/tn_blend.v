@@ -37,6 +37,7 @@ module tn_blend (
   localparam integer ALPHA = 3;
   localparam integer CH_W = TN_CHAN_W;
   localparam integer PROD_W = 2 * CH_W + 1;
+  localparam integer ALPHA_MUL_W = 8;
   localparam integer SLOT_W = 32;
   localparam integer WIDTH_W = 4;
 
@@ -242,19 +243,30 @@ module tn_blend (
         wire [CH_W-1:0] dst = unpack(cfg_color_fmt, dst_slot, chan);
         wire [CH_W-1:0] dst_a = dst_alpha(cfg_color_fmt, dst_slot[31:24], bits);
         wire [3:0] src_code = IS_ALPHA ? alpha_src : rgb_src;
-        wire [3:0] dst_code = IS_ALPHA ? alpha_dst : rgb_dst;
+        wire [3:0] dst_code = IS_ALPHA ? alpha_dst : rgb_dst;        // The alpha channel is at most eight bits wide wherever its result is
+        // stored (RGB565 drops it), so its multipliers are 8x8.
+        localparam integer MUL_W = IS_ALPHA ? ALPHA_MUL_W : CH_W;
+
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [CH_W-1:0] src_factor = factor(
+            src_code, IS_ALPHA, one, src, src_a, dst, dst_a, cst, cst_a
+        );
+        wire [CH_W-1:0] dst_factor = factor(
+            dst_code, IS_ALPHA, one, src, src_a, dst, dst_a, cst, cst_a
+        );
+        /* verilator lint_on UNUSEDSIGNAL */
 
         // stage 1: operands and factors
         reg [CH_W-1:0] b1_src_q;
         reg [CH_W-1:0] b1_dst_q;
-        reg [CH_W-1:0] b1_src_factor_q;
-        reg [CH_W-1:0] b1_dst_factor_q;
+        reg [MUL_W-1:0] b1_src_factor_q;
+        reg [MUL_W-1:0] b1_dst_factor_q;
 
         always @(posedge clk) begin
           b1_src_q        <= src;
           b1_dst_q        <= dst;
-          b1_src_factor_q <= factor(src_code, IS_ALPHA, one, src, src_a, dst, dst_a, cst, cst_a);
-          b1_dst_factor_q <= factor(dst_code, IS_ALPHA, one, src, src_a, dst, dst_a, cst, cst_a);
+          b1_src_factor_q <= src_factor[MUL_W-1:0];
+          b1_dst_factor_q <= dst_factor[MUL_W-1:0];
         end
 
         // stage 2: products plus half an LSB
@@ -265,8 +277,8 @@ module tn_blend (
         reg  [  CH_W-1:0] b2_dst_q;
 
         always @(posedge clk) begin
-          b2_src_prod_q <= b1_src_q * b1_src_factor_q + half;
-          b2_dst_prod_q <= b1_dst_q * b1_dst_factor_q + half;
+          b2_src_prod_q <= b1_src_q[MUL_W-1:0] * b1_src_factor_q + half;
+          b2_dst_prod_q <= b1_dst_q[MUL_W-1:0] * b1_dst_factor_q + half;
           b2_src_q      <= b1_src_q;
           b2_dst_q      <= b1_dst_q;
         end
