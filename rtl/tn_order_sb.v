@@ -23,7 +23,6 @@ module tn_order_sb #(
   // well below 255, so eight bits never wrap.
   localparam integer COUNT_W = 8;
   localparam integer POS_SPACE = 256;
-  localparam integer DELTA_W = 2;
 
   // Every change lands one clock late, which takes tn_rast's decision and
   // tn_tile's answer and ready out of the counter cycle. The busy answer
@@ -76,14 +75,15 @@ module tn_order_sb #(
         assign up = inc_hi_q[pos/HALF] && inc_lo_q[pos%HALF];
       end
 
-      // net change +1, 0, -1 or -2 as a two-bit signed value
-      wire [DELTA_W-1:0] delta = {1'b0, up} - {1'b0, down_test} - {1'b0, down_drop};
+      wire [COUNT_W-1:0] step = {{(COUNT_W - 1) {1'b0}}, up}
+                              - {{(COUNT_W - 1) {1'b0}}, down_test}
+                              - {{(COUNT_W - 1) {1'b0}}, down_drop};
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           count_q <= {COUNT_W{1'b0}};
-        end else begin
-          count_q <= count_q + {{(COUNT_W - DELTA_W) {delta[DELTA_W-1]}}, delta};
+        end else if (up || down_test || down_drop) begin
+          count_q <= count_q + step;
         end
       end
 
