@@ -414,9 +414,21 @@ module tn_order_release (
     h2_data_q  <= h1_data_q;
   end
 
+  // The color format is stable while a frame runs. A local copy keeps the
+  // register file's wiring out of the blend's last stage.
+  reg [1:0] color_fmt_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      color_fmt_q <= TN_CFMT_RGBA8;
+    end else begin
+      color_fmt_q <= cfg_color_fmt;
+    end
+  end
+
   tn_blend u_blend (
       .clk          (clk),
-      .cfg_color_fmt(cfg_color_fmt),
+      .cfg_color_fmt(color_fmt_q),
       .src_color    (c2_color_q),
       .dst_word     (dst_c2),
       .blend_en     (blend[BL_EN]),
