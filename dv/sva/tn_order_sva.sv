@@ -457,3 +457,93 @@ endmodule
 bind tn_order tn_order_sva u_sva (.*);
 bind tn_order_release tn_order_release_sva u_release_sva (.*);
 bind tn_order_sb tn_order_sb_sva u_sb_sva (.*);
+
+// Draw-state and gradient tables: loads only into free entries, counts never
+// drop below zero
+module tn_order_tables_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       state_load,
+    input logic [1:0] state_load_idx,
+    input logic       grad_load,
+    input logic [2:0] grad_load_idx,
+    input logic       hold_quad,
+    input logic       hold_late,
+    input logic [1:0] hold_state_idx,
+    input logic [2:0] hold_grad_idx,
+    input logic       state_drop,
+    input logic [1:0] state_drop_idx,
+    input logic       grad_drop,
+    input logic [2:0] grad_idx,
+    input logic [3:0] state_free,
+    input logic [7:0] grad_free
+);
+
+  a_state_load_free :
+  assert property (@(posedge clk) disable iff (!rst_n) state_load |-> state_free[state_load_idx])
+  else $error("draw state %0d loaded while a quad still uses it", state_load_idx);
+
+  a_grad_load_free :
+  assert property (@(posedge clk) disable iff (!rst_n) grad_load |-> grad_free[grad_load_idx])
+  else $error("gradient %0d loaded while a quad still uses it", grad_load_idx);
+
+  a_state_drop_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state_drop |-> !state_free[state_drop_idx]
+                                  || (hold_quad && hold_state_idx == state_drop_idx))
+  else $error("draw state %0d let go more often than held", state_drop_idx);
+
+  a_grad_drop_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   grad_drop |-> !grad_free[grad_idx]
+                                 || (hold_quad && hold_late && hold_grad_idx == grad_idx))
+  else $error("gradient %0d let go more often than held", grad_idx);
+
+  cover property (@(posedge clk) disable iff (!rst_n) state_drop && state_load);
+  cover property (@(posedge clk) disable iff (!rst_n) state_free == 4'd0);
+
+endmodule
+
+// Scoreboard flag: never low while a count is held
+module tn_order_sb_any_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic any
+);
+
+  logic [255:0] held;
+
+  for (genvar pos = 0; pos < 256; pos++) begin : g_held
+    assign held[pos] = g_pos[pos].count_q != 8'd0;
+  end
+
+  a_any_covers_counts :
+  assert property (@(posedge clk) disable iff (!rst_n) held != '0 |-> any)
+  else $error("scoreboard flag low while a position is counted");
+
+endmodule
+
+// Every read of the draw-state table in the word buffer is covered by a
+// reference
+module tn_order_state_life_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [3:0] od_state_free
+);
+
+  a_state_held_at_test :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_release.od_zt_valid && u_release.od_zt_kind == 1'b0
+                   |-> !od_state_free[u_release.zs_idx])
+  else $error("late depth test reads a free draw state");
+
+  a_state_held_at_blend :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_release.c2_valid_q |-> !od_state_free[u_release.blend_idx])
+  else $error("blend reads a free draw state");
+
+endmodule
+
+bind tn_order tn_order_state_life_sva u_state_life_sva (.*);
+bind tn_order_tables tn_order_tables_sva u_tables_sva (.*);
+bind tn_order_sb tn_order_sb_any_sva u_any_sva (.*);
