@@ -37,6 +37,7 @@ module tn_blend (
   localparam integer ALPHA = 3;
   localparam integer CH_W = TN_CHAN_W;
   localparam integer PROD_W = 2 * CH_W + 1;
+  localparam integer ALPHA_MUL_W = 8;
   localparam integer SLOT_W = 32;
   localparam integer WIDTH_W = 4;
 
@@ -53,10 +54,42 @@ module tn_blend (
     end
   endfunction
 
+  // Shifts by the channel width are written out per format with constant
+  // amounts, so they become wiring and a three-way mux rather than barrel
+  // shifters. The widths must match chan_bits.
+  function automatic [PROD_W-1:0] down_width;
+    input [1:0] fmt;
+    input integer chan;
+    input [PROD_W-1:0] value;
+    begin
+      case (fmt)
+        TN_CFMT_RGB10A2: down_width = (chan == ALPHA) ? value >> 2 : value >> 10;
+        TN_CFMT_RGB565:
+        down_width = (chan == 1) ? value >> 6 : (chan == ALPHA) ? value >> 8 : value >> 5;
+        default: down_width = value >> 8;
+      endcase
+    end
+  endfunction
+
+  // a 10-bit unorm value taken at the channel width
+  function automatic [CH_W-1:0] narrow;
+    input [1:0] fmt;
+    input integer chan;
+    input [CH_W-1:0] value;
+    begin
+      case (fmt)
+        TN_CFMT_RGB10A2: narrow = (chan == ALPHA) ? value >> 8 : value;
+        TN_CFMT_RGB565:
+        narrow = (chan == 1) ? value >> 4 : (chan == ALPHA) ? value >> 2 : value >> 5;
+        default: narrow = value >> 2;
+      endcase
+    end
+  endfunction
+
   function automatic [CH_W-1:0] ones;
     input [WIDTH_W-1:0] bits;
     begin
-      ones = CH_W'((11'd1 << bits) - 11'd1);
+      ones = ~({CH_W{1'b1}} << bits);
     end
   endfunction
 
@@ -139,12 +172,15 @@ module tn_blend (
 
   function automatic [SLOT_W-1:0] pack;
     input [1:0] fmt;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Alpha is at most eight bits wide, so its top two bits are always zero.
     input [NCHAN*CH_W-1:0] chans;
+    /* verilator lint_on UNUSEDSIGNAL */
     begin
       case (fmt)
         TN_CFMT_RGB10A2: pack = {chans[31:30], chans[29:0]};
         TN_CFMT_RGB565:  pack = {16'd0, chans[4:0], chans[15:10], chans[24:20]};
-        default:         pack = {8'(chans[39:30]), chans[27:20], chans[17:10], chans[7:0]};
+        default:         pack = {chans[37:30], chans[27:20], chans[17:10], chans[7:0]};
       endcase
     end
   endfunction
@@ -199,61 +235,82 @@ module tn_blend (
         localparam [0:0] IS_ALPHA = (chan == ALPHA) ? 1'b1 : 1'b0;
 
         wire [WIDTH_W-1:0] bits = chan_bits(cfg_color_fmt, chan);
-        wire [   CH_W-1:0] one = ones(bits);
-        wire [WIDTH_W-1:0] drop = 4'd10 - bits;
-        wire [   CH_W-1:0] src = src_color[(4*lane+chan)*CH_W+:CH_W] >> drop;
-        wire [   CH_W-1:0] src_a = src_color[(4*lane+ALPHA)*CH_W+:CH_W] >> drop;
-        wire [   CH_W-1:0] cst = const_color[chan*CH_W+:CH_W] >> drop;
-        wire [   CH_W-1:0] cst_a = const_color[ALPHA*CH_W+:CH_W] >> drop;
-        wire [   CH_W-1:0] dst = unpack(cfg_color_fmt, dst_slot, chan);
-        wire [   CH_W-1:0] dst_a = dst_alpha(cfg_color_fmt, dst_slot[31:24], bits);
-        wire [        3:0] src_code = IS_ALPHA ? alpha_src : rgb_src;
-        wire [        3:0] dst_code = IS_ALPHA ? alpha_dst : rgb_dst;
+        wire [CH_W-1:0] one = ones(bits);
+        wire [CH_W-1:0] src = narrow(cfg_color_fmt, chan, src_color[(4*lane+chan)*CH_W+:CH_W]);
+        wire [CH_W-1:0] src_a = narrow(cfg_color_fmt, chan, src_color[(4*lane+ALPHA)*CH_W+:CH_W]);
+        wire [CH_W-1:0] cst = narrow(cfg_color_fmt, chan, const_color[chan*CH_W+:CH_W]);
+        wire [CH_W-1:0] cst_a = narrow(cfg_color_fmt, chan, const_color[ALPHA*CH_W+:CH_W]);
+        wire [CH_W-1:0] dst = unpack(cfg_color_fmt, dst_slot, chan);
+        wire [CH_W-1:0] dst_a = dst_alpha(cfg_color_fmt, dst_slot[31:24], bits);
+        wire [3:0] src_code = IS_ALPHA ? alpha_src : rgb_src;
+        wire [3:0] dst_code = IS_ALPHA ? alpha_dst : rgb_dst;        // The alpha channel is at most eight bits wide wherever its result is
+        // stored (RGB565 drops it), so its multipliers are 8x8.
+        localparam integer MUL_W = IS_ALPHA ? ALPHA_MUL_W : CH_W;
+
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [CH_W-1:0] src_factor = factor(
+            src_code, IS_ALPHA, one, src, src_a, dst, dst_a, cst, cst_a
+        );
+        wire [CH_W-1:0] dst_factor = factor(
+            dst_code, IS_ALPHA, one, src, src_a, dst, dst_a, cst, cst_a
+        );
+        /* verilator lint_on UNUSEDSIGNAL */
 
         // stage 1: operands and factors
-        reg  [   CH_W-1:0] b1_src_q;
-        reg  [   CH_W-1:0] b1_dst_q;
-        reg  [   CH_W-1:0] b1_src_factor_q;
-        reg  [   CH_W-1:0] b1_dst_factor_q;
+        reg [CH_W-1:0] b1_src_q;
+        reg [CH_W-1:0] b1_dst_q;
+        reg [MUL_W-1:0] b1_src_factor_q;
+        reg [MUL_W-1:0] b1_dst_factor_q;
 
         always @(posedge clk) begin
           b1_src_q        <= src;
           b1_dst_q        <= dst;
-          b1_src_factor_q <= factor(src_code, IS_ALPHA, one, src, src_a, dst, dst_a, cst, cst_a);
-          b1_dst_factor_q <= factor(dst_code, IS_ALPHA, one, src, src_a, dst, dst_a, cst, cst_a);
+          b1_src_factor_q <= src_factor[MUL_W-1:0];
+          b1_dst_factor_q <= dst_factor[MUL_W-1:0];
         end
 
         // stage 2: products plus half an LSB
-        wire [PROD_W-1:0] half = PROD_W'(1) << (bits - 4'd1);
+        wire [PROD_W-1:0] half = {{(PROD_W - 1) {1'b0}}, 1'b1} << (bits - 4'd1);
         reg  [PROD_W-1:0] b2_src_prod_q;
         reg  [PROD_W-1:0] b2_dst_prod_q;
         reg  [  CH_W-1:0] b2_src_q;
         reg  [  CH_W-1:0] b2_dst_q;
 
         always @(posedge clk) begin
-          b2_src_prod_q <= PROD_W'(b1_src_q * b1_src_factor_q) + half;
-          b2_dst_prod_q <= PROD_W'(b1_dst_q * b1_dst_factor_q) + half;
+          b2_src_prod_q <= b1_src_q[MUL_W-1:0] * b1_src_factor_q + half;
+          b2_dst_prod_q <= b1_dst_q[MUL_W-1:0] * b1_dst_factor_q + half;
           b2_src_q      <= b1_src_q;
           b2_dst_q      <= b1_dst_q;
         end
 
         // stage 3: rounding, operation and saturation
-        wire [PROD_W-1:0] src_round = b2_src_prod_q + (b2_src_prod_q >> bits);
-        wire [PROD_W-1:0] dst_round = b2_dst_prod_q + (b2_dst_prod_q >> bits);
-        wire [    CH_W:0] src_term = (CH_W + 1)'(src_round >> bits);
-        wire [    CH_W:0] dst_term = (CH_W + 1)'(dst_round >> bits);
-        wire [    CH_W:0] sum = src_term + dst_term;
-        wire [    CH_W:0] one_wide = {1'b0, one};
-        wire [       2:0] op = IS_ALPHA ? b2_alpha_op_q : b2_rgb_op_q;
-        reg  [  CH_W-1:0] blended;
+        wire [PROD_W-1:0] src_round = b2_src_prod_q + down_width(
+            cfg_color_fmt, chan, b2_src_prod_q
+        );
+        wire [PROD_W-1:0] dst_round = b2_dst_prod_q + down_width(
+            cfg_color_fmt, chan, b2_dst_prod_q
+        );
+        /* verilator lint_off UNUSEDSIGNAL */
+        // A rounded product shifted down by the channel width fits eleven bits.
+        wire [PROD_W-1:0] src_shift = down_width(cfg_color_fmt, chan, src_round);
+        wire [PROD_W-1:0] dst_shift = down_width(cfg_color_fmt, chan, dst_round);
+        /* verilator lint_on UNUSEDSIGNAL */
+        wire [CH_W:0] src_term = src_shift[CH_W:0];
+        wire [CH_W:0] dst_term = dst_shift[CH_W:0];
+        wire [CH_W-1:0] src_less_dst = src_term[CH_W-1:0] - dst_term[CH_W-1:0];
+        wire [CH_W-1:0] dst_less_src = dst_term[CH_W-1:0] - src_term[CH_W-1:0];
+        wire [CH_W:0] sum = src_term + dst_term;
+        wire [CH_W:0] one_wide = {1'b0, one};
+        wire [2:0] op = IS_ALPHA ? b2_alpha_op_q : b2_rgb_op_q;
+        reg [CH_W-1:0] blended;
 
         always @(*) begin
           case (op)
             TN_BOP_SUB: begin
-              blended = (src_term > dst_term) ? CH_W'(src_term - dst_term) : {CH_W{1'b0}};
+              blended = (src_term > dst_term) ? src_less_dst : {CH_W{1'b0}};
             end
             TN_BOP_REV_SUB: begin
-              blended = (dst_term > src_term) ? CH_W'(dst_term - src_term) : {CH_W{1'b0}};
+              blended = (dst_term > src_term) ? dst_less_src : {CH_W{1'b0}};
             end
             TN_BOP_MIN: blended = (b2_src_q < b2_dst_q) ? b2_src_q : b2_dst_q;
             TN_BOP_MAX: blended = (b2_src_q > b2_dst_q) ? b2_src_q : b2_dst_q;

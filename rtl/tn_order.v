@@ -27,10 +27,7 @@ module tn_order (
     input  wire [  1:0] rs_od_state_idx,
     input  wire [  2:0] rs_od_grad_idx,
     input  wire [ 57:0] rs_od_zq,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the depth, stencil and blend fields of a draw state are kept here.
     input  wire [255:0] rs_od_state,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [ 38:0] rs_od_gx,
     input  wire [ 38:0] rs_od_gy,
     input  wire [ 19:0] rs_od_tile,
@@ -122,9 +119,7 @@ module tn_order (
   localparam integer RT_DISCARD = TN_COLOR_W;
   localparam integer RT_W = TN_COLOR_W + NPIX;
 
-  // draw-state bits kept by the order unit
-  localparam integer ST_LSB = TN_ZS_LSB;
-  localparam integer ST_W = TN_DS_USED_W - ST_LSB;
+  // blend fields of a draw state
   localparam integer BLEND_W = 67;
 
   // shader request buffer entry
@@ -186,65 +181,52 @@ module tn_order (
   // ---------------------------------------------------------------------------
   // Draw-state and gradient tables
 
-  reg [ST_W-1:0] state_table_q[TN_NSTATE];
-  reg [TN_GRAD_W-1:0] grad_x_q[TN_NGRAD];
-  reg [TN_GRAD_W-1:0] grad_y_q[TN_NGRAD];
-  reg [REF_W-1:0] state_refs_q[TN_NSTATE];
-  reg [REF_W-1:0] grad_refs_q[TN_NGRAD];
-
-  always @(posedge clk) begin
-    if (in_fire && in_state) begin
-      state_table_q[rs_od_state_idx] <= rs_od_state[TN_DS_USED_W-1:ST_LSB];
-    end
-    if (in_fire && in_grad) begin
-      grad_x_q[rs_od_grad_idx] <= rs_od_gx;
-      grad_y_q[rs_od_grad_idx] <= rs_od_gy;
-    end
-  end
-
-  // reference counts, dropped once release has read the table
   wire r1_advance;
   wire r1_quad;
   wire r1_late;
   wire [TN_STATE_IDX_W-1:0] r1_state_idx;
   wire [TN_GRAD_IDX_W-1:0] r1_grad_idx;
+  wire [TN_GRAD_W-1:0] r1_gx;
+  wire [TN_GRAD_W-1:0] r1_gy;
 
-  genvar entry;
-  generate
-    for (entry = 0; entry < TN_NSTATE; entry = entry + 1) begin : g_state_ref
-      wire up = alloc_quad && (rs_od_state_idx == entry[TN_STATE_IDX_W-1:0]);
-      wire down = r1_advance && r1_quad && (r1_state_idx == entry[TN_STATE_IDX_W-1:0]);
+  wire state_drop;
+  wire [TN_STATE_IDX_W-1:0] state_drop_idx;
+  wire [TN_STATE_IDX_W-1:0] zs_idx;
+  wire [TN_ZS_W-1:0] zs;
+  wire [TN_STATE_IDX_W-1:0] blend_idx;
+  wire [BLEND_W-1:0] blend;
+  wire [TN_NSTATE-1:0] blend_en;
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          state_refs_q[entry] <= {REF_W{1'b0}};
-        end else if (up && !down) begin
-          state_refs_q[entry] <= state_refs_q[entry] + 1'b1;
-        end else if (down && !up) begin
-          state_refs_q[entry] <= state_refs_q[entry] - 1'b1;
-        end
-      end
-
-      assign od_state_free[entry] = (state_refs_q[entry] == {REF_W{1'b0}});
-    end
-
-    for (entry = 0; entry < TN_NGRAD; entry = entry + 1) begin : g_grad_ref
-      wire up = alloc_quad && rs_od_late && (rs_od_grad_idx == entry[TN_GRAD_IDX_W-1:0]);
-      wire down = r1_advance && r1_late && (r1_grad_idx == entry[TN_GRAD_IDX_W-1:0]);
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          grad_refs_q[entry] <= {REF_W{1'b0}};
-        end else if (up && !down) begin
-          grad_refs_q[entry] <= grad_refs_q[entry] + 1'b1;
-        end else if (down && !up) begin
-          grad_refs_q[entry] <= grad_refs_q[entry] - 1'b1;
-        end
-      end
-
-      assign od_grad_free[entry] = (grad_refs_q[entry] == {REF_W{1'b0}});
-    end
-  endgenerate
+  tn_order_tables #(
+      .REF_W(REF_W)
+  ) u_tables (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .state_load     (in_fire && in_state),
+      .state_load_idx (rs_od_state_idx),
+      .state_load_data(rs_od_state),
+      .grad_load      (in_fire && in_grad),
+      .grad_load_idx  (rs_od_grad_idx),
+      .grad_load_x    (rs_od_gx),
+      .grad_load_y    (rs_od_gy),
+      .hold_quad      (alloc_quad),
+      .hold_late      (rs_od_late),
+      .hold_state_idx (rs_od_state_idx),
+      .hold_grad_idx  (rs_od_grad_idx),
+      .grad_drop      (r1_advance && r1_late),
+      .grad_idx       (r1_grad_idx),
+      .grad_x         (r1_gx),
+      .grad_y         (r1_gy),
+      .state_drop     (state_drop),
+      .state_drop_idx (state_drop_idx),
+      .zs_idx         (zs_idx),
+      .zs             (zs),
+      .blend_idx      (blend_idx),
+      .blend          (blend),
+      .blend_en       (blend_en),
+      .state_free     (od_state_free),
+      .grad_free      (od_grad_free)
+  );
 
   // ---------------------------------------------------------------------------
   // Shader requests
@@ -344,56 +326,31 @@ module tn_order (
   // ---------------------------------------------------------------------------
   // Queue: ready bits in flops, entries in two RAMs
 
-  reg  [NSEQ-1:0] ready_q;
+  wire [NSEQ-1:0] ready_q;
   wire            r0_fire;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ready_q <= {NSEQ{1'b0}};
-    end else begin
-      if (alloc_tile) begin
-        ready_q[alloc_idx] <= 1'b1;
-      end
-      if (ret_hit) begin
-        ready_q[ret_seq] <= 1'b1;
-      end
-      if (r0_fire) begin
-        ready_q[head_idx] <= 1'b0;
-      end
-    end
-  end
-
   wire [RQ_W-1:0] rq_read;
   wire [RT_W-1:0] rt_read;
 
-  tn_ram_1r1w #(
-      .DEPTH (NSEQ),
-      .WIDTH (RQ_W),
-      .ADDR_W(QIDX_W)
-  ) u_request_ram (
-      .clk    (clk),
-      .wr_en  (alloc),
-      .wr_addr(alloc_idx),
-      .wr_data(rq_write),
-      .wr_mask({RQ_W{1'b1}}),
-      .rd_en  (r0_fire),
-      .rd_addr(head_idx),
-      .rd_data(rq_read)
-  );
-
-  tn_ram_1r1w #(
-      .DEPTH (NSEQ),
-      .WIDTH (RT_W),
-      .ADDR_W(QIDX_W)
-  ) u_return_ram (
-      .clk    (clk),
-      .wr_en  (ret_hit),
-      .wr_addr(ret_seq),
-      .wr_data({ret_discard_q, ret_color_q}),
-      .wr_mask({RT_W{1'b1}}),
-      .rd_en  (r0_fire),
-      .rd_addr(head_idx),
-      .rd_data(rt_read)
+  tn_order_queue #(
+      .NSEQ  (NSEQ),
+      .QIDX_W(QIDX_W),
+      .RQ_W  (RQ_W),
+      .RT_W  (RT_W)
+  ) u_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .alloc       (alloc),
+      .alloc_ready (alloc_tile),
+      .alloc_idx   (alloc_idx),
+      .alloc_data  (rq_write),
+      .ret_hit     (ret_hit),
+      .ret_seq     (ret_seq),
+      .ret_data    ({ret_discard_q, ret_color_q}),
+      .head_take   (r0_fire),
+      .head_idx    (head_idx),
+      .ready       (ready_q),
+      .head_request(rq_read),
+      .head_return (rt_read)
   );
 
   // ---------------------------------------------------------------------------
@@ -430,7 +387,6 @@ module tn_order (
 
   wire [TN_MASK_W-1:0] r1_mask = rq_read[RQ_MASK+:TN_MASK_W];
   wire [NPIX-1:0] r1_discard = rt_read[RT_DISCARD+:NPIX];
-  wire [ST_W-1:0] r1_state = state_table_q[r1_state_idx];
 
   // live samples, sample-major: bit 4*s + p, discarded pixels removed
   reg [TN_MASK_W-1:0] r1_live;
@@ -450,11 +406,6 @@ module tn_order (
     end
   end
 
-  wire [BLEND_W-1:0] r1_blend = {
-    r1_state[TN_DS_CONST+4*TN_CHAN_W-1-ST_LSB:TN_DS_RGB_SRC-ST_LSB],
-    r1_state[TN_DS_WMASK+3-ST_LSB:TN_DS_BLEND_EN-ST_LSB]
-  };
-
   // ---------------------------------------------------------------------------
   // Splitter r2: one word per sample index with live samples
 
@@ -467,8 +418,7 @@ module tn_order (
   reg [TN_MASK_W-1:0] r2_live_q;
   reg [NPIX-1:0] r2_left_q;
   reg [TN_COLOR_W-1:0] r2_color_q;
-  reg [BLEND_W-1:0] r2_blend_q;
-  reg [TN_ZS_W-1:0] r2_zs_q;
+  reg [TN_STATE_IDX_W-1:0] r2_state_q;
   reg [TN_ZP_W-1:0] r2_zq_q;
   reg [TN_GRAD_W-1:0] r2_gx_q;
   reg [TN_GRAD_W-1:0] r2_gy_q;
@@ -480,7 +430,7 @@ module tn_order (
 
   // lowest sample index still to send
   wire [1:0] r2_sample = r2_left_q[0] ? 2'd0 : r2_left_q[1] ? 2'd1 : r2_left_q[2] ? 2'd2 : 2'd3;
-  wire [NPIX-1:0] r2_sample_bit = NPIX'(1) << r2_sample;
+  wire [NPIX-1:0] r2_sample_bit = {{(NPIX - 1) {1'b0}}, 1'b1} << r2_sample;
   wire [NPIX-1:0] r2_left_next = r2_left_q & ~r2_sample_bit;
   wire r2_empty_quad = (r2_left_q == {NPIX{1'b0}});
   wire r2_last = r2_tile_q || (r2_left_next == {NPIX{1'b0}});
@@ -509,11 +459,10 @@ module tn_order (
       r2_left_q <= r1_tile ? {NPIX{1'b0}} : r1_left;
       r2_color_q  <= r1_tile ? {{(TN_COLOR_W - 2 * TN_TD_W) {1'b0}}, rq_read[RQ_ZQ+:2*TN_TD_W]}
                              : rt_read[RT_COLOR+:TN_COLOR_W];
-      r2_blend_q <= r1_blend;
-      r2_zs_q <= r1_state[TN_ZS_LSB-ST_LSB+:TN_ZS_W];
+      r2_state_q <= r1_state_idx;
       r2_zq_q <= rq_read[RQ_ZQ+:TN_ZP_W];
-      r2_gx_q <= grad_x_q[r1_grad_idx];
-      r2_gy_q <= grad_y_q[r1_grad_idx];
+      r2_gx_q <= r1_gx;
+      r2_gy_q <= r1_gy;
     end else if (r2_emit) begin
       r2_left_q <= r2_left_next;
     end
@@ -522,8 +471,6 @@ module tn_order (
   // word address and scoreboard position
   wire [TN_WADDR_W-1:0] r2_word = (cfg_msaa == TN_MSAA_4X) ? {r2_sample, r2_qy_q[2:0], r2_qx_q[2:0]}
                                                            : {r2_qy_q, r2_qx_q};
-  wire [TN_WADDR_W-1:0] r2_pos = (cfg_msaa == TN_MSAA_4X) ? {2'b00, r2_qy_q[2:0], r2_qx_q[2:0]}
-                                                          : {r2_qy_q, r2_qx_q};
 
   // sample offset in eighths of a pixel
   reg [2:0] r2_ox;
@@ -588,6 +535,7 @@ module tn_order (
   tn_order_release u_release (
       .clk            (clk),
       .rst_n          (rst_n),
+      .cfg_msaa       (cfg_msaa),
       .cfg_color_fmt  (cfg_color_fmt),
       .wf_space       (wf_space),
       .wf_slot        (wf_slot),
@@ -597,12 +545,17 @@ module tn_order (
       .emit_late      (r2_late_q),
       .emit_last      (r2_last),
       .emit_word      (r2_word),
-      .emit_pos       (r2_pos),
       .emit_lanes     (r2_live_q[NPIX*r2_sample+:NPIX]),
       .emit_facing    (r2_facing_q),
       .emit_color     (r2_color_q),
-      .emit_blend     (r2_blend_q),
-      .emit_zs        (r2_zs_q),
+      .emit_state     (r2_state_q),
+      .zs_idx         (zs_idx),
+      .zs             (zs),
+      .blend_idx      (blend_idx),
+      .blend          (blend),
+      .blend_en       (blend_en),
+      .state_drop     (state_drop),
+      .state_drop_idx (state_drop_idx),
       .fill_valid     (fill_valid),
       .fill_slot      (fill_slot),
       .fill_depth     (fill_depth),
