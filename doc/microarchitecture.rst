@@ -170,10 +170,11 @@ Scoreboard
 tn_order counts pending late quads per quad position in the tile (1x:
 ``16*qy + qx``, 4x: ``8*qy + qx``). tn_rast pulses ``rs_sb_inc`` with the
 position when it decides that a quad runs late, before the quad waits for a
-tag. tn_order decrements the count when the quad's late depth write has
-completed or the quad was dropped. ``od_sb_busy`` answers
-``rs_sb_query_pos`` combinationally; ``od_sb_any`` is high while any count
-is non-zero. A quad runs early only if its draw allows early depth,
+tag. tn_order decrements the count one clock after the quad's late depth
+answer arrives or the quad is dropped. ``od_sb_busy`` answers
+``rs_sb_query_pos`` combinationally and includes an increment not yet
+counted. ``od_sb_any`` is registered: it is high while any count is held or an
+increment is in flight, and falls about two clocks after the last count. A quad runs early only if its draw allows early depth,
 ``od_sb_busy`` is low for its position and no depth handover is pending.
 
 A pending handover also holds a count. When tn_rast begins a tile while

@@ -27,6 +27,8 @@ memory_map
 ../../rtl/tn_order_sb.v
 ../../rtl/tn_order_zcalc.v
 ../../rtl/tn_order_release.v
+../../rtl/tn_order_queue.v
+../../rtl/tn_order_tables.v
 ../../rtl/tn_blend.v
 ../../rtl/tn_ram_1r1w.v
 fv_order.sv
@@ -37,6 +39,8 @@ tn_order_tags.v
 tn_order_sb.v
 tn_order_zcalc.v
 tn_order_release.v
+tn_order_queue.v
+tn_order_tables.v
 tn_blend.v
 tn_ram_1r1w.v
 fv_order.sv
