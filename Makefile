@@ -14,6 +14,7 @@ VERILATOR  ?= verilator
 SLANG      ?= slang
 YOSYS      ?= yosys
 RUMUR      ?= rumur
+IVERILOG   ?= iverilog
 
 .PHONY: all ci lint elab test test-unit test-top model synth mutants clean
 
@@ -22,12 +23,14 @@ all: lint elab test
 # What CI runs on every landing
 ci: lint elab test mutants
 
-# Lint: Verilator -Wall and slang on the behavioral and the ASAP7 build
+# Lint: Verilator -Wall and slang on the behavioral and the ASAP7 build, and
+# Icarus in Verilog-2005 mode, which refuses SystemVerilog in the RTL
 lint:
 	$(VERILATOR) --lint-only -Wall $(INC) rtl/tn_lint.vlt -f $(RTL_F) --top-module $(TOP)
 	$(VERILATOR) --lint-only -Wall $(INC) rtl/tn_lint.vlt -DTN_ASAP7 -f $(RTL_F) -f $(ASAP7_F) --top-module $(TOP)
 	$(SLANG) -q $(INC) -f $(RTL_F) --top $(TOP)
 	$(SLANG) -q $(INC) -DTN_ASAP7 -f $(RTL_F) -f $(ASAP7_F) --top $(TOP)
+	$(IVERILOG) -g2005 $(INC) -o /dev/null -s $(TOP) $$(grep -v '^//' $(RTL_F))
 	@echo "lint: clean"
 
 # Elaboration: no latch, no combinational loop, no undriven or multiply driven net
