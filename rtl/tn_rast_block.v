@@ -3,7 +3,7 @@
 // A segment is one quad row of an 8x8 block, four quads wide. We walk the
 // segments of the primitive's box row by row, stepping the edge and depth
 // values by one segment or one quad row per clock. Each segment gets a
-// conservative mask from the largest corner value of each quad, an empty one
+// conservative mask from the corners of each quad's sample box, an empty one
 // is dropped without taking an emission clock, and the surviving quads leave
 // one per clock (four clocks per quad at 4x, one per sample index).
 
@@ -57,6 +57,7 @@ module tn_rast_block (
   localparam integer EL = 21;
   localparam integer EH = 21;
   localparam integer EPACK = EL + 1 + 2 * EH;
+  localparam integer KW = 27;
 
   integer k;
   genvar gi;
@@ -72,6 +73,7 @@ module tn_rast_block (
   reg [8:0] tr_sx1_q;
   reg [RW-1:0] tr_erow_q[0:2];
   reg [RW-1:0] tr_eseg_q[0:2];
+  reg [KW-1:0] tr_corner_q[0:2];
   reg [ZH-1:0] tr_zrow_hi_q;
   reg [ZL-1:0] tr_zrow_lo_q;
   reg tr_zrow_cy_q;
@@ -86,6 +88,7 @@ module tn_rast_block (
   reg [10:0] sg_in_qy_q;
   reg [8:0] sg_in_sx_q;
   reg [RW-1:0] sg_in_eseg_q[0:2];
+  reg [RW-1:0] sg_in_ecorner_q[0:2];
   reg [ZH-1:0] sg_in_zhi_q;
   reg [ZL-1:0] sg_in_zlo_q;
   reg sg_in_zcy_q;
@@ -99,6 +102,7 @@ module tn_rast_block (
   reg [8:0] cm_in_sx_q;
   reg [3:0] cm_in_cols_q;
   reg [SW-1:0] cm_in_eseg_q[0:2];
+  reg [SW-5:0] cm_in_ecorner_q[0:2];
   reg [ZW-1:0] cm_in_z_q;
   reg [19:0] cm_in_tile_q;
 
@@ -121,12 +125,13 @@ module tn_rast_block (
   wire [10:0] tr_qy1 = slot_box[48*st_bk_slot+37+:11];
   wire [10:0] sg_qx0 = slot_box[48*sg_in_slot_q+1+:11];
   wire [10:0] sg_qx1 = slot_box[48*sg_in_slot_q+13+:11];
+  wire [65:0] st_a = slot_a[66*st_bk_slot+:66];
+  wire [65:0] st_b = slot_b[66*st_bk_slot+:66];
   wire [65:0] tr_a = slot_a[66*tr_slot_q+:66];
   wire [65:0] tr_b = slot_b[66*tr_slot_q+:66];
   wire [38:0] tr_gx = slot_gx[39*tr_slot_q+:39];
   wire [38:0] tr_gy = slot_gy[39*tr_slot_q+:39];
   wire [65:0] cm_a = slot_a[66*cm_in_slot_q+:66];
-  wire [65:0] cm_b = slot_b[66*cm_in_slot_q+:66];
 
   // pipeline handshakes
   wire en_out_valid;
@@ -151,6 +156,38 @@ module tn_rast_block (
     end
   endgenerate
   wire [ZH-1:0] st_zhi = st_bk_z[ZL+1+:ZH] + st_bk_z[ZL+1+ZH+:ZH] + {{(ZH - 1) {1'b0}}, st_bk_z[ZL]};
+
+  // Offset from a quad's top-left corner to the sample-box corner where each
+  // edge is largest, A*xo + B*yo in eighths. The box spans 4..12 at 1x and
+  // 1..15 at 4x, and 15c is formed as 16c + ~c + 1.
+  wire [KW-1:0] st_corner[0:2];
+  generate
+    for (gi = 0; gi < 3; gi = gi + 1) begin : g_corner
+      wire [21:0] coef_a = st_a[22*gi+:22];
+      wire [21:0] coef_b = st_b[22*gi+:22];
+      wire up_a = !coef_a[21] && (coef_a != 22'd0);
+      wire up_b = !coef_b[21] && (coef_b != 22'd0);
+      wire [KW-1:0] a1 = {{(KW - 22) {coef_a[21]}}, coef_a};
+      wire [KW-1:0] b1 = {{(KW - 22) {coef_b[21]}}, coef_b};
+      wire [KW-1:0] ta_low = cfg_msaa ? (up_a ? ~a1 : a1) : a1 << 2;
+      wire [KW-1:0] ta_high = up_a ? (cfg_msaa ? a1 << 4 : a1 << 3) : {KW{1'b0}};
+      wire [KW-1:0] tb_low = cfg_msaa ? (up_b ? ~b1 : b1) : b1 << 2;
+      wire [KW-1:0] tb_high = up_b ? (cfg_msaa ? b1 << 4 : b1 << 3) : {KW{1'b0}};
+      wire [KW-1:0] sum1 = ta_low ^ ta_high ^ tb_low;
+      wire [KW-1:0] carry1 = {
+        (ta_low[KW-2:0] & ta_high[KW-2:0]) | (ta_low[KW-2:0] & tb_low[KW-2:0]) |
+            (ta_high[KW-2:0] & tb_low[KW-2:0]),
+        cfg_msaa && up_a
+      };
+      wire [KW-1:0] sum2 = sum1 ^ carry1 ^ tb_high;
+      wire [KW-1:0] carry2 = {
+        (sum1[KW-2:0] & carry1[KW-2:0]) | (sum1[KW-2:0] & tb_high[KW-2:0]) |
+            (carry1[KW-2:0] & tb_high[KW-2:0]),
+        cfg_msaa && up_b
+      };
+      assign st_corner[gi] = sum2 + carry2;
+    end
+  endgenerate
 
   function [31:0] saturate32;
     input [EL+EH-1:0] value;
@@ -235,8 +272,9 @@ module tn_rast_block (
         tr_sx0_q <= tr_sx0;
         tr_sx1_q <= tr_sx1;
         for (k = 0; k < 3; k = k + 1) begin
-          tr_erow_q[k] <= st_erow[k];
-          tr_eseg_q[k] <= st_erow[k];
+          tr_erow_q[k]   <= st_erow[k];
+          tr_eseg_q[k]   <= st_erow[k];
+          tr_corner_q[k] <= st_corner[k];
         end
         tr_zrow_hi_q <= st_zhi;
         tr_zrow_lo_q <= st_bk_z[ZL-1:0];
@@ -247,7 +285,10 @@ module tn_rast_block (
       end else if (tr_busy_q) begin
         sg_in_qy_q <= tr_qy_q;
         sg_in_sx_q <= tr_sx_q;
-        for (k = 0; k < 3; k = k + 1) sg_in_eseg_q[k] <= tr_eseg_q[k];
+        for (k = 0; k < 3; k = k + 1) begin
+          sg_in_eseg_q[k] <= tr_eseg_q[k];
+          sg_in_ecorner_q[k] <= tr_eseg_q[k] + {{(RW - KW) {tr_corner_q[k][KW-1]}}, tr_corner_q[k]};
+        end
         sg_in_zhi_q <= tr_zseg_hi_q;
         sg_in_zlo_q <= tr_zseg_lo_q;
         sg_in_zcy_q <= tr_zseg_cy_q;
@@ -287,6 +328,13 @@ module tn_rast_block (
     end
   endfunction
 
+  wire [SW-1:0] sg_ecorner_sat[0:2];
+  generate
+    for (gi = 0; gi < 3; gi = gi + 1) begin : g_corner_sat
+      assign sg_ecorner_sat[gi] = saturate(sg_in_ecorner_q[gi]);
+    end
+  endgenerate
+
   wire [3:0] sg_cols;
   generate
     for (gi = 0; gi < 4; gi = gi + 1) begin : g_cols
@@ -312,56 +360,36 @@ module tn_rast_block (
       cm_in_qy_q   <= sg_in_qy_q;
       cm_in_sx_q   <= sg_in_sx_q;
       cm_in_cols_q <= sg_cols;
-      for (k = 0; k < 3; k = k + 1) cm_in_eseg_q[k] <= saturate(sg_in_eseg_q[k]);
+      for (k = 0; k < 3; k = k + 1) begin
+        cm_in_eseg_q[k] <= saturate(sg_in_eseg_q[k]);
+        cm_in_ecorner_q[k] <= sg_ecorner_sat[k][SW-1:4];
+      end
       cm_in_z_q    <= {sg_in_zhi_q + {{(ZH - 1) {1'b0}}, sg_in_zcy_q}, sg_in_zlo_q};
       cm_in_tile_q <= sg_in_tile_q;
     end
   end
 
-  // Conservative mask. The largest value over a quad's closed square is at
-  // the corner picked by the signs of A and B. Quad corners are multiples of
-  // 16 eighths, so the segment value is compared at that scale, in carry-save
-  // form until the last add.
+  // Conservative mask. Each edge is tested at the corner of the quad's sample
+  // box where it is largest. Quad steps are 16 eighths, so the corner value
+  // is compared at that scale, which keeps the test exact.
   wire [3:0] cm_edge_ok[0:2];
   generate
     for (gi = 0; gi < 3; gi = gi + 1) begin : g_cons
       wire [21:0] coef_a = cm_a[22*gi+:22];
-      wire [21:0] coef_b = cm_b[22*gi+:22];
-      wire corner_a = !coef_a[21] && (coef_a != 22'd0);
-      wire corner_b = !coef_b[21] && (coef_b != 22'd0);
       wire [26:0] one_a = {{5{coef_a[21]}}, coef_a};
       wire [26:0] two_a = {{4{coef_a[21]}}, coef_a, 1'b0};
-      wire [26:0] t0 = {{2{cm_in_eseg_q[gi][SW-1]}}, cm_in_eseg_q[gi][SW-1:4]};
-      wire [26:0] t1 = corner_b ? {{5{coef_b[21]}}, coef_b} : 27'd0;
-      wire [26:0] t2 = corner_a ? one_a : 27'd0;
-      wire [26:0] base_s = t0 ^ t1 ^ t2;
-      wire [26:0] base_c = {
-        (t0[25:0] & t1[25:0]) | (t0[25:0] & t2[25:0]) | (t1[25:0] & t2[25:0]), 1'b0
-      };
-      wire [26:0] plus_a_s = base_s ^ base_c ^ one_a;
-      wire [26:0] plus_a_c = {
-        (base_s[25:0] & base_c[25:0]) | (base_s[25:0] & one_a[25:0]) | (base_c[25:0] & one_a[25:0]),
-        1'b0
-      };
-      wire [26:0] plus_2a_s = base_s ^ base_c ^ two_a;
-      wire [26:0] plus_2a_c = {
-        (base_s[25:0] & base_c[25:0]) | (base_s[25:0] & two_a[25:0]) | (base_c[25:0] & two_a[25:0]),
-        1'b0
-      };
-      wire [26:0] plus_3a_s = plus_a_s ^ plus_a_c ^ two_a;
+      wire [26:0] base = {{2{cm_in_ecorner_q[gi][SW-5]}}, cm_in_ecorner_q[gi]};
+      wire [26:0] plus_3a_s = base ^ one_a ^ two_a;
       wire [26:0] plus_3a_c = {
-        (plus_a_s[25:0] & plus_a_c[25:0]) | (plus_a_s[25:0] & two_a[25:0]) |
-            (plus_a_c[25:0] & two_a[25:0]),
-        1'b0
+        (base[25:0] & one_a[25:0]) | (base[25:0] & two_a[25:0]) | (one_a[25:0] & two_a[25:0]), 1'b0
       };
       // only the sign of each corner value is used
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [26:0] value0 = base_s + base_c;
-      wire [26:0] value1 = plus_a_s + plus_a_c;
-      wire [26:0] value2 = plus_2a_s + plus_2a_c;
+      wire [26:0] value1 = base + one_a;
+      wire [26:0] value2 = base + two_a;
       wire [26:0] value3 = plus_3a_s + plus_3a_c;
       /* verilator lint_on UNUSEDSIGNAL */
-      assign cm_edge_ok[gi] = {!value3[26], !value2[26], !value1[26], !value0[26]};
+      assign cm_edge_ok[gi] = {!value3[26], !value2[26], !value1[26], !base[26]};
     end
   endgenerate
   assign cm_mask = cm_in_cols_q & cm_edge_ok[0] & cm_edge_ok[1] & cm_edge_ok[2];
