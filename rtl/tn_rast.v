@@ -74,6 +74,7 @@ module tn_rast (
   wire [     1:0] bk_qd_quad;
   wire [     1:0] bk_qd_sample;
   wire            bk_qd_last;
+  wire            bk_qd_end;
   wire [    86:0] bk_qd_edge;
   wire [    57:0] bk_qd_z;
   wire [    19:0] bk_qd_tile;
@@ -87,6 +88,7 @@ module tn_rast (
   wire [    10:0] qd_is_qy;
   wire [     1:0] qd_is_sample;
   wire            qd_is_last;
+  wire            qd_is_end;
   wire [     3:0] qd_is_cover;
   wire [    95:0] qd_is_depth;
   wire [    57:0] qd_is_zq;
@@ -165,6 +167,7 @@ module tn_rast (
       .bk_qd_quad  (bk_qd_quad),
       .bk_qd_sample(bk_qd_sample),
       .bk_qd_last  (bk_qd_last),
+      .bk_qd_end   (bk_qd_end),
       .bk_qd_edge  (bk_qd_edge),
       .bk_qd_z     (bk_qd_z),
       .bk_qd_tile  (bk_qd_tile)
@@ -184,6 +187,7 @@ module tn_rast (
       .bk_qd_quad   (bk_qd_quad),
       .bk_qd_sample (bk_qd_sample),
       .bk_qd_last   (bk_qd_last),
+      .bk_qd_end    (bk_qd_end),
       .bk_qd_edge   (bk_qd_edge),
       .bk_qd_z      (bk_qd_z),
       .bk_qd_tile   (bk_qd_tile),
@@ -200,6 +204,7 @@ module tn_rast (
       .qd_is_qy     (qd_is_qy),
       .qd_is_sample (qd_is_sample),
       .qd_is_last   (qd_is_last),
+      .qd_is_end    (qd_is_end),
       .qd_is_cover  (qd_is_cover),
       .qd_is_depth  (qd_is_depth),
       .qd_is_zq     (qd_is_zq),
@@ -218,6 +223,7 @@ module tn_rast (
       .qd_is_qy           (qd_is_qy),
       .qd_is_sample       (qd_is_sample),
       .qd_is_last         (qd_is_last),
+      .qd_is_end          (qd_is_end),
       .qd_is_cover        (qd_is_cover),
       .qd_is_depth        (qd_is_depth),
       .qd_is_zq           (qd_is_zq),

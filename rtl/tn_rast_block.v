@@ -4,8 +4,9 @@
 // segments of the primitive's box row by row, stepping the edge and depth
 // values by one segment or one quad row per clock. Each segment gets a
 // conservative mask from the corners of each quad's sample box, an empty one
-// is dropped without taking an emission clock, and the surviving quads leave
-// one per clock (four clocks per quad at 4x, one per sample index).
+// is dropped while the emitter is busy, and the surviving quads leave one per
+// clock (four clocks per quad at 4x, one per sample index). The primitive's
+// last quad carries an end flag that frees its slot at the issue stage.
 
 module tn_rast_block (
     input wire clk,
@@ -36,6 +37,7 @@ module tn_rast_block (
     output wire [ 1:0] bk_qd_quad,
     output wire [ 1:0] bk_qd_sample,
     output wire        bk_qd_last,
+    output wire        bk_qd_end,
     output wire [86:0] bk_qd_edge,
     output wire [57:0] bk_qd_z,
     output wire [19:0] bk_qd_tile
@@ -87,6 +89,7 @@ module tn_rast_block (
   reg [1:0] sg_in_slot_q;
   reg [10:0] sg_in_qy_q;
   reg [8:0] sg_in_sx_q;
+  reg sg_in_end_q;
   reg [RW-1:0] sg_in_eseg_q[0:2];
   reg [RW-1:0] sg_in_ecorner_q[0:2];
   reg [ZH-1:0] sg_in_zhi_q;
@@ -101,13 +104,27 @@ module tn_rast_block (
   reg [10:0] cm_in_qy_q;
   reg [8:0] cm_in_sx_q;
   reg [3:0] cm_in_cols_q;
+  reg cm_in_end_q;
   reg [SW-1:0] cm_in_eseg_q[0:2];
   reg [SW-5:0] cm_in_ecorner_q[0:2];
   reg [ZW-1:0] cm_in_z_q;
   reg [19:0] cm_in_tile_q;
 
+  // next non-empty segment
+  reg rd_valid_q;
+  reg [2:0] rd_kind_q;
+  reg [1:0] rd_slot_q;
+  reg [10:0] rd_qy_q;
+  reg [8:0] rd_sx_q;
+  reg [3:0] rd_mask_q;
+  reg rd_end_q;
+  reg [SW-1:0] rd_eseg_q[0:2];
+  reg [ZW-1:0] rd_z_q;
+  reg [19:0] rd_tile_q;
+
   // held segment, emitted quad by quad
   reg en_valid_q;
+  reg en_end_q;
   reg [2:0] en_kind_q;
   reg [1:0] en_slot_q;
   reg [10:0] en_qy_q;
@@ -137,9 +154,19 @@ module tn_rast_block (
   wire en_out_valid;
   wire en_last_out;
   wire en_free = !en_valid_q || (en_last_out && qd_bk_ready);
+  wire rd_advance = !rd_valid_q || en_free;
   wire [3:0] cm_mask;
-  wire cm_drop = cm_in_kind_q == IK_QUAD && cm_mask == 4'd0;
-  wire cm_advance = !cm_in_valid_q || en_free || cm_drop;
+
+  // An empty last segment hands its end flag to the newest held segment of
+  // the same primitive, and only becomes a slot-release item when none is
+  // held. A slot is never reused while its primitive is still in here.
+  wire cm_empty = cm_in_valid_q && cm_in_kind_q == IK_QUAD && cm_mask == 4'd0;
+  wire cm_merge_rd = cm_empty && cm_in_end_q && rd_valid_q && rd_kind_q == IK_QUAD &&
+      rd_slot_q == cm_in_slot_q;
+  wire cm_merge_en = cm_empty && cm_in_end_q && !rd_valid_q && en_valid_q &&
+      en_kind_q == IK_QUAD && en_slot_q == cm_in_slot_q;
+  wire cm_drop = cm_empty && (!cm_in_end_q || cm_merge_rd || cm_merge_en);
+  wire cm_advance = !cm_in_valid_q || rd_advance || cm_drop;
   wire sg_advance = !sg_in_valid_q || cm_advance;
   wire tr_idle = !tr_busy_q && !tr_pend_q;
   assign bk_st_ready = tr_idle && sg_advance;
@@ -249,10 +276,7 @@ module tn_rast_block (
         sg_in_valid_q <= 1'b1;
         sg_in_kind_q  <= IK_QUAD;
         sg_in_slot_q  <= tr_slot_q;
-        if (tr_last) begin
-          tr_busy_q <= 1'b0;
-          tr_pend_q <= 1'b1;
-        end
+        if (tr_last) tr_busy_q <= 1'b0;
       end else if (tr_pend_q) begin
         sg_in_valid_q <= 1'b1;
         sg_in_kind_q  <= IK_PEND;
@@ -283,8 +307,9 @@ module tn_rast_block (
         tr_zseg_lo_q <= st_bk_z[ZL-1:0];
         tr_zseg_cy_q <= 1'b0;
       end else if (tr_busy_q) begin
-        sg_in_qy_q <= tr_qy_q;
-        sg_in_sx_q <= tr_sx_q;
+        sg_in_qy_q  <= tr_qy_q;
+        sg_in_sx_q  <= tr_sx_q;
+        sg_in_end_q <= tr_last;
         for (k = 0; k < 3; k = k + 1) begin
           sg_in_eseg_q[k] <= tr_eseg_q[k];
           sg_in_ecorner_q[k] <= tr_eseg_q[k] + {{(RW - KW) {tr_corner_q[k][KW-1]}}, tr_corner_q[k]};
@@ -360,6 +385,7 @@ module tn_rast_block (
       cm_in_qy_q   <= sg_in_qy_q;
       cm_in_sx_q   <= sg_in_sx_q;
       cm_in_cols_q <= sg_cols;
+      cm_in_end_q  <= sg_in_end_q;
       for (k = 0; k < 3; k = k + 1) begin
         cm_in_eseg_q[k] <= saturate(sg_in_eseg_q[k]);
         cm_in_ecorner_q[k] <= sg_ecorner_sat[k][SW-1:4];
@@ -394,6 +420,35 @@ module tn_rast_block (
   endgenerate
   assign cm_mask = cm_in_cols_q & cm_edge_ok[0] & cm_edge_ok[1] & cm_edge_ok[2];
 
+  // next segment, held while the emitter is busy so empty ones drain behind it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid_q <= 1'b0;
+      rd_kind_q  <= IK_QUAD;
+      rd_slot_q  <= 2'd0;
+      rd_mask_q  <= 4'd0;
+      rd_end_q   <= 1'b0;
+    end else if (rd_advance) begin
+      rd_valid_q <= cm_in_valid_q && !cm_drop;
+      rd_kind_q  <= cm_empty ? IK_PEND : cm_in_kind_q;
+      rd_slot_q  <= cm_in_slot_q;
+      rd_mask_q  <= cm_mask;
+      rd_end_q   <= cm_in_end_q;
+    end else if (cm_merge_rd) begin
+      rd_end_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_advance) begin
+      rd_qy_q <= cm_in_qy_q;
+      rd_sx_q <= cm_in_sx_q;
+      for (k = 0; k < 3; k = k + 1) rd_eseg_q[k] <= cm_in_eseg_q[k];
+      rd_z_q    <= cm_in_z_q;
+      rd_tile_q <= cm_in_tile_q;
+    end
+  end
+
   // quad emission
   reg [1:0] en_quad;
   always @(*) begin
@@ -415,27 +470,32 @@ module tn_rast_block (
       en_slot_q   <= 2'd0;
       en_mask_q   <= 4'd0;
       en_sample_q <= 2'd0;
+      en_end_q    <= 1'b0;
     end else begin
       if (en_free) begin
-        en_valid_q  <= cm_in_valid_q && !cm_drop;
-        en_kind_q   <= cm_in_kind_q;
-        en_slot_q   <= cm_in_slot_q;
-        en_mask_q   <= cm_mask;
+        en_valid_q  <= rd_valid_q;
+        en_kind_q   <= rd_kind_q;
+        en_slot_q   <= rd_slot_q;
+        en_mask_q   <= rd_mask_q;
         en_sample_q <= 2'd0;
-      end else if (qd_bk_ready) begin
-        en_sample_q <= en_sample_done ? 2'd0 : en_sample_q + 2'd1;
-        if (en_sample_done) en_mask_q <= en_mask_q & ~en_quad_bit;
+        en_end_q    <= rd_end_q || cm_merge_rd;
+      end else begin
+        if (qd_bk_ready) begin
+          en_sample_q <= en_sample_done ? 2'd0 : en_sample_q + 2'd1;
+          if (en_sample_done) en_mask_q <= en_mask_q & ~en_quad_bit;
+        end
+        if (cm_merge_en) en_end_q <= 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
     if (en_free) begin
-      en_qy_q <= cm_in_qy_q;
-      en_sx_q <= cm_in_sx_q;
-      for (k = 0; k < 3; k = k + 1) en_eseg_q[k] <= cm_in_eseg_q[k];
-      en_z_q    <= cm_in_z_q;
-      en_tile_q <= cm_in_tile_q;
+      en_qy_q <= rd_qy_q;
+      en_sx_q <= rd_sx_q;
+      for (k = 0; k < 3; k = k + 1) en_eseg_q[k] <= rd_eseg_q[k];
+      en_z_q    <= rd_z_q;
+      en_tile_q <= rd_tile_q;
     end
   end
 
@@ -447,6 +507,7 @@ module tn_rast_block (
   assign bk_qd_quad   = en_quad;
   assign bk_qd_sample = en_sample_q;
   assign bk_qd_last   = en_sample_done;
+  assign bk_qd_end    = en_is_quad && en_last_out && (en_end_q || cm_merge_en);
   assign bk_qd_edge   = {en_eseg_q[2], en_eseg_q[1], en_eseg_q[0]};
   assign bk_qd_z      = en_z_q;
   assign bk_qd_tile   = en_tile_q;

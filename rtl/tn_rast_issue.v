@@ -20,6 +20,7 @@ module tn_rast_issue (
     input  wire [10:0] qd_is_qy,
     input  wire [ 1:0] qd_is_sample,
     input  wire        qd_is_last,
+    input  wire        qd_is_end,
     input  wire [ 3:0] qd_is_cover,
     input  wire [95:0] qd_is_depth,
     input  wire [57:0] qd_is_zq,
@@ -105,6 +106,7 @@ module tn_rast_issue (
   reg [10:0] la_qy_q[0:LOOK_DEPTH-1];
   reg [1:0] la_sample_q[0:LOOK_DEPTH-1];
   reg la_last_q[0:LOOK_DEPTH-1];
+  reg la_end_q[0:LOOK_DEPTH-1];
   reg [3:0] la_cover_q[0:LOOK_DEPTH-1];
   reg [95:0] la_depth_q[0:LOOK_DEPTH-1];
   reg [57:0] la_zq_q[0:LOOK_DEPTH-1];
@@ -132,6 +134,7 @@ module tn_rast_issue (
         la_qy_q[k]     <= qd_is_qy;
         la_sample_q[k] <= qd_is_sample;
         la_last_q[k]   <= qd_is_last;
+        la_end_q[k]    <= qd_is_end;
         la_cover_q[k]  <= qd_is_cover;
         la_depth_q[k]  <= qd_is_depth;
         la_zq_q[k]     <= (qd_is_kind == IK_QUAD) ? qd_is_zq : {38'd0, qd_is_tile};
@@ -142,6 +145,7 @@ module tn_rast_issue (
         la_qy_q[k]     <= la_qy_q[k+1];
         la_sample_q[k] <= la_sample_q[k+1];
         la_last_q[k]   <= la_last_q[k+1];
+        la_end_q[k]    <= la_end_q[k+1];
         la_cover_q[k]  <= la_cover_q[k+1];
         la_depth_q[k]  <= la_depth_q[k+1];
         la_zq_q[k]     <= la_zq_q[k+1];
@@ -168,6 +172,7 @@ module tn_rast_issue (
   reg [10:0] wt_qy_q[0:WAIT_DEPTH-1];
   reg [1:0] wt_sample_q[0:WAIT_DEPTH-1];
   reg wt_last_q[0:WAIT_DEPTH-1];
+  reg wt_end_q[0:WAIT_DEPTH-1];
   reg [3:0] wt_cover_q[0:WAIT_DEPTH-1];
   reg wt_late_q[0:WAIT_DEPTH-1];
   reg wt_test_q[0:WAIT_DEPTH-1];
@@ -220,8 +225,10 @@ module tn_rast_issue (
   wire [3:0] hd_cover_all = hd_first ? la_cover_q[0] : (dc_cover_q | la_cover_q[0]);
 
   // An empty quad is dropped at 1x. At 4x its sample indices still pass to
-  // the output stage, which drops a quad whose mask stays empty.
+  // the output stage, which drops a quad whose mask stays empty. A dropped
+  // quad that ends its primitive still goes on as a slot release.
   wire hd_drop = !cfg_msaa && la_cover_q[0] == 4'd0;
+  wire hd_release = hd_quad && hd_drop && la_end_q[0];
   wire hd_test = hd_early && dc_needs_test && (la_cover_q[0] != 4'd0);
 
   wire zt_free = !rs_zt_valid || tl_zr_ready;
@@ -245,7 +252,7 @@ module tn_rast_issue (
     if (hd_valid) begin
       case (hd_kind)
         IK_QUAD: begin
-          if (hd_drop) dc_go = 1'b1;
+          if (hd_drop) dc_go = !(la_end_q[0] && wt_full);
           else dc_go = !wt_full && (hd_test ? zt_free : !first_reload_wait);
         end
         IK_TBEGIN: dc_go = (tb_now && zt_free || tb_hand) && !(dc_tend_valid_q && wt_full);
@@ -261,7 +268,7 @@ module tn_rast_issue (
   wire dc_test;
   wire dc_hand_end = dc_hand_q && !sb_any && zt_free && !dc_tile && !dc_test;
   wire push_tile = dc_tile && dc_tend_valid_q;
-  wire push_item = dc_go && !(hd_quad && hd_drop) && hd_kind != IK_TBEGIN &&
+  wire push_item = dc_go && !(hd_quad && hd_drop && !hd_release) && hd_kind != IK_TBEGIN &&
       !(hd_kind == IK_TEND && tend_hold);
   assign wt_push = push_item || push_tile;
   assign dc_test = dc_go && hd_quad && !hd_drop && hd_test;
@@ -333,12 +340,13 @@ module tn_rast_issue (
   // whether the handover is still pending and name the next tile.
   always @(posedge clk) begin
     if (wt_push) begin
-      wt_kind_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= push_tile ? IK_TEND : hd_kind;
+      wt_kind_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= push_tile ? IK_TEND : hd_release ? IK_PEND : hd_kind;
       wt_slot_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= la_slot_q[0];
       wt_qx_q[wt_wr_q[WAIT_PTR_W-1:0]]     <= push_tile ? 11'd0 : la_qx_q[0];
       wt_qy_q[wt_wr_q[WAIT_PTR_W-1:0]]     <= push_tile ? 11'd0 : la_qy_q[0];
       wt_sample_q[wt_wr_q[WAIT_PTR_W-1:0]] <= la_sample_q[0];
       wt_last_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= la_last_q[0];
+      wt_end_q[wt_wr_q[WAIT_PTR_W-1:0]]    <= !push_tile && la_end_q[0];
       wt_cover_q[wt_wr_q[WAIT_PTR_W-1:0]]  <= la_cover_q[0];
       wt_late_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= push_tile ? !tb_now : hd_quad && !hd_early;
       wt_test_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= !push_tile && hd_quad && hd_test;
@@ -362,6 +370,7 @@ module tn_rast_issue (
   wire wh_late = wt_late_q[wt_head];
   wire wh_test = wt_test_q[wt_head];
   wire wh_last = wt_last_q[wt_head];
+  wire wh_end = wh_kind == IK_PEND || (wh_kind == IK_QUAD && wt_end_q[wt_head]);
   wire [3:0] wh_pass = wh_test ? rp_pass_q[rp_rd_q[WAIT_PTR_W-1:0]] : 4'hf;
   wire [3:0] wh_cover = wt_cover_q[wt_head] & wh_pass;
   wire wh_quad = wh_kind == IK_QUAD;
@@ -398,7 +407,7 @@ module tn_rast_issue (
   assign wt_pop = send_quad || send_tile || pass_quad || pass_other;
   wire rp_pop = wt_pop && wh_quad && wh_test;
 
-  assign is_slot_release = wt_pop && wh_kind == IK_PEND;
+  assign is_slot_release = wt_pop && wh_end;
   assign is_slot_release_idx = wh_slot;
   wire state_release = wt_pop && wh_kind == IK_STATE && ot_has_state_q;
 
@@ -466,7 +475,7 @@ module tn_rast_issue (
         ot_state_q     <= ot_has_state_q ? !ot_state_q : ot_state_q;
         ot_has_state_q <= 1'b1;
       end
-      if (wt_pop && wh_kind == IK_PEND) ot_grad_sent_q <= 1'b0;
+      if (wt_pop && wh_end) ot_grad_sent_q <= 1'b0;
 
       if (send_grad) begin
         rs_od_valid <= 1'b1;

@@ -21,6 +21,7 @@ module tn_rast_quad (
     input  wire [ 1:0] bk_qd_quad,
     input  wire [ 1:0] bk_qd_sample,
     input  wire        bk_qd_last,
+    input  wire        bk_qd_end,
     input  wire [86:0] bk_qd_edge,
     input  wire [57:0] bk_qd_z,
     input  wire [19:0] bk_qd_tile,
@@ -39,6 +40,7 @@ module tn_rast_quad (
     output wire [10:0] qd_is_qy,
     output wire [ 1:0] qd_is_sample,
     output wire        qd_is_last,
+    output wire        qd_is_end,
     output wire [ 3:0] qd_is_cover,
     output wire [95:0] qd_is_depth,
     output wire [57:0] qd_is_zq,
@@ -74,6 +76,7 @@ module tn_rast_quad (
   reg [10:0] qy_q[1:NST];
   reg [1:0] sample_q[1:NST];
   reg last_q[1:NST];
+  reg end_q[1:NST];
   reg [19:0] tile_q[1:NST];
 
   reg [1:0] s1_quad_q;
@@ -159,6 +162,7 @@ module tn_rast_quad (
       qy_q[1] <= bk_qd_qy;
       sample_q[1] <= bk_qd_sample;
       last_q[1] <= bk_qd_last;
+      end_q[1] <= bk_qd_end;
       tile_q[1] <= bk_qd_tile;
       for (k = 2; k <= NST; k = k + 1) begin
         kind_q[k] <= kind_q[k-1];
@@ -167,6 +171,7 @@ module tn_rast_quad (
         qy_q[k] <= qy_q[k-1];
         sample_q[k] <= sample_q[k-1];
         last_q[k] <= last_q[k-1];
+        end_q[k] <= end_q[k-1];
         tile_q[k] <= tile_q[k-1];
       end
       s1_quad_q <= bk_qd_quad;
@@ -401,6 +406,7 @@ module tn_rast_quad (
   assign qd_is_qy     = qy_q[NST];
   assign qd_is_sample = sample_q[NST];
   assign qd_is_last   = last_q[NST];
+  assign qd_is_end    = end_q[NST];
   assign qd_is_cover  = s6_cover_q;
   assign qd_is_depth  = s6_depth_q;
   assign qd_is_zq     = s6_zq_q;

@@ -130,12 +130,26 @@ module tn_rast_sva (
   a_ring_release :
   assert property (u_issue.state_release |-> u_issue.rg_used_q != 2'd0);
 
+  // primitive end flag and the held segment
+  a_end_last :
+  assert property (u_block.bk_qd_valid && u_block.bk_qd_end |-> u_block.bk_qd_last &&
+                   u_block.bk_qd_kind == 3'd0);
+  a_end_merge_one :
+  assert property (!(u_block.cm_merge_rd && u_block.cm_merge_en));
+  a_held_slot_busy :
+  assert property (u_block.rd_valid_q && (u_block.rd_kind_q == 3'd0 || u_block.rd_kind_q == 3'd4) |->
+                   u_start.slot_busy_q[u_block.rd_slot_q]);
+  a_release_one :
+  assert property (u_issue.wt_pop && u_issue.wt_kind_q[u_issue.wt_head] == 3'd0 &&
+                   u_issue.wt_end_q[u_issue.wt_head] |-> u_issue.wh_last);
+
   // start loop and slots
   a_loop_digit :
   assert property (u_start.lp_busy_q |-> u_start.lp_idx_q <= 3'd5);
   a_loop_hold :
-  assert property (u_start.lp_busy_q && !u_start.lp_done |=> u_start.lp_busy_q &&
-                   $stable(u_start.lp_slot_q));
+  assert property (u_start.lp_busy_q && !u_start.lp_done |=> u_start.lp_busy_q && $stable(
+      u_start.lp_slot_q
+  ));
   a_slot_alloc :
   assert property (u_start.prim_go |-> !u_start.slot_busy_q[u_start.free_slot]);
   a_slot_release :
@@ -159,6 +173,10 @@ module tn_rast_sva (
   cover property (u_issue.push_tile && !u_issue.tb_now);
   c_hand_end :
   cover property (u_issue.dc_hand_end);
+  c_end_merged :
+  cover property (u_block.cm_merge_rd || u_block.cm_merge_en);
+  c_end_release_item :
+  cover property (u_issue.dc_go && u_issue.hd_release);
   c_drop :
   cover property (u_issue.wt_pop && u_issue.wh_quad && u_issue.wh_last && !u_issue.quad_final);
 
