@@ -1,6 +1,6 @@
 // Rasterizer traversal: segments of the box, conservative quad mask, quad list
 //
-// A segment is one quad row of an 8x8 block, four quads wide. We walk the
+// A segment is one quad row of an 8x8-quad block, eight quads wide. We walk the
 // segments of the primitive's box row by row, stepping the edge and depth
 // values by one segment or one quad row per clock. Each segment gets a
 // conservative mask from the corners of each quad's sample box, an empty one
@@ -34,7 +34,7 @@ module tn_rast_block (
     output wire [ 1:0] bk_qd_slot,
     output wire [10:0] bk_qd_qx,
     output wire [10:0] bk_qd_qy,
-    output wire [ 1:0] bk_qd_quad,
+    output wire [ 2:0] bk_qd_quad,
     output wire [ 1:0] bk_qd_sample,
     output wire        bk_qd_last,
     output wire        bk_qd_end,
@@ -70,9 +70,9 @@ module tn_rast_block (
   reg [1:0] tr_slot_q;
   reg [10:0] tr_qy_q;
   reg [10:0] tr_qy_end_q;
-  reg [8:0] tr_sx_q;
-  reg [8:0] tr_sx0_q;
-  reg [8:0] tr_sx1_q;
+  reg [7:0] tr_sx_q;
+  reg [7:0] tr_sx0_q;
+  reg [7:0] tr_sx1_q;
   reg [RW-1:0] tr_erow_q[0:2];
   reg [RW-1:0] tr_eseg_q[0:2];
   reg [KW-1:0] tr_corner_q[0:2];
@@ -88,7 +88,7 @@ module tn_rast_block (
   reg [2:0] sg_in_kind_q;
   reg [1:0] sg_in_slot_q;
   reg [10:0] sg_in_qy_q;
-  reg [8:0] sg_in_sx_q;
+  reg [7:0] sg_in_sx_q;
   reg sg_in_end_q;
   reg [RW-1:0] sg_in_eseg_q[0:2];
   reg [RW-1:0] sg_in_ecorner_q[0:2];
@@ -102,8 +102,8 @@ module tn_rast_block (
   reg [2:0] cm_in_kind_q;
   reg [1:0] cm_in_slot_q;
   reg [10:0] cm_in_qy_q;
-  reg [8:0] cm_in_sx_q;
-  reg [3:0] cm_in_cols_q;
+  reg [7:0] cm_in_sx_q;
+  reg [7:0] cm_in_cols_q;
   reg cm_in_end_q;
   reg [SW-1:0] cm_in_eseg_q[0:2];
   reg [SW-5:0] cm_in_ecorner_q[0:2];
@@ -115,8 +115,8 @@ module tn_rast_block (
   reg [2:0] rd_kind_q;
   reg [1:0] rd_slot_q;
   reg [10:0] rd_qy_q;
-  reg [8:0] rd_sx_q;
-  reg [3:0] rd_mask_q;
+  reg [7:0] rd_sx_q;
+  reg [7:0] rd_mask_q;
   reg rd_end_q;
   reg [SW-1:0] rd_eseg_q[0:2];
   reg [ZW-1:0] rd_z_q;
@@ -128,16 +128,16 @@ module tn_rast_block (
   reg [2:0] en_kind_q;
   reg [1:0] en_slot_q;
   reg [10:0] en_qy_q;
-  reg [8:0] en_sx_q;
-  reg [3:0] en_mask_q;
+  reg [7:0] en_sx_q;
+  reg [7:0] en_mask_q;
   reg [1:0] en_sample_q;
   reg [SW-1:0] en_eseg_q[0:2];
   reg [ZW-1:0] en_z_q;
   reg [19:0] en_tile_q;
 
   // slot views
-  wire [8:0] tr_sx0 = slot_box[48*st_bk_slot+3+:9];
-  wire [8:0] tr_sx1 = slot_box[48*st_bk_slot+15+:9];
+  wire [7:0] tr_sx0 = slot_box[48*st_bk_slot+4+:8];
+  wire [7:0] tr_sx1 = slot_box[48*st_bk_slot+16+:8];
   wire [10:0] tr_qy0 = slot_box[48*st_bk_slot+25+:11];
   wire [10:0] tr_qy1 = slot_box[48*st_bk_slot+37+:11];
   wire [10:0] sg_qx0 = slot_box[48*sg_in_slot_q+1+:11];
@@ -155,12 +155,12 @@ module tn_rast_block (
   wire en_last_out;
   wire en_free = !en_valid_q || (en_last_out && qd_bk_ready);
   wire rd_advance = !rd_valid_q || en_free;
-  wire [3:0] cm_mask;
+  wire [7:0] cm_mask;
 
   // An empty last segment hands its end flag to the newest held segment of
   // the same primitive, and only becomes a slot-release item when none is
   // held. A slot is never reused while its primitive is still in here.
-  wire cm_empty = cm_in_valid_q && cm_in_kind_q == IK_QUAD && cm_mask == 4'd0;
+  wire cm_empty = cm_in_valid_q && cm_in_kind_q == IK_QUAD && cm_mask == 8'd0;
   wire cm_merge_rd = cm_empty && cm_in_end_q && rd_valid_q && rd_kind_q == IK_QUAD &&
       rd_slot_q == cm_in_slot_q;
   wire cm_merge_en = cm_empty && cm_in_end_q && !rd_valid_q && en_valid_q &&
@@ -237,14 +237,14 @@ module tn_rast_block (
       wire [21:0] coef_a = tr_a[22*gi+:22];
       wire [21:0] coef_b = tr_b[22*gi+:22];
       assign tr_erow_next[gi] = tr_erow_q[gi] + {{(RW - 26) {coef_b[21]}}, coef_b, 4'd0};
-      assign tr_eseg_next[gi] = tr_eseg_q[gi] + {{(RW - 28) {coef_a[21]}}, coef_a, 6'd0};
+      assign tr_eseg_next[gi] = tr_eseg_q[gi] + {{(RW - 29) {coef_a[21]}}, coef_a, 7'd0};
     end
   endgenerate
 
   // Depth keeps a deferred carry between its halves, so each step is two
   // short adds. The value is {hi + cy, lo}.
   wire [ZW-1:0] tr_gyrow = {{(ZW - 43) {tr_gy[38]}}, tr_gy, 4'd0};
-  wire [ZW-1:0] tr_gxseg = {{(ZW - 45) {tr_gx[38]}}, tr_gx, 6'd0};
+  wire [ZW-1:0] tr_gxseg = {{(ZW - 46) {tr_gx[38]}}, tr_gx, 7'd0};
   wire [ZL:0] tr_zrow_lo_next = {1'b0, tr_zrow_lo_q} + {1'b0, tr_gyrow[ZL-1:0]};
   wire [ZH-1:0] tr_zrow_hi_next = tr_zrow_hi_q + tr_gyrow[ZW-1:ZL] +
       {{(ZH - 1) {1'b0}}, tr_zrow_cy_q};
@@ -331,7 +331,7 @@ module tn_rast_block (
           tr_zseg_lo_q <= tr_zrow_lo_next[ZL-1:0];
           tr_zseg_cy_q <= tr_zrow_lo_next[ZL];
         end else begin
-          tr_sx_q <= tr_sx_q + 9'd1;
+          tr_sx_q <= tr_sx_q + 8'd1;
           for (k = 0; k < 3; k = k + 1) tr_eseg_q[k] <= tr_eseg_next[k];
           tr_zseg_hi_q <= tr_zseg_hi_next;
           tr_zseg_lo_q <= tr_zseg_lo_next[ZL-1:0];
@@ -360,10 +360,10 @@ module tn_rast_block (
     end
   endgenerate
 
-  wire [3:0] sg_cols;
+  wire [7:0] sg_cols;
   generate
-    for (gi = 0; gi < 4; gi = gi + 1) begin : g_cols
-      wire [10:0] qx = {sg_in_sx_q, gi[1:0]};
+    for (gi = 0; gi < 8; gi = gi + 1) begin : g_cols
+      wire [10:0] qx = {sg_in_sx_q, gi[2:0]};
       assign sg_cols[gi] = (qx >= sg_qx0) && (qx <= sg_qx1);
     end
   endgenerate
@@ -397,25 +397,34 @@ module tn_rast_block (
 
   // Conservative mask. Each edge is tested at the corner of the quad's sample
   // box where it is largest. Quad steps are 16 eighths, so the corner value
-  // is compared at that scale, which keeps the test exact.
-  wire [3:0] cm_edge_ok[0:2];
+  // is compared at that scale, which keeps the test exact. Every quad takes
+  // one carry-save level and one add, with 7A formed as 8A + ~A + 1.
+  wire [7:0] cm_edge_ok[0:2];
   generate
     for (gi = 0; gi < 3; gi = gi + 1) begin : g_cons
       wire [21:0] coef_a = cm_a[22*gi+:22];
       wire [26:0] one_a = {{5{coef_a[21]}}, coef_a};
       wire [26:0] two_a = {{4{coef_a[21]}}, coef_a, 1'b0};
+      wire [26:0] four_a = {{3{coef_a[21]}}, coef_a, 2'b0};
+      wire [26:0] eight_a = {{2{coef_a[21]}}, coef_a, 3'b0};
       wire [26:0] base = {{2{cm_in_ecorner_q[gi][SW-5]}}, cm_in_ecorner_q[gi]};
-      wire [26:0] plus_3a_s = base ^ one_a ^ two_a;
-      wire [26:0] plus_3a_c = {
-        (base[25:0] & one_a[25:0]) | (base[25:0] & two_a[25:0]) | (one_a[25:0] & two_a[25:0]), 1'b0
-      };
-      // only the sign of each corner value is used
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [26:0] value1 = base + one_a;
-      wire [26:0] value2 = base + two_a;
-      wire [26:0] value3 = plus_3a_s + plus_3a_c;
-      /* verilator lint_on UNUSEDSIGNAL */
-      assign cm_edge_ok[gi] = {!value3[26], !value2[26], !value1[26], !base[26]};
+      genvar qi;
+      for (qi = 0; qi < 8; qi = qi + 1) begin : g_quad
+        wire [26:0] term_p = (qi == 7) ? eight_a : (qi % 2 == 1) ? one_a :
+            (qi % 4 >= 2) ? two_a : (qi == 4) ? four_a : 27'd0;
+        wire [26:0] term_q = (qi == 7) ? ~one_a : (qi == 3) ? two_a :
+            (qi == 5 || qi == 6) ? four_a : 27'd0;
+        wire [26:0] part_s = base ^ term_p ^ term_q;
+        wire [26:0] part_c = {
+          (base[25:0] & term_p[25:0]) | (base[25:0] & term_q[25:0]) | (term_p[25:0] & term_q[25:0]),
+          qi == 7
+        };
+        // only the sign of each corner value is used
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [26:0] value = part_s + part_c;
+        /* verilator lint_on UNUSEDSIGNAL */
+        assign cm_edge_ok[gi][qi] = !value[26];
+      end
     end
   endgenerate
   assign cm_mask = cm_in_cols_q & cm_edge_ok[0] & cm_edge_ok[1] & cm_edge_ok[2];
@@ -426,7 +435,7 @@ module tn_rast_block (
       rd_valid_q <= 1'b0;
       rd_kind_q  <= IK_QUAD;
       rd_slot_q  <= 2'd0;
-      rd_mask_q  <= 4'd0;
+      rd_mask_q  <= 8'd0;
       rd_end_q   <= 1'b0;
     end else if (rd_advance) begin
       rd_valid_q <= cm_in_valid_q && !cm_drop;
@@ -450,17 +459,17 @@ module tn_rast_block (
   end
 
   // quad emission
-  reg [1:0] en_quad;
+  reg [2:0] en_quad;
   always @(*) begin
-    en_quad = 2'd0;
-    for (k = 3; k >= 0; k = k - 1) begin
-      if (en_mask_q[k]) en_quad = k[1:0];
+    en_quad = 3'd0;
+    for (k = 7; k >= 0; k = k - 1) begin
+      if (en_mask_q[k]) en_quad = k[2:0];
     end
   end
-  wire [3:0] en_quad_bit = 4'd1 << en_quad;
+  wire [7:0] en_quad_bit = 8'd1 << en_quad;
   wire en_sample_done = !cfg_msaa || (en_sample_q == 2'd3);
   wire en_is_quad = en_kind_q == IK_QUAD;
-  assign en_last_out  = !en_is_quad || (en_sample_done && ((en_mask_q & ~en_quad_bit) == 4'd0));
+  assign en_last_out  = !en_is_quad || (en_sample_done && ((en_mask_q & ~en_quad_bit) == 8'd0));
   assign en_out_valid = en_valid_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -468,7 +477,7 @@ module tn_rast_block (
       en_valid_q  <= 1'b0;
       en_kind_q   <= IK_QUAD;
       en_slot_q   <= 2'd0;
-      en_mask_q   <= 4'd0;
+      en_mask_q   <= 8'd0;
       en_sample_q <= 2'd0;
       en_end_q    <= 1'b0;
     end else begin

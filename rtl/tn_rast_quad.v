@@ -18,7 +18,7 @@ module tn_rast_quad (
     input  wire [ 1:0] bk_qd_slot,
     input  wire [10:0] bk_qd_qx,
     input  wire [10:0] bk_qd_qy,
-    input  wire [ 1:0] bk_qd_quad,
+    input  wire [ 2:0] bk_qd_quad,
     input  wire [ 1:0] bk_qd_sample,
     input  wire        bk_qd_last,
     input  wire        bk_qd_end,
@@ -79,7 +79,7 @@ module tn_rast_quad (
   reg end_q[1:NST];
   reg [19:0] tile_q[1:NST];
 
-  reg [1:0] s1_quad_q;
+  reg [2:0] s1_quad_q;
   reg [SW-1:0] s1_edge_q[0:2];
   reg [ZW-1:0] s1_z_q;
 
@@ -201,6 +201,7 @@ module tn_rast_quad (
       wire [PW-1:0] t6 = s1_offset[0] ? b1 : {PW{1'b0}};
       wire [PW-1:0] t7 = s1_offset[1] ? b1 << 1 : {PW{1'b0}};
       wire [PW-1:0] t8 = s1_offset[2] ? b1 << 2 : {PW{1'b0}};
+      wire [PW-1:0] t9 = s1_quad_q[2] ? a1 << 6 : {PW{1'b0}};
       wire [PW-1:0] u0 = csa_sum(t0, t1, t2);
       wire [PW-1:0] u1 = csa_carry(t0, t1, t2);
       wire [PW-1:0] u2 = csa_sum(t3, t4, t5);
@@ -213,14 +214,16 @@ module tn_rast_quad (
       wire [PW-1:0] v3 = csa_carry(u3, u4, u5);
       wire [PW-1:0] w0 = csa_sum(v0, v1, v2);
       wire [PW-1:0] w1 = csa_carry(v0, v1, v2);
-      /* verilator lint_off UNUSEDSIGNAL */
       wire [PW-1:0] x0 = csa_sum(w0, w1, v3);
       wire [PW-1:0] x1 = csa_carry(w0, w1, v3);
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [PW-1:0] y0 = csa_sum(x0, x1, t9);
+      wire [PW-1:0] y1 = csa_carry(x0, x1, t9);
       /* verilator lint_on UNUSEDSIGNAL */
       always @(posedge clk) begin
         if (advance) begin
-          s2_es_q[gi] <= x0[VW-1:0];
-          s2_ec_q[gi] <= x1[VW-1:0];
+          s2_es_q[gi] <= y0[VW-1:0];
+          s2_ec_q[gi] <= y1[VW-1:0];
         end
       end
     end
@@ -228,10 +231,17 @@ module tn_rast_quad (
 
   wire [ZW-1:0] s1_gq0 = s1_quad_q[0] ? {{(ZW - 43) {s1_gx[38]}}, s1_gx, 4'd0} : {ZW{1'b0}};
   wire [ZW-1:0] s1_gq1 = s1_quad_q[1] ? {{(ZW - 44) {s1_gx[38]}}, s1_gx, 5'd0} : {ZW{1'b0}};
-  wire [ZW-1:0] s1_zs = s1_z_q ^ s1_gq0 ^ s1_gq1;
-  wire [ZW-1:0] s1_zc = {
+  wire [ZW-1:0] s1_gq2 = s1_quad_q[2] ? {{(ZW - 45) {s1_gx[38]}}, s1_gx, 6'd0} : {ZW{1'b0}};
+  wire [ZW-1:0] s1_zps = s1_z_q ^ s1_gq0 ^ s1_gq1;
+  wire [ZW-1:0] s1_zpc = {
     (s1_z_q[ZW-2:0] & s1_gq0[ZW-2:0]) | (s1_z_q[ZW-2:0] & s1_gq1[ZW-2:0]) |
         (s1_gq0[ZW-2:0] & s1_gq1[ZW-2:0]),
+    1'b0
+  };
+  wire [ZW-1:0] s1_zs = s1_zps ^ s1_zpc ^ s1_gq2;
+  wire [ZW-1:0] s1_zc = {
+    (s1_zps[ZW-2:0] & s1_zpc[ZW-2:0]) | (s1_zps[ZW-2:0] & s1_gq2[ZW-2:0]) |
+        (s1_zpc[ZW-2:0] & s1_gq2[ZW-2:0]),
     1'b0
   };
 
