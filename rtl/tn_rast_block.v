@@ -70,9 +70,10 @@ module tn_rast_block (
   reg [1:0] tr_slot_q;
   reg [10:0] tr_qy_q;
   reg [10:0] tr_qy_end_q;
-  reg [7:0] tr_sx_q;
-  reg [7:0] tr_sx0_q;
-  reg [7:0] tr_sx1_q;
+  reg [10:0] tr_qx_q;
+  reg [10:0] tr_qx0_q;
+  reg [3:0] tr_width_q;
+  reg tr_seg_q;
   reg [RW-1:0] tr_erow_q[0:2];
   reg [RW-1:0] tr_eseg_q[0:2];
   reg [KW-1:0] tr_corner_q[0:2];
@@ -88,7 +89,8 @@ module tn_rast_block (
   reg [2:0] sg_in_kind_q;
   reg [1:0] sg_in_slot_q;
   reg [10:0] sg_in_qy_q;
-  reg [7:0] sg_in_sx_q;
+  reg [10:0] sg_in_qx_q;
+  reg [7:0] sg_in_cols_q;
   reg sg_in_end_q;
   reg [RW-1:0] sg_in_eseg_q[0:2];
   reg [RW-1:0] sg_in_ecorner_q[0:2];
@@ -102,7 +104,7 @@ module tn_rast_block (
   reg [2:0] cm_in_kind_q;
   reg [1:0] cm_in_slot_q;
   reg [10:0] cm_in_qy_q;
-  reg [7:0] cm_in_sx_q;
+  reg [10:0] cm_in_qx_q;
   reg [7:0] cm_in_cols_q;
   reg cm_in_end_q;
   reg [SW-1:0] cm_in_eseg_q[0:2];
@@ -115,7 +117,7 @@ module tn_rast_block (
   reg [2:0] rd_kind_q;
   reg [1:0] rd_slot_q;
   reg [10:0] rd_qy_q;
-  reg [7:0] rd_sx_q;
+  reg [10:0] rd_qx_q;
   reg [7:0] rd_mask_q;
   reg rd_end_q;
   reg [SW-1:0] rd_eseg_q[0:2];
@@ -128,7 +130,7 @@ module tn_rast_block (
   reg [2:0] en_kind_q;
   reg [1:0] en_slot_q;
   reg [10:0] en_qy_q;
-  reg [7:0] en_sx_q;
+  reg [10:0] en_qx_q;
   reg [7:0] en_mask_q;
   reg [1:0] en_sample_q;
   reg [SW-1:0] en_eseg_q[0:2];
@@ -136,12 +138,10 @@ module tn_rast_block (
   reg [19:0] en_tile_q;
 
   // slot views
-  wire [7:0] tr_sx0 = slot_box[48*st_bk_slot+4+:8];
-  wire [7:0] tr_sx1 = slot_box[48*st_bk_slot+16+:8];
+  wire [10:0] tr_qx0 = slot_box[48*st_bk_slot+1+:11];
+  wire [3:0] tr_qx1 = slot_box[48*st_bk_slot+13+:4];
   wire [10:0] tr_qy0 = slot_box[48*st_bk_slot+25+:11];
   wire [10:0] tr_qy1 = slot_box[48*st_bk_slot+37+:11];
-  wire [10:0] sg_qx0 = slot_box[48*sg_in_slot_q+1+:11];
-  wire [10:0] sg_qx1 = slot_box[48*sg_in_slot_q+13+:11];
   wire [65:0] st_a = slot_a[66*st_bk_slot+:66];
   wire [65:0] st_b = slot_b[66*st_bk_slot+:66];
   wire [65:0] tr_a = slot_a[66*tr_slot_q+:66];
@@ -228,7 +228,12 @@ module tn_rast_block (
   endfunction
 
   // row and segment steps
-  wire tr_row_end = tr_sx_q == tr_sx1_q;
+  // A segment starts at the box's first quad column, not on an 8-quad grid,
+  // so a box up to eight quads wide takes one segment per row. The box lies
+  // in one tile, so a row never needs more than two.
+  wire [3:0] tr_width = tr_qx1 - tr_qx0[3:0];
+  wire tr_row_end = tr_seg_q == tr_width_q[3];
+  wire [7:0] tr_cols = (!tr_seg_q && tr_width_q[3]) ? 8'hff : 8'hff >> (3'd7 - tr_width_q[2:0]);
   wire tr_last = tr_row_end && (tr_qy_q == tr_qy_end_q);
   wire [RW-1:0] tr_erow_next[0:2];
   wire [RW-1:0] tr_eseg_next[0:2];
@@ -292,9 +297,10 @@ module tn_rast_block (
         sg_in_tile_q <= st_bk_tile;
         tr_qy_q <= tr_qy0;
         tr_qy_end_q <= tr_qy1;
-        tr_sx_q <= tr_sx0;
-        tr_sx0_q <= tr_sx0;
-        tr_sx1_q <= tr_sx1;
+        tr_qx_q <= tr_qx0;
+        tr_qx0_q <= tr_qx0;
+        tr_width_q <= tr_width;
+        tr_seg_q <= 1'b0;
         for (k = 0; k < 3; k = k + 1) begin
           tr_erow_q[k]   <= st_erow[k];
           tr_eseg_q[k]   <= st_erow[k];
@@ -307,9 +313,10 @@ module tn_rast_block (
         tr_zseg_lo_q <= st_bk_z[ZL-1:0];
         tr_zseg_cy_q <= 1'b0;
       end else if (tr_busy_q) begin
-        sg_in_qy_q  <= tr_qy_q;
-        sg_in_sx_q  <= tr_sx_q;
-        sg_in_end_q <= tr_last;
+        sg_in_qy_q   <= tr_qy_q;
+        sg_in_qx_q   <= tr_qx_q;
+        sg_in_cols_q <= tr_cols;
+        sg_in_end_q  <= tr_last;
         for (k = 0; k < 3; k = k + 1) begin
           sg_in_eseg_q[k] <= tr_eseg_q[k];
           sg_in_ecorner_q[k] <= tr_eseg_q[k] + {{(RW - KW) {tr_corner_q[k][KW-1]}}, tr_corner_q[k]};
@@ -318,8 +325,9 @@ module tn_rast_block (
         sg_in_zlo_q <= tr_zseg_lo_q;
         sg_in_zcy_q <= tr_zseg_cy_q;
         if (tr_row_end) begin
-          tr_sx_q <= tr_sx0_q;
-          tr_qy_q <= tr_qy_q + 11'd1;
+          tr_qx_q  <= tr_qx0_q;
+          tr_seg_q <= 1'b0;
+          tr_qy_q  <= tr_qy_q + 11'd1;
           for (k = 0; k < 3; k = k + 1) begin
             tr_erow_q[k] <= tr_erow_next[k];
             tr_eseg_q[k] <= tr_erow_next[k];
@@ -331,7 +339,8 @@ module tn_rast_block (
           tr_zseg_lo_q <= tr_zrow_lo_next[ZL-1:0];
           tr_zseg_cy_q <= tr_zrow_lo_next[ZL];
         end else begin
-          tr_sx_q <= tr_sx_q + 8'd1;
+          tr_qx_q  <= tr_qx_q + 11'd8;
+          tr_seg_q <= 1'b1;
           for (k = 0; k < 3; k = k + 1) tr_eseg_q[k] <= tr_eseg_next[k];
           tr_zseg_hi_q <= tr_zseg_hi_next;
           tr_zseg_lo_q <= tr_zseg_lo_next[ZL-1:0];
@@ -360,14 +369,6 @@ module tn_rast_block (
     end
   endgenerate
 
-  wire [7:0] sg_cols;
-  generate
-    for (gi = 0; gi < 8; gi = gi + 1) begin : g_cols
-      wire [10:0] qx = {sg_in_sx_q, gi[2:0]};
-      assign sg_cols[gi] = (qx >= sg_qx0) && (qx <= sg_qx1);
-    end
-  endgenerate
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cm_in_valid_q <= 1'b0;
@@ -383,8 +384,8 @@ module tn_rast_block (
   always @(posedge clk) begin
     if (cm_advance) begin
       cm_in_qy_q   <= sg_in_qy_q;
-      cm_in_sx_q   <= sg_in_sx_q;
-      cm_in_cols_q <= sg_cols;
+      cm_in_qx_q   <= sg_in_qx_q;
+      cm_in_cols_q <= sg_in_cols_q;
       cm_in_end_q  <= sg_in_end_q;
       for (k = 0; k < 3; k = k + 1) begin
         cm_in_eseg_q[k] <= saturate(sg_in_eseg_q[k]);
@@ -451,7 +452,7 @@ module tn_rast_block (
   always @(posedge clk) begin
     if (rd_advance) begin
       rd_qy_q <= cm_in_qy_q;
-      rd_sx_q <= cm_in_sx_q;
+      rd_qx_q <= cm_in_qx_q;
       for (k = 0; k < 3; k = k + 1) rd_eseg_q[k] <= cm_in_eseg_q[k];
       rd_z_q    <= cm_in_z_q;
       rd_tile_q <= cm_in_tile_q;
@@ -501,7 +502,7 @@ module tn_rast_block (
   always @(posedge clk) begin
     if (en_free) begin
       en_qy_q <= rd_qy_q;
-      en_sx_q <= rd_sx_q;
+      en_qx_q <= rd_qx_q;
       for (k = 0; k < 3; k = k + 1) en_eseg_q[k] <= rd_eseg_q[k];
       en_z_q    <= rd_z_q;
       en_tile_q <= rd_tile_q;
@@ -511,7 +512,7 @@ module tn_rast_block (
   assign bk_qd_valid  = en_out_valid;
   assign bk_qd_kind   = en_kind_q;
   assign bk_qd_slot   = en_slot_q;
-  assign bk_qd_qx     = {en_sx_q, en_quad};
+  assign bk_qd_qx     = en_qx_q + {8'd0, en_quad};
   assign bk_qd_qy     = en_qy_q;
   assign bk_qd_quad   = en_quad;
   assign bk_qd_sample = en_sample_q;

@@ -3,7 +3,7 @@
 // A primitive takes a slot at intake, where its coefficients, box and handle
 // are written straight from the walker record. Its edge and depth values are
 // then moved from the anchor to the first segment of its box in this tile by
-// a radix-4 Horner loop over the segment and quad-row offsets, kept in
+// a radix-4 Horner loop over the quad-column and quad-row offsets, kept in
 // carry-save form, so a primitive near its anchor needs one or two clocks.
 // Draw states go straight to the issue stage, which sends them to tn_order.
 
@@ -73,7 +73,7 @@ module tn_rast_start (
   reg lp_busy_q;
   reg [1:0] lp_slot_q;
   reg [2:0] lp_idx_q;
-  reg [11:0] lp_segx_q;
+  reg [11:0] lp_colx_q;
   reg [11:0] lp_rowy_q;
   reg [EW-1:0] lp_e_q[0:2];
   reg [ZW-1:0] lp_za_q;
@@ -131,15 +131,14 @@ module tn_rast_start (
   wire [TN_PIX_W-1:0] box_y1 = (in_ymax < tile_py1) ? in_ymax : tile_py1;
   wire box_empty = (box_x0 > box_x1) || (box_y0 > box_y1);
 
-  // Offsets from the anchor in segments (16 pixels) and quad rows. The anchor
-  // tile corner is a multiple of 16 pixels, so both divisions are exact.
-  wire [7:0] anchor_seg = cfg_msaa ? in_xmin[11:4] : {in_xmin[11:5], 1'b0};
+  // Offsets from the anchor in quad columns and quad rows
+  wire [10:0] anchor_col = cfg_msaa ? {in_xmin[11:4], 3'd0} : {in_xmin[11:5], 4'd0};
   wire [10:0] anchor_row = cfg_msaa ? {in_ymin[11:4], 3'd0} : {in_ymin[11:5], 4'd0};
-  wire [7:0] off_x = box_empty ? 8'd0 : box_x0[11:4] - anchor_seg;
+  wire [10:0] off_x = box_empty ? 11'd0 : box_x0[11:1] - anchor_col;
   wire [10:0] off_y = box_empty ? 11'd0 : box_y0[11:1] - anchor_row;
 
   // highest radix-4 digit of either offset
-  wire [11:0] off_any = {4'd0, off_x} | {1'b0, off_y};
+  wire [11:0] off_any = {1'b0, off_x} | {1'b0, off_y};
   reg [2:0] top_digit;
   always @(*) begin
     top_digit = 3'd0;
@@ -222,7 +221,7 @@ module tn_rast_start (
     end
   endfunction
 
-  wire [1:0] digit_x = lp_segx_q[2*lp_idx_q+:2];
+  wire [1:0] digit_x = lp_colx_q[2*lp_idx_q+:2];
   wire [1:0] digit_y = lp_rowy_q[2*lp_idx_q+:2];
 
   wire [EW-1:0] step_es[0:2];
@@ -231,7 +230,7 @@ module tn_rast_start (
     for (gi = 0; gi < 3; gi = gi + 1) begin : g_edge
       wire [21:0] coef_a = tab_a_q[lp_slot_q][22*gi+:22];
       wire [21:0] coef_b = tab_b_q[lp_slot_q][22*gi+:22];
-      wire [ZW-1:0] step_x = {{(ZW - 29) {coef_a[21]}}, coef_a, 7'd0};
+      wire [ZW-1:0] step_x = {{(ZW - 26) {coef_a[21]}}, coef_a, 4'd0};
       wire [ZW-1:0] step_y = {{(ZW - 26) {coef_b[21]}}, coef_b, 4'd0};
       wire [ZW-1:0] anchor = lp_final ? {{(ZW - EW) {lp_e_q[gi][EW-1]}}, lp_e_q[gi]} : {ZW{1'b0}};
       /* verilator lint_off UNUSEDSIGNAL */
@@ -260,7 +259,7 @@ module tn_rast_start (
       acc_zs_q,
       acc_zc_q,
       {
-        {(ZW - 46) {lp_gx[38]}}, lp_gx, 7'd0
+        {(ZW - 43) {lp_gx[38]}}, lp_gx, 4'd0
       },
       {
         {(ZW - 43) {lp_gy[38]}}, lp_gy, 4'd0
@@ -335,7 +334,7 @@ module tn_rast_start (
       lp_za_q   <= wk_rs_data[TN_REC_ZA+:TN_ZP_W];
       acc_zs_q  <= {ZW{1'b0}};
       acc_zc_q  <= {ZW{1'b0}};
-      lp_segx_q <= {4'd0, off_x};
+      lp_colx_q <= {1'b0, off_x};
       lp_rowy_q <= {1'b0, off_y};
     end else if (lp_busy_q && !lp_final) begin
       for (k = 0; k < 3; k = k + 1) begin
