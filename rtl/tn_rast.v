@@ -75,7 +75,7 @@ module tn_rast (
   wire [     1:0] bk_qd_sample;
   wire            bk_qd_last;
   wire            bk_qd_end;
-  wire [    86:0] bk_qd_edge;
+  wire [    89:0] bk_qd_edge;
   wire [    57:0] bk_qd_z;
   wire [    19:0] bk_qd_tile;
 

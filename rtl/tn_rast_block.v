@@ -38,7 +38,7 @@ module tn_rast_block (
     output wire [ 1:0] bk_qd_sample,
     output wire        bk_qd_last,
     output wire        bk_qd_end,
-    output wire [86:0] bk_qd_edge,
+    output wire [89:0] bk_qd_edge,
     output wire [57:0] bk_qd_z,
     output wire [19:0] bk_qd_tile
 );
@@ -52,7 +52,7 @@ module tn_rast_block (
   localparam [2:0] IK_PEND = 3'd4;
 
   localparam integer RW = 33;
-  localparam integer SW = 29;
+  localparam integer SW = 30;
   localparam integer ZW = TN_ZP_W;
   localparam integer ZL = 29;
   localparam integer ZH = ZW - ZL;
@@ -350,7 +350,9 @@ module tn_rast_block (
     end
   end
 
-  // segment values saturated, depth carry resolved
+  // Segment values saturate at 2^29. The quad stage adds at most about
+  // 2^28.4 to reach the far sample of the last quad, so a saturated value
+  // keeps its sign there.
   function [SW-1:0] saturate;
     input [RW-1:0] value;
     begin
@@ -408,7 +410,7 @@ module tn_rast_block (
       wire [26:0] two_a = {{4{coef_a[21]}}, coef_a, 1'b0};
       wire [26:0] four_a = {{3{coef_a[21]}}, coef_a, 2'b0};
       wire [26:0] eight_a = {{2{coef_a[21]}}, coef_a, 3'b0};
-      wire [26:0] base = {{2{cm_in_ecorner_q[gi][SW-5]}}, cm_in_ecorner_q[gi]};
+      wire [26:0] base = {{(31 - SW) {cm_in_ecorner_q[gi][SW-5]}}, cm_in_ecorner_q[gi]};
       genvar qi;
       for (qi = 0; qi < 8; qi = qi + 1) begin : g_quad
         wire [26:0] term_p = (qi == 7) ? eight_a : (qi % 2 == 1) ? one_a :

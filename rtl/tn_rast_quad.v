@@ -22,7 +22,7 @@ module tn_rast_quad (
     input  wire [ 1:0] bk_qd_sample,
     input  wire        bk_qd_last,
     input  wire        bk_qd_end,
-    input  wire [86:0] bk_qd_edge,
+    input  wire [89:0] bk_qd_edge,
     input  wire [57:0] bk_qd_z,
     input  wire [19:0] bk_qd_tile,
 
@@ -55,7 +55,7 @@ module tn_rast_quad (
   localparam [2:0] IK_QUAD = 3'd0;
   localparam integer NST = 6;
 
-  localparam integer SW = 29;
+  localparam integer SW = 30;
   localparam integer VW = 31;
   localparam integer ZW = TN_ZP_W;
   localparam integer ZL = 29;
