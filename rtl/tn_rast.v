@@ -71,7 +71,7 @@ module tn_rast (
   wire [     1:0] bk_qd_slot;
   wire [    10:0] bk_qd_qx;
   wire [    10:0] bk_qd_qy;
-  wire [     2:0] bk_qd_quad;
+  wire [     3:0] bk_qd_quad;
   wire [     1:0] bk_qd_sample;
   wire            bk_qd_last;
   wire            bk_qd_end;

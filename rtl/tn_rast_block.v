@@ -1,8 +1,8 @@
 // Rasterizer traversal: segments of the box, conservative quad mask, quad list
 //
-// A segment is one quad row of an 8x8-quad block, eight quads wide. We walk the
-// segments of the primitive's box row by row, stepping the edge and depth
-// values by one segment or one quad row per clock. Each segment gets a
+// A segment is two quad rows of an 8x8-quad block, eight quads wide. We walk
+// the segments of the primitive's box, stepping the edge and depth values by
+// one segment or two quad rows per clock. Each segment gets a
 // conservative mask from the corners of each quad's sample box, an empty one
 // is dropped while the emitter is busy, and the surviving quads leave one per
 // clock (four clocks per quad at 4x, one per sample index). The primitive's
@@ -34,7 +34,7 @@ module tn_rast_block (
     output wire [ 1:0] bk_qd_slot,
     output wire [10:0] bk_qd_qx,
     output wire [10:0] bk_qd_qy,
-    output wire [ 2:0] bk_qd_quad,
+    output wire [ 3:0] bk_qd_quad,
     output wire [ 1:0] bk_qd_sample,
     output wire        bk_qd_last,
     output wire        bk_qd_end,
@@ -59,7 +59,7 @@ module tn_rast_block (
   localparam integer EL = 21;
   localparam integer EH = 21;
   localparam integer EPACK = EL + 1 + 2 * EH;
-  localparam integer KW = 27;
+  localparam integer KW = 28;
 
   integer k;
   genvar gi;
@@ -76,7 +76,7 @@ module tn_rast_block (
   reg tr_seg_q;
   reg [RW-1:0] tr_erow_q[0:2];
   reg [RW-1:0] tr_eseg_q[0:2];
-  reg [KW-1:0] tr_corner_q[0:2];
+  reg [KW-1:0] tr_corner_q[0:5];
   reg [ZH-1:0] tr_zrow_hi_q;
   reg [ZL-1:0] tr_zrow_lo_q;
   reg tr_zrow_cy_q;
@@ -90,10 +90,10 @@ module tn_rast_block (
   reg [1:0] sg_in_slot_q;
   reg [10:0] sg_in_qy_q;
   reg [10:0] sg_in_qx_q;
-  reg [7:0] sg_in_cols_q;
+  reg [15:0] sg_in_cols_q;
   reg sg_in_end_q;
   reg [RW-1:0] sg_in_eseg_q[0:2];
-  reg [RW-1:0] sg_in_ecorner_q[0:2];
+  reg [RW-1:0] sg_in_ecorner_q[0:5];
   reg [ZH-1:0] sg_in_zhi_q;
   reg [ZL-1:0] sg_in_zlo_q;
   reg sg_in_zcy_q;
@@ -105,10 +105,10 @@ module tn_rast_block (
   reg [1:0] cm_in_slot_q;
   reg [10:0] cm_in_qy_q;
   reg [10:0] cm_in_qx_q;
-  reg [7:0] cm_in_cols_q;
+  reg [15:0] cm_in_cols_q;
   reg cm_in_end_q;
   reg [SW-1:0] cm_in_eseg_q[0:2];
-  reg [SW-5:0] cm_in_ecorner_q[0:2];
+  reg [SW-5:0] cm_in_ecorner_q[0:5];
   reg [ZW-1:0] cm_in_z_q;
   reg [19:0] cm_in_tile_q;
 
@@ -118,7 +118,7 @@ module tn_rast_block (
   reg [1:0] rd_slot_q;
   reg [10:0] rd_qy_q;
   reg [10:0] rd_qx_q;
-  reg [7:0] rd_mask_q;
+  reg [15:0] rd_mask_q;
   reg rd_end_q;
   reg [SW-1:0] rd_eseg_q[0:2];
   reg [ZW-1:0] rd_z_q;
@@ -131,7 +131,7 @@ module tn_rast_block (
   reg [1:0] en_slot_q;
   reg [10:0] en_qy_q;
   reg [10:0] en_qx_q;
-  reg [7:0] en_mask_q;
+  reg [15:0] en_mask_q;
   reg [1:0] en_sample_q;
   reg [SW-1:0] en_eseg_q[0:2];
   reg [ZW-1:0] en_z_q;
@@ -155,12 +155,12 @@ module tn_rast_block (
   wire en_last_out;
   wire en_free = !en_valid_q || (en_last_out && qd_bk_ready);
   wire rd_advance = !rd_valid_q || en_free;
-  wire [7:0] cm_mask;
+  wire [15:0] cm_mask;
 
   // An empty last segment hands its end flag to the newest held segment of
   // the same primitive, and only becomes a slot-release item when none is
   // held. A slot is never reused while its primitive is still in here.
-  wire cm_empty = cm_in_valid_q && cm_in_kind_q == IK_QUAD && cm_mask == 8'd0;
+  wire cm_empty = cm_in_valid_q && cm_in_kind_q == IK_QUAD && cm_mask == 16'd0;
   wire cm_merge_rd = cm_empty && cm_in_end_q && rd_valid_q && rd_kind_q == IK_QUAD &&
       rd_slot_q == cm_in_slot_q;
   wire cm_merge_en = cm_empty && cm_in_end_q && !rd_valid_q && en_valid_q &&
@@ -186,8 +186,9 @@ module tn_rast_block (
 
   // Offset from a quad's top-left corner to the sample-box corner where each
   // edge is largest, A*xo + B*yo in eighths. The box spans 4..12 at 1x and
-  // 1..15 at 4x, and 15c is formed as 16c + ~c + 1.
-  wire [KW-1:0] st_corner[0:2];
+  // 1..15 at 4x, and 15c is formed as 16c + ~c + 1. Entries 3 to 5 hold the
+  // same offset for the segment's second quad row.
+  wire [KW-1:0] st_corner[0:5];
   generate
     for (gi = 0; gi < 3; gi = gi + 1) begin : g_corner
       wire [21:0] coef_a = st_a[22*gi+:22];
@@ -212,7 +213,15 @@ module tn_rast_block (
             (carry1[KW-2:0] & tb_high[KW-2:0]),
         cfg_msaa && up_b
       };
-      assign st_corner[gi] = sum2 + carry2;
+      wire [KW-1:0] b16 = b1 << 4;
+      wire [KW-1:0] sum3 = sum2 ^ carry2 ^ b16;
+      wire [KW-1:0] carry3 = {
+        (sum2[KW-2:0] & carry2[KW-2:0]) | (sum2[KW-2:0] & b16[KW-2:0]) |
+            (carry2[KW-2:0] & b16[KW-2:0]),
+        1'b0
+      };
+      assign st_corner[gi]   = sum2 + carry2;
+      assign st_corner[gi+3] = sum3 + carry3;
     end
   endgenerate
 
@@ -234,21 +243,22 @@ module tn_rast_block (
   wire [3:0] tr_width = tr_qx1 - tr_qx0[3:0];
   wire tr_row_end = tr_seg_q == tr_width_q[3];
   wire [7:0] tr_cols = (!tr_seg_q && tr_width_q[3]) ? 8'hff : 8'hff >> (3'd7 - tr_width_q[2:0]);
-  wire tr_last = tr_row_end && (tr_qy_q == tr_qy_end_q);
+  wire tr_one_row = tr_qy_q == tr_qy_end_q;
+  wire tr_last = tr_row_end && (tr_one_row || (tr_qy_q + 11'd1 == tr_qy_end_q));
   wire [RW-1:0] tr_erow_next[0:2];
   wire [RW-1:0] tr_eseg_next[0:2];
   generate
     for (gi = 0; gi < 3; gi = gi + 1) begin : g_row_step
       wire [21:0] coef_a = tr_a[22*gi+:22];
       wire [21:0] coef_b = tr_b[22*gi+:22];
-      assign tr_erow_next[gi] = tr_erow_q[gi] + {{(RW - 26) {coef_b[21]}}, coef_b, 4'd0};
+      assign tr_erow_next[gi] = tr_erow_q[gi] + {{(RW - 27) {coef_b[21]}}, coef_b, 5'd0};
       assign tr_eseg_next[gi] = tr_eseg_q[gi] + {{(RW - 29) {coef_a[21]}}, coef_a, 7'd0};
     end
   endgenerate
 
   // Depth keeps a deferred carry between its halves, so each step is two
   // short adds. The value is {hi + cy, lo}.
-  wire [ZW-1:0] tr_gyrow = {{(ZW - 43) {tr_gy[38]}}, tr_gy, 4'd0};
+  wire [ZW-1:0] tr_gyrow = {{(ZW - 44) {tr_gy[38]}}, tr_gy, 5'd0};
   wire [ZW-1:0] tr_gxseg = {{(ZW - 46) {tr_gx[38]}}, tr_gx, 7'd0};
   wire [ZL:0] tr_zrow_lo_next = {1'b0, tr_zrow_lo_q} + {1'b0, tr_gyrow[ZL-1:0]};
   wire [ZH-1:0] tr_zrow_hi_next = tr_zrow_hi_q + tr_gyrow[ZW-1:ZL] +
@@ -302,9 +312,10 @@ module tn_rast_block (
         tr_width_q <= tr_width;
         tr_seg_q <= 1'b0;
         for (k = 0; k < 3; k = k + 1) begin
-          tr_erow_q[k]   <= st_erow[k];
-          tr_eseg_q[k]   <= st_erow[k];
+          tr_erow_q[k] <= st_erow[k];
+          tr_eseg_q[k] <= st_erow[k];
           tr_corner_q[k] <= st_corner[k];
+          tr_corner_q[k+3] <= st_corner[k+3];
         end
         tr_zrow_hi_q <= st_zhi;
         tr_zrow_lo_q <= st_bk_z[ZL-1:0];
@@ -315,11 +326,13 @@ module tn_rast_block (
       end else if (tr_busy_q) begin
         sg_in_qy_q   <= tr_qy_q;
         sg_in_qx_q   <= tr_qx_q;
-        sg_in_cols_q <= tr_cols;
+        sg_in_cols_q <= {tr_one_row ? 8'd0 : tr_cols, tr_cols};
         sg_in_end_q  <= tr_last;
         for (k = 0; k < 3; k = k + 1) begin
           sg_in_eseg_q[k] <= tr_eseg_q[k];
           sg_in_ecorner_q[k] <= tr_eseg_q[k] + {{(RW - KW) {tr_corner_q[k][KW-1]}}, tr_corner_q[k]};
+          sg_in_ecorner_q[k+3] <= tr_eseg_q[k] +
+              {{(RW - KW) {tr_corner_q[k+3][KW-1]}}, tr_corner_q[k+3]};
         end
         sg_in_zhi_q <= tr_zseg_hi_q;
         sg_in_zlo_q <= tr_zseg_lo_q;
@@ -327,7 +340,7 @@ module tn_rast_block (
         if (tr_row_end) begin
           tr_qx_q  <= tr_qx0_q;
           tr_seg_q <= 1'b0;
-          tr_qy_q  <= tr_qy_q + 11'd1;
+          tr_qy_q  <= tr_qy_q + 11'd2;
           for (k = 0; k < 3; k = k + 1) begin
             tr_erow_q[k] <= tr_erow_next[k];
             tr_eseg_q[k] <= tr_erow_next[k];
@@ -364,9 +377,9 @@ module tn_rast_block (
     end
   endfunction
 
-  wire [SW-1:0] sg_ecorner_sat[0:2];
+  wire [SW-1:0] sg_ecorner_sat[0:5];
   generate
-    for (gi = 0; gi < 3; gi = gi + 1) begin : g_corner_sat
+    for (gi = 0; gi < 6; gi = gi + 1) begin : g_corner_sat
       assign sg_ecorner_sat[gi] = saturate(sg_in_ecorner_q[gi]);
     end
   endgenerate
@@ -392,6 +405,7 @@ module tn_rast_block (
       for (k = 0; k < 3; k = k + 1) begin
         cm_in_eseg_q[k] <= saturate(sg_in_eseg_q[k]);
         cm_in_ecorner_q[k] <= sg_ecorner_sat[k][SW-1:4];
+        cm_in_ecorner_q[k+3] <= sg_ecorner_sat[k+3][SW-1:4];
       end
       cm_in_z_q    <= {sg_in_zhi_q + {{(ZH - 1) {1'b0}}, sg_in_zcy_q}, sg_in_zlo_q};
       cm_in_tile_q <= sg_in_tile_q;
@@ -402,7 +416,7 @@ module tn_rast_block (
   // box where it is largest. Quad steps are 16 eighths, so the corner value
   // is compared at that scale, which keeps the test exact. Every quad takes
   // one carry-save level and one add, with 7A formed as 8A + ~A + 1.
-  wire [7:0] cm_edge_ok[0:2];
+  wire [15:0] cm_edge_ok[0:2];
   generate
     for (gi = 0; gi < 3; gi = gi + 1) begin : g_cons
       wire [21:0] coef_a = cm_a[22*gi+:22];
@@ -410,23 +424,28 @@ module tn_rast_block (
       wire [26:0] two_a = {{4{coef_a[21]}}, coef_a, 1'b0};
       wire [26:0] four_a = {{3{coef_a[21]}}, coef_a, 2'b0};
       wire [26:0] eight_a = {{2{coef_a[21]}}, coef_a, 3'b0};
-      wire [26:0] base = {{(31 - SW) {cm_in_ecorner_q[gi][SW-5]}}, cm_in_ecorner_q[gi]};
+      genvar ri;
       genvar qi;
-      for (qi = 0; qi < 8; qi = qi + 1) begin : g_quad
-        wire [26:0] term_p = (qi == 7) ? eight_a : (qi % 2 == 1) ? one_a :
-            (qi % 4 >= 2) ? two_a : (qi == 4) ? four_a : 27'd0;
-        wire [26:0] term_q = (qi == 7) ? ~one_a : (qi == 3) ? two_a :
-            (qi == 5 || qi == 6) ? four_a : 27'd0;
-        wire [26:0] part_s = base ^ term_p ^ term_q;
-        wire [26:0] part_c = {
-          (base[25:0] & term_p[25:0]) | (base[25:0] & term_q[25:0]) | (term_p[25:0] & term_q[25:0]),
-          qi == 7
-        };
-        // only the sign of each corner value is used
-        /* verilator lint_off UNUSEDSIGNAL */
-        wire [26:0] value = part_s + part_c;
-        /* verilator lint_on UNUSEDSIGNAL */
-        assign cm_edge_ok[gi][qi] = !value[26];
+      for (ri = 0; ri < 2; ri = ri + 1) begin : g_row
+        wire [SW-5:0] corner = cm_in_ecorner_q[3*ri+gi];
+        wire [  26:0] base = {{(31 - SW) {corner[SW-5]}}, corner};
+        for (qi = 0; qi < 8; qi = qi + 1) begin : g_quad
+          wire [26:0] term_p = (qi == 7) ? eight_a : (qi % 2 == 1) ? one_a :
+              (qi % 4 >= 2) ? two_a : (qi == 4) ? four_a : 27'd0;
+          wire [26:0] term_q = (qi == 7) ? ~one_a : (qi == 3) ? two_a :
+              (qi == 5 || qi == 6) ? four_a : 27'd0;
+          wire [26:0] part_s = base ^ term_p ^ term_q;
+          wire [26:0] part_c = {
+            (base[25:0] & term_p[25:0]) | (base[25:0] & term_q[25:0]) |
+                (term_p[25:0] & term_q[25:0]),
+            qi == 7
+          };
+          // only the sign of each corner value is used
+          /* verilator lint_off UNUSEDSIGNAL */
+          wire [26:0] value = part_s + part_c;
+          /* verilator lint_on UNUSEDSIGNAL */
+          assign cm_edge_ok[gi][8*ri+qi] = !value[26];
+        end
       end
     end
   endgenerate
@@ -438,7 +457,7 @@ module tn_rast_block (
       rd_valid_q <= 1'b0;
       rd_kind_q  <= IK_QUAD;
       rd_slot_q  <= 2'd0;
-      rd_mask_q  <= 8'd0;
+      rd_mask_q  <= 16'd0;
       rd_end_q   <= 1'b0;
     end else if (rd_advance) begin
       rd_valid_q <= cm_in_valid_q && !cm_drop;
@@ -462,17 +481,17 @@ module tn_rast_block (
   end
 
   // quad emission
-  reg [2:0] en_quad;
+  reg [3:0] en_quad;
   always @(*) begin
-    en_quad = 3'd0;
-    for (k = 7; k >= 0; k = k - 1) begin
-      if (en_mask_q[k]) en_quad = k[2:0];
+    en_quad = 4'd0;
+    for (k = 15; k >= 0; k = k - 1) begin
+      if (en_mask_q[k]) en_quad = k[3:0];
     end
   end
-  wire [7:0] en_quad_bit = 8'd1 << en_quad;
+  wire [15:0] en_quad_bit = 16'd1 << en_quad;
   wire en_sample_done = !cfg_msaa || (en_sample_q == 2'd3);
   wire en_is_quad = en_kind_q == IK_QUAD;
-  assign en_last_out  = !en_is_quad || (en_sample_done && ((en_mask_q & ~en_quad_bit) == 8'd0));
+  assign en_last_out  = !en_is_quad || (en_sample_done && ((en_mask_q & ~en_quad_bit) == 16'd0));
   assign en_out_valid = en_valid_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -480,7 +499,7 @@ module tn_rast_block (
       en_valid_q  <= 1'b0;
       en_kind_q   <= IK_QUAD;
       en_slot_q   <= 2'd0;
-      en_mask_q   <= 8'd0;
+      en_mask_q   <= 16'd0;
       en_sample_q <= 2'd0;
       en_end_q    <= 1'b0;
     end else begin
@@ -514,8 +533,8 @@ module tn_rast_block (
   assign bk_qd_valid  = en_out_valid;
   assign bk_qd_kind   = en_kind_q;
   assign bk_qd_slot   = en_slot_q;
-  assign bk_qd_qx     = en_qx_q + {8'd0, en_quad};
-  assign bk_qd_qy     = en_qy_q;
+  assign bk_qd_qx     = en_qx_q + {8'd0, en_quad[2:0]};
+  assign bk_qd_qy     = en_qy_q + {10'd0, en_quad[3]};
   assign bk_qd_quad   = en_quad;
   assign bk_qd_sample = en_sample_q;
   assign bk_qd_last   = en_sample_done;

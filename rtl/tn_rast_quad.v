@@ -18,7 +18,7 @@ module tn_rast_quad (
     input  wire [ 1:0] bk_qd_slot,
     input  wire [10:0] bk_qd_qx,
     input  wire [10:0] bk_qd_qy,
-    input  wire [ 2:0] bk_qd_quad,
+    input  wire [ 3:0] bk_qd_quad,
     input  wire [ 1:0] bk_qd_sample,
     input  wire        bk_qd_last,
     input  wire        bk_qd_end,
@@ -79,7 +79,7 @@ module tn_rast_quad (
   reg end_q[1:NST];
   reg [19:0] tile_q[1:NST];
 
-  reg [2:0] s1_quad_q;
+  reg [3:0] s1_quad_q;
   reg [SW-1:0] s1_edge_q[0:2];
   reg [ZW-1:0] s1_z_q;
 
@@ -184,6 +184,7 @@ module tn_rast_quad (
   wire [65:0] s1_a = slot_a[66*slot_q[1]+:66];
   wire [65:0] s1_b = slot_b[66*slot_q[1]+:66];
   wire [38:0] s1_gx = slot_gx[39*slot_q[1]+:39];
+  wire [38:0] s1_gy = slot_gy[39*slot_q[1]+:39];
   wire [ 5:0] s1_offset = sample_offset(cfg_msaa, sample_q[1]);
 
   generate
@@ -202,6 +203,7 @@ module tn_rast_quad (
       wire [PW-1:0] t7 = s1_offset[1] ? b1 << 1 : {PW{1'b0}};
       wire [PW-1:0] t8 = s1_offset[2] ? b1 << 2 : {PW{1'b0}};
       wire [PW-1:0] t9 = s1_quad_q[2] ? a1 << 6 : {PW{1'b0}};
+      wire [PW-1:0] t10 = s1_quad_q[3] ? b1 << 4 : {PW{1'b0}};
       wire [PW-1:0] u0 = csa_sum(t0, t1, t2);
       wire [PW-1:0] u1 = csa_carry(t0, t1, t2);
       wire [PW-1:0] u2 = csa_sum(t3, t4, t5);
@@ -216,14 +218,16 @@ module tn_rast_quad (
       wire [PW-1:0] w1 = csa_carry(v0, v1, v2);
       wire [PW-1:0] x0 = csa_sum(w0, w1, v3);
       wire [PW-1:0] x1 = csa_carry(w0, w1, v3);
-      /* verilator lint_off UNUSEDSIGNAL */
       wire [PW-1:0] y0 = csa_sum(x0, x1, t9);
       wire [PW-1:0] y1 = csa_carry(x0, x1, t9);
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [PW-1:0] z0 = csa_sum(y0, y1, t10);
+      wire [PW-1:0] z1 = csa_carry(y0, y1, t10);
       /* verilator lint_on UNUSEDSIGNAL */
       always @(posedge clk) begin
         if (advance) begin
-          s2_es_q[gi] <= y0[VW-1:0];
-          s2_ec_q[gi] <= y1[VW-1:0];
+          s2_es_q[gi] <= z0[VW-1:0];
+          s2_ec_q[gi] <= z1[VW-1:0];
         end
       end
     end
@@ -238,10 +242,17 @@ module tn_rast_quad (
         (s1_gq0[ZW-2:0] & s1_gq1[ZW-2:0]),
     1'b0
   };
-  wire [ZW-1:0] s1_zs = s1_zps ^ s1_zpc ^ s1_gq2;
-  wire [ZW-1:0] s1_zc = {
+  wire [ZW-1:0] s1_zqs = s1_zps ^ s1_zpc ^ s1_gq2;
+  wire [ZW-1:0] s1_zqc = {
     (s1_zps[ZW-2:0] & s1_zpc[ZW-2:0]) | (s1_zps[ZW-2:0] & s1_gq2[ZW-2:0]) |
         (s1_zpc[ZW-2:0] & s1_gq2[ZW-2:0]),
+    1'b0
+  };
+  wire [ZW-1:0] s1_gqy = s1_quad_q[3] ? {{(ZW - 43) {s1_gy[38]}}, s1_gy, 4'd0} : {ZW{1'b0}};
+  wire [ZW-1:0] s1_zs = s1_zqs ^ s1_zqc ^ s1_gqy;
+  wire [ZW-1:0] s1_zc = {
+    (s1_zqs[ZW-2:0] & s1_zqc[ZW-2:0]) | (s1_zqs[ZW-2:0] & s1_gqy[ZW-2:0]) |
+        (s1_zqc[ZW-2:0] & s1_gqy[ZW-2:0]),
     1'b0
   };
 
