@@ -59,7 +59,7 @@ module tn_rast (
   wire            st_bk_valid;
   wire            bk_st_ready;
   wire [     2:0] st_bk_kind;
-  wire [     1:0] st_bk_slot;
+  wire [     2:0] st_bk_slot;
   wire [    19:0] st_bk_tile;
   wire [   191:0] st_bk_edge;
   wire [    87:0] st_bk_z;
@@ -68,7 +68,7 @@ module tn_rast (
   wire            bk_qd_valid;
   wire            qd_bk_ready;
   wire [     2:0] bk_qd_kind;
-  wire [     1:0] bk_qd_slot;
+  wire [     2:0] bk_qd_slot;
   wire [    10:0] bk_qd_qx;
   wire [    10:0] bk_qd_qy;
   wire [     3:0] bk_qd_quad;
@@ -83,7 +83,7 @@ module tn_rast (
   wire            qd_is_valid;
   wire            is_qd_ready;
   wire [     2:0] qd_is_kind;
-  wire [     1:0] qd_is_slot;
+  wire [     2:0] qd_is_slot;
   wire [    10:0] qd_is_qx;
   wire [    10:0] qd_is_qy;
   wire [     1:0] qd_is_sample;
@@ -99,17 +99,17 @@ module tn_rast (
   wire [   151:0] st_state_data;
   wire            is_state_take;
   wire            is_slot_release;
-  wire [     1:0] is_slot_release_idx;
+  wire [     2:0] is_slot_release_idx;
 
   // slot table
-  wire [4*48-1:0] slot_box;
-  wire [4*66-1:0] slot_a;
-  wire [4*66-1:0] slot_b;
-  wire [4*39-1:0] slot_gx;
-  wire [4*39-1:0] slot_gy;
-  wire [4*32-1:0] slot_handle;
-  wire [     3:0] slot_facing;
-  wire [     3:0] slot_empty;
+  wire [8*48-1:0] slot_box;
+  wire [8*66-1:0] slot_a;
+  wire [8*66-1:0] slot_b;
+  wire [8*39-1:0] slot_gx;
+  wire [8*39-1:0] slot_gy;
+  wire [8*32-1:0] slot_handle;
+  wire [     7:0] slot_facing;
+  wire [     7:0] slot_empty;
 
   tn_rast_start u_start (
       .clk                (clk),

@@ -16,22 +16,22 @@ module tn_rast_block (
     input  wire         st_bk_valid,
     output wire         bk_st_ready,
     input  wire [  2:0] st_bk_kind,
-    input  wire [  1:0] st_bk_slot,
+    input  wire [  2:0] st_bk_slot,
     input  wire [ 19:0] st_bk_tile,
     input  wire [191:0] st_bk_edge,
     input  wire [ 87:0] st_bk_z,
 
-    input wire [4*48-1:0] slot_box,
-    input wire [4*66-1:0] slot_a,
-    input wire [4*66-1:0] slot_b,
-    input wire [4*39-1:0] slot_gx,
-    input wire [4*39-1:0] slot_gy,
-    input wire [     3:0] slot_empty,
+    input wire [8*48-1:0] slot_box,
+    input wire [8*66-1:0] slot_a,
+    input wire [8*66-1:0] slot_b,
+    input wire [8*39-1:0] slot_gx,
+    input wire [8*39-1:0] slot_gy,
+    input wire [     7:0] slot_empty,
 
     output wire        bk_qd_valid,
     input  wire        qd_bk_ready,
     output wire [ 2:0] bk_qd_kind,
-    output wire [ 1:0] bk_qd_slot,
+    output wire [ 2:0] bk_qd_slot,
     output wire [10:0] bk_qd_qx,
     output wire [10:0] bk_qd_qy,
     output wire [ 3:0] bk_qd_quad,
@@ -67,7 +67,7 @@ module tn_rast_block (
   // traversal, edge and depth walked per segment and per row
   reg tr_busy_q;
   reg tr_pend_q;
-  reg [1:0] tr_slot_q;
+  reg [2:0] tr_slot_q;
   reg [10:0] tr_qy_q;
   reg [10:0] tr_qy_end_q;
   reg [10:0] tr_qx_q;
@@ -87,7 +87,7 @@ module tn_rast_block (
   // traversal output register
   reg sg_in_valid_q;
   reg [2:0] sg_in_kind_q;
-  reg [1:0] sg_in_slot_q;
+  reg [2:0] sg_in_slot_q;
   reg [10:0] sg_in_qy_q;
   reg [10:0] sg_in_qx_q;
   reg [15:0] sg_in_cols_q;
@@ -102,7 +102,7 @@ module tn_rast_block (
   // segment values
   reg cm_in_valid_q;
   reg [2:0] cm_in_kind_q;
-  reg [1:0] cm_in_slot_q;
+  reg [2:0] cm_in_slot_q;
   reg [10:0] cm_in_qy_q;
   reg [10:0] cm_in_qx_q;
   reg [15:0] cm_in_cols_q;
@@ -115,7 +115,7 @@ module tn_rast_block (
   // next non-empty segment
   reg rd_valid_q;
   reg [2:0] rd_kind_q;
-  reg [1:0] rd_slot_q;
+  reg [2:0] rd_slot_q;
   reg [10:0] rd_qy_q;
   reg [10:0] rd_qx_q;
   reg [15:0] rd_mask_q;
@@ -128,7 +128,7 @@ module tn_rast_block (
   reg en_valid_q;
   reg en_end_q;
   reg [2:0] en_kind_q;
-  reg [1:0] en_slot_q;
+  reg [2:0] en_slot_q;
   reg [10:0] en_qy_q;
   reg [10:0] en_qx_q;
   reg [15:0] en_mask_q;
@@ -271,10 +271,10 @@ module tn_rast_block (
     if (!rst_n) begin
       tr_busy_q     <= 1'b0;
       tr_pend_q     <= 1'b0;
-      tr_slot_q     <= 2'd0;
+      tr_slot_q     <= 3'd0;
       sg_in_valid_q <= 1'b0;
       sg_in_kind_q  <= IK_QUAD;
-      sg_in_slot_q  <= 2'd0;
+      sg_in_slot_q  <= 3'd0;
     end else if (sg_advance) begin
       sg_in_valid_q <= 1'b0;
       if (st_take) begin
@@ -388,7 +388,7 @@ module tn_rast_block (
     if (!rst_n) begin
       cm_in_valid_q <= 1'b0;
       cm_in_kind_q  <= IK_QUAD;
-      cm_in_slot_q  <= 2'd0;
+      cm_in_slot_q  <= 3'd0;
     end else if (cm_advance) begin
       cm_in_valid_q <= sg_in_valid_q;
       cm_in_kind_q  <= sg_in_kind_q;
@@ -456,7 +456,7 @@ module tn_rast_block (
     if (!rst_n) begin
       rd_valid_q <= 1'b0;
       rd_kind_q  <= IK_QUAD;
-      rd_slot_q  <= 2'd0;
+      rd_slot_q  <= 3'd0;
       rd_mask_q  <= 16'd0;
       rd_end_q   <= 1'b0;
     end else if (rd_advance) begin
@@ -498,7 +498,7 @@ module tn_rast_block (
     if (!rst_n) begin
       en_valid_q  <= 1'b0;
       en_kind_q   <= IK_QUAD;
-      en_slot_q   <= 2'd0;
+      en_slot_q   <= 3'd0;
       en_mask_q   <= 16'd0;
       en_sample_q <= 2'd0;
       en_end_q    <= 1'b0;

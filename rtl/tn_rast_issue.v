@@ -15,7 +15,7 @@ module tn_rast_issue (
     input  wire        qd_is_valid,
     output wire        is_qd_ready,
     input  wire [ 2:0] qd_is_kind,
-    input  wire [ 1:0] qd_is_slot,
+    input  wire [ 2:0] qd_is_slot,
     input  wire [10:0] qd_is_qx,
     input  wire [10:0] qd_is_qy,
     input  wire [ 1:0] qd_is_sample,
@@ -26,17 +26,17 @@ module tn_rast_issue (
     input  wire [57:0] qd_is_zq,
     input  wire [19:0] qd_is_tile,
 
-    input wire [4*32-1:0] slot_handle,
-    input wire [     3:0] slot_facing,
-    input wire [4*39-1:0] slot_gx,
-    input wire [4*39-1:0] slot_gy,
+    input wire [8*32-1:0] slot_handle,
+    input wire [     7:0] slot_facing,
+    input wire [8*39-1:0] slot_gx,
+    input wire [8*39-1:0] slot_gy,
 
     input  wire         st_state_req,
     input  wire [151:0] st_state_data,
     output wire         is_state_take,
 
     output wire       is_slot_release,
-    output wire [1:0] is_slot_release_idx,
+    output wire [2:0] is_slot_release_idx,
 
     output reg          rs_od_valid,
     input  wire         od_rs_ready,
@@ -101,7 +101,7 @@ module tn_rast_issue (
   // look-ahead buffer, shifts toward entry 0
   reg [LOOK_DEPTH-1:0] la_valid_q;
   reg [2:0] la_kind_q[0:LOOK_DEPTH-1];
-  reg [1:0] la_slot_q[0:LOOK_DEPTH-1];
+  reg [2:0] la_slot_q[0:LOOK_DEPTH-1];
   reg [10:0] la_qx_q[0:LOOK_DEPTH-1];
   reg [10:0] la_qy_q[0:LOOK_DEPTH-1];
   reg [1:0] la_sample_q[0:LOOK_DEPTH-1];
@@ -167,7 +167,7 @@ module tn_rast_issue (
   reg [WAIT_PTR_W:0] wt_wr_q;
   reg [WAIT_PTR_W:0] wt_rd_q;
   reg [2:0] wt_kind_q[0:WAIT_DEPTH-1];
-  reg [1:0] wt_slot_q[0:WAIT_DEPTH-1];
+  reg [2:0] wt_slot_q[0:WAIT_DEPTH-1];
   reg [10:0] wt_qx_q[0:WAIT_DEPTH-1];
   reg [10:0] wt_qy_q[0:WAIT_DEPTH-1];
   reg [1:0] wt_sample_q[0:WAIT_DEPTH-1];
@@ -365,7 +365,7 @@ module tn_rast_issue (
   reg [15:0] ot_mask_q;
 
   wire [2:0] wh_kind = wt_kind_q[wt_head];
-  wire [1:0] wh_slot = wt_slot_q[wt_head];
+  wire [2:0] wh_slot = wt_slot_q[wt_head];
   wire [1:0] wh_sample = wt_sample_q[wt_head];
   wire wh_late = wt_late_q[wt_head];
   wire wh_test = wt_test_q[wt_head];

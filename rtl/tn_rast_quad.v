@@ -15,7 +15,7 @@ module tn_rast_quad (
     input  wire        bk_qd_valid,
     output wire        qd_bk_ready,
     input  wire [ 2:0] bk_qd_kind,
-    input  wire [ 1:0] bk_qd_slot,
+    input  wire [ 2:0] bk_qd_slot,
     input  wire [10:0] bk_qd_qx,
     input  wire [10:0] bk_qd_qy,
     input  wire [ 3:0] bk_qd_quad,
@@ -26,16 +26,16 @@ module tn_rast_quad (
     input  wire [57:0] bk_qd_z,
     input  wire [19:0] bk_qd_tile,
 
-    input wire [4*48-1:0] slot_box,
-    input wire [4*66-1:0] slot_a,
-    input wire [4*66-1:0] slot_b,
-    input wire [4*39-1:0] slot_gx,
-    input wire [4*39-1:0] slot_gy,
+    input wire [8*48-1:0] slot_box,
+    input wire [8*66-1:0] slot_a,
+    input wire [8*66-1:0] slot_b,
+    input wire [8*39-1:0] slot_gx,
+    input wire [8*39-1:0] slot_gy,
 
     output wire        qd_is_valid,
     input  wire        is_qd_ready,
     output wire [ 2:0] qd_is_kind,
-    output wire [ 1:0] qd_is_slot,
+    output wire [ 2:0] qd_is_slot,
     output wire [10:0] qd_is_qx,
     output wire [10:0] qd_is_qy,
     output wire [ 1:0] qd_is_sample,
@@ -71,7 +71,7 @@ module tn_rast_quad (
   // stage registers
   reg [NST-1:0] valid_q;
   reg [2:0] kind_q[1:NST];
-  reg [1:0] slot_q[1:NST];
+  reg [2:0] slot_q[1:NST];
   reg [10:0] qx_q[1:NST];
   reg [10:0] qy_q[1:NST];
   reg [1:0] sample_q[1:NST];

@@ -20,7 +20,7 @@ module tn_rast_start (
     output reg          st_bk_valid,
     input  wire         bk_st_ready,
     output reg  [  2:0] st_bk_kind,
-    output reg  [  1:0] st_bk_slot,
+    output reg  [  2:0] st_bk_slot,
     output reg  [ 19:0] st_bk_tile,
     output wire [191:0] st_bk_edge,
     output wire [ 87:0] st_bk_z,
@@ -30,16 +30,16 @@ module tn_rast_start (
     input  wire         is_state_take,
 
     input wire       is_slot_release,
-    input wire [1:0] is_slot_release_idx,
+    input wire [2:0] is_slot_release_idx,
 
-    output wire [4*48-1:0] slot_box,
-    output wire [4*66-1:0] slot_a,
-    output wire [4*66-1:0] slot_b,
-    output wire [4*39-1:0] slot_gx,
-    output wire [4*39-1:0] slot_gy,
-    output wire [4*32-1:0] slot_handle,
-    output wire [     3:0] slot_facing,
-    output wire [     3:0] slot_empty
+    output wire [8*48-1:0] slot_box,
+    output wire [8*66-1:0] slot_a,
+    output wire [8*66-1:0] slot_b,
+    output wire [8*39-1:0] slot_gx,
+    output wire [8*39-1:0] slot_gy,
+    output wire [8*32-1:0] slot_handle,
+    output wire [     7:0] slot_facing,
+    output wire [     7:0] slot_empty
 );
 
   // The shared include holds every unit's constants, most of them unused here.
@@ -65,13 +65,13 @@ module tn_rast_start (
   integer k;
   genvar gi;
 
-  reg [3:0] slot_busy_q;
+  reg [7:0] slot_busy_q;
   reg [7:0] tile_x_q;
   reg [7:0] tile_y_q;
 
   // Horner loop
   reg lp_busy_q;
-  reg [1:0] lp_slot_q;
+  reg [2:0] lp_slot_q;
   reg [2:0] lp_idx_q;
   reg [11:0] lp_colx_q;
   reg [11:0] lp_rowy_q;
@@ -91,14 +91,14 @@ module tn_rast_start (
   reg [ZH-1:0] out_zhc_q;
 
   // slot table
-  reg [47:0] tab_box_q[0:3];
-  reg [65:0] tab_a_q[0:3];
-  reg [65:0] tab_b_q[0:3];
-  reg [38:0] tab_gx_q[0:3];
-  reg [38:0] tab_gy_q[0:3];
-  reg [31:0] tab_handle_q[0:3];
-  reg [3:0] tab_facing_q;
-  reg [3:0] tab_empty_q;
+  reg [47:0] tab_box_q[0:7];
+  reg [65:0] tab_a_q[0:7];
+  reg [65:0] tab_b_q[0:7];
+  reg [38:0] tab_gx_q[0:7];
+  reg [38:0] tab_gy_q[0:7];
+  reg [31:0] tab_handle_q[0:7];
+  reg [7:0] tab_facing_q;
+  reg [7:0] tab_empty_q;
 
   // record view
   wire [TN_EDGE_W-1:0] in_e[0:2];
@@ -163,11 +163,11 @@ module tn_rast_start (
   wire accept = wk_rs_valid && rs_wk_ready;
   wire prim_go = accept && is_prim;
 
-  reg [1:0] free_slot;
+  reg [2:0] free_slot;
   always @(*) begin
-    free_slot = 2'd0;
-    for (k = 3; k >= 0; k = k - 1) begin
-      if (!slot_busy_q[k]) free_slot = k[1:0];
+    free_slot = 3'd0;
+    for (k = 7; k >= 0; k = k - 1) begin
+      if (!slot_busy_q[k]) free_slot = k[2:0];
     end
   end
 
@@ -274,15 +274,15 @@ module tn_rast_start (
   // control
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_busy_q <= 4'd0;
+      slot_busy_q <= 8'd0;
       tile_x_q    <= 8'd0;
       tile_y_q    <= 8'd0;
       lp_busy_q   <= 1'b0;
-      lp_slot_q   <= 2'd0;
+      lp_slot_q   <= 3'd0;
       lp_idx_q    <= 3'd0;
       st_bk_valid <= 1'b0;
       st_bk_kind  <= IK_QUAD;
-      st_bk_slot  <= 2'd0;
+      st_bk_slot  <= 3'd0;
       st_bk_tile  <= {TN_TD_W{1'b0}};
     end else begin
       if (st_bk_valid && bk_st_ready) st_bk_valid <= 1'b0;
@@ -294,7 +294,7 @@ module tn_rast_start (
       // markers
       if (accept && !is_prim) begin
         st_bk_valid <= 1'b1;
-        st_bk_slot  <= 2'd0;
+        st_bk_slot  <= 3'd0;
         st_bk_tile  <= wk_rs_data[TN_TD_W-1:0];
         case (wk_rs_kind)
           TN_WK_TILE_BEGIN: st_bk_kind <= IK_TBEGIN;
@@ -371,8 +371,8 @@ module tn_rast_start (
   // Facing and empty flags are read by control logic, so they are reset.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tab_facing_q <= 4'd0;
-      tab_empty_q  <= 4'd0;
+      tab_facing_q <= 8'd0;
+      tab_empty_q  <= 8'd0;
     end else if (prim_go) begin
       tab_facing_q[free_slot] <= wk_rs_data[TN_REC_FACING];
       tab_empty_q[free_slot]  <= box_empty;
@@ -384,7 +384,7 @@ module tn_rast_start (
     for (gi = 0; gi < 3; gi = gi + 1) begin : g_pack
       assign st_bk_edge[EPACK*gi+:EPACK] = {out_ehc_q[gi], out_ehs_q[gi], out_elo_q[gi]};
     end
-    for (gi = 0; gi < 4; gi = gi + 1) begin : g_view
+    for (gi = 0; gi < 8; gi = gi + 1) begin : g_view
       assign slot_box[48*gi+:48]    = tab_box_q[gi];
       assign slot_a[66*gi+:66]      = tab_a_q[gi];
       assign slot_b[66*gi+:66]      = tab_b_q[gi];
