@@ -105,10 +105,9 @@ module tn_rast_block (
   reg [2:0] cm_in_slot_q;
   reg [10:0] cm_in_qy_q;
   reg [10:0] cm_in_qx_q;
-  reg [15:0] cm_in_cols_q;
+  reg [15:0] cm_in_mask_q;
   reg cm_in_end_q;
   reg [SW-1:0] cm_in_eseg_q[0:2];
-  reg [SW-5:0] cm_in_ecorner_q[0:5];
   reg [ZW-1:0] cm_in_z_q;
   reg [19:0] cm_in_tile_q;
 
@@ -148,7 +147,7 @@ module tn_rast_block (
   wire [65:0] tr_b = slot_b[66*tr_slot_q+:66];
   wire [38:0] tr_gx = slot_gx[39*tr_slot_q+:39];
   wire [38:0] tr_gy = slot_gy[39*tr_slot_q+:39];
-  wire [65:0] cm_a = slot_a[66*cm_in_slot_q+:66];
+  wire [65:0] sg_a = slot_a[66*sg_in_slot_q+:66];
 
   // pipeline handshakes
   wire en_out_valid;
@@ -193,8 +192,8 @@ module tn_rast_block (
     for (gi = 0; gi < 3; gi = gi + 1) begin : g_corner
       wire [21:0] coef_a = st_a[22*gi+:22];
       wire [21:0] coef_b = st_b[22*gi+:22];
-      wire up_a = !coef_a[21] && (coef_a != 22'd0);
-      wire up_b = !coef_b[21] && (coef_b != 22'd0);
+      wire up_a = !coef_a[21];
+      wire up_b = !coef_b[21];
       wire [KW-1:0] a1 = {{(KW - 22) {coef_a[21]}}, coef_a};
       wire [KW-1:0] b1 = {{(KW - 22) {coef_b[21]}}, coef_b};
       wire [KW-1:0] ta_low = cfg_msaa ? (up_a ? ~a1 : a1) : a1 << 2;
@@ -384,42 +383,15 @@ module tn_rast_block (
     end
   endgenerate
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cm_in_valid_q <= 1'b0;
-      cm_in_kind_q  <= IK_QUAD;
-      cm_in_slot_q  <= 3'd0;
-    end else if (cm_advance) begin
-      cm_in_valid_q <= sg_in_valid_q;
-      cm_in_kind_q  <= sg_in_kind_q;
-      cm_in_slot_q  <= sg_in_slot_q;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (cm_advance) begin
-      cm_in_qy_q   <= sg_in_qy_q;
-      cm_in_qx_q   <= sg_in_qx_q;
-      cm_in_cols_q <= sg_in_cols_q;
-      cm_in_end_q  <= sg_in_end_q;
-      for (k = 0; k < 3; k = k + 1) begin
-        cm_in_eseg_q[k] <= saturate(sg_in_eseg_q[k]);
-        cm_in_ecorner_q[k] <= sg_ecorner_sat[k][SW-1:4];
-        cm_in_ecorner_q[k+3] <= sg_ecorner_sat[k+3][SW-1:4];
-      end
-      cm_in_z_q    <= {sg_in_zhi_q + {{(ZH - 1) {1'b0}}, sg_in_zcy_q}, sg_in_zlo_q};
-      cm_in_tile_q <= sg_in_tile_q;
-    end
-  end
-
   // Conservative mask. Each edge is tested at the corner of the quad's sample
   // box where it is largest. Quad steps are 16 eighths, so the corner value
-  // is compared at that scale, which keeps the test exact. Every quad takes
+  // is compared at that scale, which keeps the test exact. The mask is
+  // registered, so the empty-segment drop stays off the adder path. Every quad takes
   // one carry-save level and one add, with 7A formed as 8A + ~A + 1.
-  wire [15:0] cm_edge_ok[0:2];
+  wire [15:0] sg_edge_ok[0:2];
   generate
     for (gi = 0; gi < 3; gi = gi + 1) begin : g_cons
-      wire [21:0] coef_a = cm_a[22*gi+:22];
+      wire [21:0] coef_a = sg_a[22*gi+:22];
       wire [26:0] one_a = {{5{coef_a[21]}}, coef_a};
       wire [26:0] two_a = {{4{coef_a[21]}}, coef_a, 1'b0};
       wire [26:0] four_a = {{3{coef_a[21]}}, coef_a, 2'b0};
@@ -427,7 +399,7 @@ module tn_rast_block (
       genvar ri;
       genvar qi;
       for (ri = 0; ri < 2; ri = ri + 1) begin : g_row
-        wire [SW-5:0] corner = cm_in_ecorner_q[3*ri+gi];
+        wire [SW-5:0] corner = sg_ecorner_sat[3*ri+gi][SW-1:4];
         wire [  26:0] base = {{(31 - SW) {corner[SW-5]}}, corner};
         for (qi = 0; qi < 8; qi = qi + 1) begin : g_quad
           wire [26:0] term_p = (qi == 7) ? eight_a : (qi % 2 == 1) ? one_a :
@@ -444,12 +416,41 @@ module tn_rast_block (
           /* verilator lint_off UNUSEDSIGNAL */
           wire [26:0] value = part_s + part_c;
           /* verilator lint_on UNUSEDSIGNAL */
-          assign cm_edge_ok[gi][8*ri+qi] = !value[26];
+          assign sg_edge_ok[gi][8*ri+qi] = !value[26];
         end
       end
     end
   endgenerate
-  assign cm_mask = cm_in_cols_q & cm_edge_ok[0] & cm_edge_ok[1] & cm_edge_ok[2];
+  wire [15:0] sg_mask = sg_in_cols_q & sg_edge_ok[0] & sg_edge_ok[1] & sg_edge_ok[2];
+
+  assign cm_mask = cm_in_mask_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cm_in_valid_q <= 1'b0;
+      cm_in_kind_q  <= IK_QUAD;
+      cm_in_slot_q  <= 3'd0;
+    end else if (cm_advance) begin
+      cm_in_valid_q <= sg_in_valid_q;
+      cm_in_kind_q  <= sg_in_kind_q;
+      cm_in_slot_q  <= sg_in_slot_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cm_advance) begin
+      cm_in_qy_q   <= sg_in_qy_q;
+      cm_in_qx_q   <= sg_in_qx_q;
+      cm_in_mask_q <= sg_mask;
+      cm_in_end_q  <= sg_in_end_q;
+      for (k = 0; k < 3; k = k + 1) begin
+        cm_in_eseg_q[k] <= saturate(sg_in_eseg_q[k]);
+      end
+      cm_in_z_q    <= {sg_in_zhi_q + {{(ZH - 1) {1'b0}}, sg_in_zcy_q}, sg_in_zlo_q};
+      cm_in_tile_q <= sg_in_tile_q;
+    end
+  end
+
 
   // next segment, held while the emitter is busy so empty ones drain behind it
   always @(posedge clk or negedge rst_n) begin
