@@ -59,7 +59,7 @@ module tn_rast (
   wire            st_bk_valid;
   wire            bk_st_ready;
   wire [     2:0] st_bk_kind;
-  wire [     1:0] st_bk_slot;
+  wire [     2:0] st_bk_slot;
   wire [    19:0] st_bk_tile;
   wire [   191:0] st_bk_edge;
   wire [    87:0] st_bk_z;
@@ -68,13 +68,14 @@ module tn_rast (
   wire            bk_qd_valid;
   wire            qd_bk_ready;
   wire [     2:0] bk_qd_kind;
-  wire [     1:0] bk_qd_slot;
+  wire [     2:0] bk_qd_slot;
   wire [    10:0] bk_qd_qx;
   wire [    10:0] bk_qd_qy;
-  wire [     1:0] bk_qd_quad;
+  wire [     3:0] bk_qd_quad;
   wire [     1:0] bk_qd_sample;
   wire            bk_qd_last;
-  wire [    86:0] bk_qd_edge;
+  wire            bk_qd_end;
+  wire [    89:0] bk_qd_edge;
   wire [    57:0] bk_qd_z;
   wire [    19:0] bk_qd_tile;
 
@@ -82,11 +83,12 @@ module tn_rast (
   wire            qd_is_valid;
   wire            is_qd_ready;
   wire [     2:0] qd_is_kind;
-  wire [     1:0] qd_is_slot;
+  wire [     2:0] qd_is_slot;
   wire [    10:0] qd_is_qx;
   wire [    10:0] qd_is_qy;
   wire [     1:0] qd_is_sample;
   wire            qd_is_last;
+  wire            qd_is_end;
   wire [     3:0] qd_is_cover;
   wire [    95:0] qd_is_depth;
   wire [    57:0] qd_is_zq;
@@ -97,17 +99,17 @@ module tn_rast (
   wire [   151:0] st_state_data;
   wire            is_state_take;
   wire            is_slot_release;
-  wire [     1:0] is_slot_release_idx;
+  wire [     2:0] is_slot_release_idx;
 
   // slot table
-  wire [4*48-1:0] slot_box;
-  wire [4*66-1:0] slot_a;
-  wire [4*66-1:0] slot_b;
-  wire [4*39-1:0] slot_gx;
-  wire [4*39-1:0] slot_gy;
-  wire [4*32-1:0] slot_handle;
-  wire [     3:0] slot_facing;
-  wire [     3:0] slot_empty;
+  wire [8*48-1:0] slot_box;
+  wire [8*66-1:0] slot_a;
+  wire [8*66-1:0] slot_b;
+  wire [8*39-1:0] slot_gx;
+  wire [8*39-1:0] slot_gy;
+  wire [8*32-1:0] slot_handle;
+  wire [     7:0] slot_facing;
+  wire [     7:0] slot_empty;
 
   tn_rast_start u_start (
       .clk                (clk),
@@ -165,6 +167,7 @@ module tn_rast (
       .bk_qd_quad  (bk_qd_quad),
       .bk_qd_sample(bk_qd_sample),
       .bk_qd_last  (bk_qd_last),
+      .bk_qd_end   (bk_qd_end),
       .bk_qd_edge  (bk_qd_edge),
       .bk_qd_z     (bk_qd_z),
       .bk_qd_tile  (bk_qd_tile)
@@ -184,6 +187,7 @@ module tn_rast (
       .bk_qd_quad   (bk_qd_quad),
       .bk_qd_sample (bk_qd_sample),
       .bk_qd_last   (bk_qd_last),
+      .bk_qd_end    (bk_qd_end),
       .bk_qd_edge   (bk_qd_edge),
       .bk_qd_z      (bk_qd_z),
       .bk_qd_tile   (bk_qd_tile),
@@ -200,6 +204,7 @@ module tn_rast (
       .qd_is_qy     (qd_is_qy),
       .qd_is_sample (qd_is_sample),
       .qd_is_last   (qd_is_last),
+      .qd_is_end    (qd_is_end),
       .qd_is_cover  (qd_is_cover),
       .qd_is_depth  (qd_is_depth),
       .qd_is_zq     (qd_is_zq),
@@ -218,6 +223,7 @@ module tn_rast (
       .qd_is_qy           (qd_is_qy),
       .qd_is_sample       (qd_is_sample),
       .qd_is_last         (qd_is_last),
+      .qd_is_end          (qd_is_end),
       .qd_is_cover        (qd_is_cover),
       .qd_is_depth        (qd_is_depth),
       .qd_is_zq           (qd_is_zq),

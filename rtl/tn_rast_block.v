@@ -1,11 +1,12 @@
 // Rasterizer traversal: segments of the box, conservative quad mask, quad list
 //
-// A segment is one quad row of an 8x8 block, four quads wide. We walk the
-// segments of the primitive's box row by row, stepping the edge and depth
-// values by one segment or one quad row per clock. Each segment gets a
-// conservative mask from the largest corner value of each quad, an empty one
-// is dropped without taking an emission clock, and the surviving quads leave
-// one per clock (four clocks per quad at 4x, one per sample index).
+// A segment is two quad rows of an 8x8-quad block, eight quads wide. We walk
+// the segments of the primitive's box, stepping the edge and depth values by
+// one segment or two quad rows per clock. Each segment gets a
+// conservative mask from the corners of each quad's sample box, an empty one
+// is dropped while the emitter is busy, and the surviving quads leave one per
+// clock (four clocks per quad at 4x, one per sample index). The primitive's
+// last quad carries an end flag that frees its slot at the issue stage.
 
 module tn_rast_block (
     input wire clk,
@@ -15,28 +16,29 @@ module tn_rast_block (
     input  wire         st_bk_valid,
     output wire         bk_st_ready,
     input  wire [  2:0] st_bk_kind,
-    input  wire [  1:0] st_bk_slot,
+    input  wire [  2:0] st_bk_slot,
     input  wire [ 19:0] st_bk_tile,
     input  wire [191:0] st_bk_edge,
     input  wire [ 87:0] st_bk_z,
 
-    input wire [4*48-1:0] slot_box,
-    input wire [4*66-1:0] slot_a,
-    input wire [4*66-1:0] slot_b,
-    input wire [4*39-1:0] slot_gx,
-    input wire [4*39-1:0] slot_gy,
-    input wire [     3:0] slot_empty,
+    input wire [8*48-1:0] slot_box,
+    input wire [8*66-1:0] slot_a,
+    input wire [8*66-1:0] slot_b,
+    input wire [8*39-1:0] slot_gx,
+    input wire [8*39-1:0] slot_gy,
+    input wire [     7:0] slot_empty,
 
     output wire        bk_qd_valid,
     input  wire        qd_bk_ready,
     output wire [ 2:0] bk_qd_kind,
-    output wire [ 1:0] bk_qd_slot,
+    output wire [ 2:0] bk_qd_slot,
     output wire [10:0] bk_qd_qx,
     output wire [10:0] bk_qd_qy,
-    output wire [ 1:0] bk_qd_quad,
+    output wire [ 3:0] bk_qd_quad,
     output wire [ 1:0] bk_qd_sample,
     output wire        bk_qd_last,
-    output wire [86:0] bk_qd_edge,
+    output wire        bk_qd_end,
+    output wire [89:0] bk_qd_edge,
     output wire [57:0] bk_qd_z,
     output wire [19:0] bk_qd_tile
 );
@@ -50,13 +52,14 @@ module tn_rast_block (
   localparam [2:0] IK_PEND = 3'd4;
 
   localparam integer RW = 33;
-  localparam integer SW = 29;
+  localparam integer SW = 30;
   localparam integer ZW = TN_ZP_W;
   localparam integer ZL = 29;
   localparam integer ZH = ZW - ZL;
   localparam integer EL = 21;
   localparam integer EH = 21;
   localparam integer EPACK = EL + 1 + 2 * EH;
+  localparam integer KW = 28;
 
   integer k;
   genvar gi;
@@ -64,14 +67,16 @@ module tn_rast_block (
   // traversal, edge and depth walked per segment and per row
   reg tr_busy_q;
   reg tr_pend_q;
-  reg [1:0] tr_slot_q;
+  reg [2:0] tr_slot_q;
   reg [10:0] tr_qy_q;
   reg [10:0] tr_qy_end_q;
-  reg [8:0] tr_sx_q;
-  reg [8:0] tr_sx0_q;
-  reg [8:0] tr_sx1_q;
+  reg [10:0] tr_qx_q;
+  reg [10:0] tr_qx0_q;
+  reg [3:0] tr_width_q;
+  reg tr_seg_q;
   reg [RW-1:0] tr_erow_q[0:2];
   reg [RW-1:0] tr_eseg_q[0:2];
+  reg [KW-1:0] tr_corner_q[0:5];
   reg [ZH-1:0] tr_zrow_hi_q;
   reg [ZL-1:0] tr_zrow_lo_q;
   reg tr_zrow_cy_q;
@@ -82,10 +87,13 @@ module tn_rast_block (
   // traversal output register
   reg sg_in_valid_q;
   reg [2:0] sg_in_kind_q;
-  reg [1:0] sg_in_slot_q;
+  reg [2:0] sg_in_slot_q;
   reg [10:0] sg_in_qy_q;
-  reg [8:0] sg_in_sx_q;
+  reg [10:0] sg_in_qx_q;
+  reg [15:0] sg_in_cols_q;
+  reg sg_in_end_q;
   reg [RW-1:0] sg_in_eseg_q[0:2];
+  reg [RW-1:0] sg_in_ecorner_q[0:5];
   reg [ZH-1:0] sg_in_zhi_q;
   reg [ZL-1:0] sg_in_zlo_q;
   reg sg_in_zcy_q;
@@ -94,47 +102,70 @@ module tn_rast_block (
   // segment values
   reg cm_in_valid_q;
   reg [2:0] cm_in_kind_q;
-  reg [1:0] cm_in_slot_q;
+  reg [2:0] cm_in_slot_q;
   reg [10:0] cm_in_qy_q;
-  reg [8:0] cm_in_sx_q;
-  reg [3:0] cm_in_cols_q;
+  reg [10:0] cm_in_qx_q;
+  reg [15:0] cm_in_mask_q;
+  reg cm_in_end_q;
   reg [SW-1:0] cm_in_eseg_q[0:2];
   reg [ZW-1:0] cm_in_z_q;
   reg [19:0] cm_in_tile_q;
 
+  // next non-empty segment
+  reg rd_valid_q;
+  reg [2:0] rd_kind_q;
+  reg [2:0] rd_slot_q;
+  reg [10:0] rd_qy_q;
+  reg [10:0] rd_qx_q;
+  reg [15:0] rd_mask_q;
+  reg rd_end_q;
+  reg [SW-1:0] rd_eseg_q[0:2];
+  reg [ZW-1:0] rd_z_q;
+  reg [19:0] rd_tile_q;
+
   // held segment, emitted quad by quad
   reg en_valid_q;
+  reg en_end_q;
   reg [2:0] en_kind_q;
-  reg [1:0] en_slot_q;
+  reg [2:0] en_slot_q;
   reg [10:0] en_qy_q;
-  reg [8:0] en_sx_q;
-  reg [3:0] en_mask_q;
+  reg [10:0] en_qx_q;
+  reg [15:0] en_mask_q;
   reg [1:0] en_sample_q;
   reg [SW-1:0] en_eseg_q[0:2];
   reg [ZW-1:0] en_z_q;
   reg [19:0] en_tile_q;
 
   // slot views
-  wire [8:0] tr_sx0 = slot_box[48*st_bk_slot+3+:9];
-  wire [8:0] tr_sx1 = slot_box[48*st_bk_slot+15+:9];
+  wire [10:0] tr_qx0 = slot_box[48*st_bk_slot+1+:11];
+  wire [3:0] tr_qx1 = slot_box[48*st_bk_slot+13+:4];
   wire [10:0] tr_qy0 = slot_box[48*st_bk_slot+25+:11];
   wire [10:0] tr_qy1 = slot_box[48*st_bk_slot+37+:11];
-  wire [10:0] sg_qx0 = slot_box[48*sg_in_slot_q+1+:11];
-  wire [10:0] sg_qx1 = slot_box[48*sg_in_slot_q+13+:11];
+  wire [65:0] st_a = slot_a[66*st_bk_slot+:66];
+  wire [65:0] st_b = slot_b[66*st_bk_slot+:66];
   wire [65:0] tr_a = slot_a[66*tr_slot_q+:66];
   wire [65:0] tr_b = slot_b[66*tr_slot_q+:66];
   wire [38:0] tr_gx = slot_gx[39*tr_slot_q+:39];
   wire [38:0] tr_gy = slot_gy[39*tr_slot_q+:39];
-  wire [65:0] cm_a = slot_a[66*cm_in_slot_q+:66];
-  wire [65:0] cm_b = slot_b[66*cm_in_slot_q+:66];
+  wire [65:0] sg_a = slot_a[66*sg_in_slot_q+:66];
 
   // pipeline handshakes
   wire en_out_valid;
   wire en_last_out;
   wire en_free = !en_valid_q || (en_last_out && qd_bk_ready);
-  wire [3:0] cm_mask;
-  wire cm_drop = cm_in_kind_q == IK_QUAD && cm_mask == 4'd0;
-  wire cm_advance = !cm_in_valid_q || en_free || cm_drop;
+  wire rd_advance = !rd_valid_q || en_free;
+  wire [15:0] cm_mask;
+
+  // An empty last segment hands its end flag to the newest held segment of
+  // the same primitive, and only becomes a slot-release item when none is
+  // held. A slot is never reused while its primitive is still in here.
+  wire cm_empty = cm_in_valid_q && cm_in_kind_q == IK_QUAD && cm_mask == 16'd0;
+  wire cm_merge_rd = cm_empty && cm_in_end_q && rd_valid_q && rd_kind_q == IK_QUAD &&
+      rd_slot_q == cm_in_slot_q;
+  wire cm_merge_en = cm_empty && cm_in_end_q && !rd_valid_q && en_valid_q &&
+      en_kind_q == IK_QUAD && en_slot_q == cm_in_slot_q;
+  wire cm_drop = cm_empty && (!cm_in_end_q || cm_merge_rd || cm_merge_en);
+  wire cm_advance = !cm_in_valid_q || rd_advance || cm_drop;
   wire sg_advance = !sg_in_valid_q || cm_advance;
   wire tr_idle = !tr_busy_q && !tr_pend_q;
   assign bk_st_ready = tr_idle && sg_advance;
@@ -152,6 +183,47 @@ module tn_rast_block (
   endgenerate
   wire [ZH-1:0] st_zhi = st_bk_z[ZL+1+:ZH] + st_bk_z[ZL+1+ZH+:ZH] + {{(ZH - 1) {1'b0}}, st_bk_z[ZL]};
 
+  // Offset from a quad's top-left corner to the sample-box corner where each
+  // edge is largest, A*xo + B*yo in eighths. The box spans 4..12 at 1x and
+  // 1..15 at 4x, and 15c is formed as 16c + ~c + 1. Entries 3 to 5 hold the
+  // same offset for the segment's second quad row.
+  wire [KW-1:0] st_corner[0:5];
+  generate
+    for (gi = 0; gi < 3; gi = gi + 1) begin : g_corner
+      wire [21:0] coef_a = st_a[22*gi+:22];
+      wire [21:0] coef_b = st_b[22*gi+:22];
+      wire up_a = !coef_a[21];
+      wire up_b = !coef_b[21];
+      wire [KW-1:0] a1 = {{(KW - 22) {coef_a[21]}}, coef_a};
+      wire [KW-1:0] b1 = {{(KW - 22) {coef_b[21]}}, coef_b};
+      wire [KW-1:0] ta_low = cfg_msaa ? (up_a ? ~a1 : a1) : a1 << 2;
+      wire [KW-1:0] ta_high = up_a ? (cfg_msaa ? a1 << 4 : a1 << 3) : {KW{1'b0}};
+      wire [KW-1:0] tb_low = cfg_msaa ? (up_b ? ~b1 : b1) : b1 << 2;
+      wire [KW-1:0] tb_high = up_b ? (cfg_msaa ? b1 << 4 : b1 << 3) : {KW{1'b0}};
+      wire [KW-1:0] sum1 = ta_low ^ ta_high ^ tb_low;
+      wire [KW-1:0] carry1 = {
+        (ta_low[KW-2:0] & ta_high[KW-2:0]) | (ta_low[KW-2:0] & tb_low[KW-2:0]) |
+            (ta_high[KW-2:0] & tb_low[KW-2:0]),
+        cfg_msaa && up_a
+      };
+      wire [KW-1:0] sum2 = sum1 ^ carry1 ^ tb_high;
+      wire [KW-1:0] carry2 = {
+        (sum1[KW-2:0] & carry1[KW-2:0]) | (sum1[KW-2:0] & tb_high[KW-2:0]) |
+            (carry1[KW-2:0] & tb_high[KW-2:0]),
+        cfg_msaa && up_b
+      };
+      wire [KW-1:0] b16 = b1 << 4;
+      wire [KW-1:0] sum3 = sum2 ^ carry2 ^ b16;
+      wire [KW-1:0] carry3 = {
+        (sum2[KW-2:0] & carry2[KW-2:0]) | (sum2[KW-2:0] & b16[KW-2:0]) |
+            (carry2[KW-2:0] & b16[KW-2:0]),
+        1'b0
+      };
+      assign st_corner[gi]   = sum2 + carry2;
+      assign st_corner[gi+3] = sum3 + carry3;
+    end
+  endgenerate
+
   function [31:0] saturate32;
     input [EL+EH-1:0] value;
     begin
@@ -164,23 +236,29 @@ module tn_rast_block (
   endfunction
 
   // row and segment steps
-  wire tr_row_end = tr_sx_q == tr_sx1_q;
-  wire tr_last = tr_row_end && (tr_qy_q == tr_qy_end_q);
+  // A segment starts at the box's first quad column, not on an 8-quad grid,
+  // so a box up to eight quads wide takes one segment per row. The box lies
+  // in one tile, so a row never needs more than two.
+  wire [3:0] tr_width = tr_qx1 - tr_qx0[3:0];
+  wire tr_row_end = tr_seg_q == tr_width_q[3];
+  wire [7:0] tr_cols = (!tr_seg_q && tr_width_q[3]) ? 8'hff : 8'hff >> (3'd7 - tr_width_q[2:0]);
+  wire tr_one_row = tr_qy_q == tr_qy_end_q;
+  wire tr_last = tr_row_end && (tr_one_row || (tr_qy_q + 11'd1 == tr_qy_end_q));
   wire [RW-1:0] tr_erow_next[0:2];
   wire [RW-1:0] tr_eseg_next[0:2];
   generate
     for (gi = 0; gi < 3; gi = gi + 1) begin : g_row_step
       wire [21:0] coef_a = tr_a[22*gi+:22];
       wire [21:0] coef_b = tr_b[22*gi+:22];
-      assign tr_erow_next[gi] = tr_erow_q[gi] + {{(RW - 26) {coef_b[21]}}, coef_b, 4'd0};
-      assign tr_eseg_next[gi] = tr_eseg_q[gi] + {{(RW - 28) {coef_a[21]}}, coef_a, 6'd0};
+      assign tr_erow_next[gi] = tr_erow_q[gi] + {{(RW - 27) {coef_b[21]}}, coef_b, 5'd0};
+      assign tr_eseg_next[gi] = tr_eseg_q[gi] + {{(RW - 29) {coef_a[21]}}, coef_a, 7'd0};
     end
   endgenerate
 
   // Depth keeps a deferred carry between its halves, so each step is two
   // short adds. The value is {hi + cy, lo}.
-  wire [ZW-1:0] tr_gyrow = {{(ZW - 43) {tr_gy[38]}}, tr_gy, 4'd0};
-  wire [ZW-1:0] tr_gxseg = {{(ZW - 45) {tr_gx[38]}}, tr_gx, 6'd0};
+  wire [ZW-1:0] tr_gyrow = {{(ZW - 44) {tr_gy[38]}}, tr_gy, 5'd0};
+  wire [ZW-1:0] tr_gxseg = {{(ZW - 46) {tr_gx[38]}}, tr_gx, 7'd0};
   wire [ZL:0] tr_zrow_lo_next = {1'b0, tr_zrow_lo_q} + {1'b0, tr_gyrow[ZL-1:0]};
   wire [ZH-1:0] tr_zrow_hi_next = tr_zrow_hi_q + tr_gyrow[ZW-1:ZL] +
       {{(ZH - 1) {1'b0}}, tr_zrow_cy_q};
@@ -192,10 +270,10 @@ module tn_rast_block (
     if (!rst_n) begin
       tr_busy_q     <= 1'b0;
       tr_pend_q     <= 1'b0;
-      tr_slot_q     <= 2'd0;
+      tr_slot_q     <= 3'd0;
       sg_in_valid_q <= 1'b0;
       sg_in_kind_q  <= IK_QUAD;
-      sg_in_slot_q  <= 2'd0;
+      sg_in_slot_q  <= 3'd0;
     end else if (sg_advance) begin
       sg_in_valid_q <= 1'b0;
       if (st_take) begin
@@ -212,10 +290,7 @@ module tn_rast_block (
         sg_in_valid_q <= 1'b1;
         sg_in_kind_q  <= IK_QUAD;
         sg_in_slot_q  <= tr_slot_q;
-        if (tr_last) begin
-          tr_busy_q <= 1'b0;
-          tr_pend_q <= 1'b1;
-        end
+        if (tr_last) tr_busy_q <= 1'b0;
       end else if (tr_pend_q) begin
         sg_in_valid_q <= 1'b1;
         sg_in_kind_q  <= IK_PEND;
@@ -231,12 +306,15 @@ module tn_rast_block (
         sg_in_tile_q <= st_bk_tile;
         tr_qy_q <= tr_qy0;
         tr_qy_end_q <= tr_qy1;
-        tr_sx_q <= tr_sx0;
-        tr_sx0_q <= tr_sx0;
-        tr_sx1_q <= tr_sx1;
+        tr_qx_q <= tr_qx0;
+        tr_qx0_q <= tr_qx0;
+        tr_width_q <= tr_width;
+        tr_seg_q <= 1'b0;
         for (k = 0; k < 3; k = k + 1) begin
           tr_erow_q[k] <= st_erow[k];
           tr_eseg_q[k] <= st_erow[k];
+          tr_corner_q[k] <= st_corner[k];
+          tr_corner_q[k+3] <= st_corner[k+3];
         end
         tr_zrow_hi_q <= st_zhi;
         tr_zrow_lo_q <= st_bk_z[ZL-1:0];
@@ -245,15 +323,23 @@ module tn_rast_block (
         tr_zseg_lo_q <= st_bk_z[ZL-1:0];
         tr_zseg_cy_q <= 1'b0;
       end else if (tr_busy_q) begin
-        sg_in_qy_q <= tr_qy_q;
-        sg_in_sx_q <= tr_sx_q;
-        for (k = 0; k < 3; k = k + 1) sg_in_eseg_q[k] <= tr_eseg_q[k];
+        sg_in_qy_q   <= tr_qy_q;
+        sg_in_qx_q   <= tr_qx_q;
+        sg_in_cols_q <= {tr_one_row ? 8'd0 : tr_cols, tr_cols};
+        sg_in_end_q  <= tr_last;
+        for (k = 0; k < 3; k = k + 1) begin
+          sg_in_eseg_q[k] <= tr_eseg_q[k];
+          sg_in_ecorner_q[k] <= tr_eseg_q[k] + {{(RW - KW) {tr_corner_q[k][KW-1]}}, tr_corner_q[k]};
+          sg_in_ecorner_q[k+3] <= tr_eseg_q[k] +
+              {{(RW - KW) {tr_corner_q[k+3][KW-1]}}, tr_corner_q[k+3]};
+        end
         sg_in_zhi_q <= tr_zseg_hi_q;
         sg_in_zlo_q <= tr_zseg_lo_q;
         sg_in_zcy_q <= tr_zseg_cy_q;
         if (tr_row_end) begin
-          tr_sx_q <= tr_sx0_q;
-          tr_qy_q <= tr_qy_q + 11'd1;
+          tr_qx_q  <= tr_qx0_q;
+          tr_seg_q <= 1'b0;
+          tr_qy_q  <= tr_qy_q + 11'd2;
           for (k = 0; k < 3; k = k + 1) begin
             tr_erow_q[k] <= tr_erow_next[k];
             tr_eseg_q[k] <= tr_erow_next[k];
@@ -265,7 +351,8 @@ module tn_rast_block (
           tr_zseg_lo_q <= tr_zrow_lo_next[ZL-1:0];
           tr_zseg_cy_q <= tr_zrow_lo_next[ZL];
         end else begin
-          tr_sx_q <= tr_sx_q + 9'd1;
+          tr_qx_q  <= tr_qx_q + 11'd8;
+          tr_seg_q <= 1'b1;
           for (k = 0; k < 3; k = k + 1) tr_eseg_q[k] <= tr_eseg_next[k];
           tr_zseg_hi_q <= tr_zseg_hi_next;
           tr_zseg_lo_q <= tr_zseg_lo_next[ZL-1:0];
@@ -275,7 +362,9 @@ module tn_rast_block (
     end
   end
 
-  // segment values saturated, depth carry resolved
+  // Segment values saturate at 2^29. The quad stage adds at most about
+  // 2^28.4 to reach the far sample of the last quad, so a saturated value
+  // keeps its sign there.
   function [SW-1:0] saturate;
     input [RW-1:0] value;
     begin
@@ -287,19 +376,60 @@ module tn_rast_block (
     end
   endfunction
 
-  wire [3:0] sg_cols;
+  wire [SW-1:0] sg_ecorner_sat[0:5];
   generate
-    for (gi = 0; gi < 4; gi = gi + 1) begin : g_cols
-      wire [10:0] qx = {sg_in_sx_q, gi[1:0]};
-      assign sg_cols[gi] = (qx >= sg_qx0) && (qx <= sg_qx1);
+    for (gi = 0; gi < 6; gi = gi + 1) begin : g_corner_sat
+      assign sg_ecorner_sat[gi] = saturate(sg_in_ecorner_q[gi]);
     end
   endgenerate
+
+  // Conservative mask. Each edge is tested at the corner of the quad's sample
+  // box where it is largest. Quad steps are 16 eighths, so the corner value
+  // is compared at that scale, which keeps the test exact. The mask is
+  // registered, so the empty-segment drop stays off the adder path. Every quad takes
+  // one carry-save level and one add, with 7A formed as 8A + ~A + 1.
+  wire [15:0] sg_edge_ok[0:2];
+  generate
+    for (gi = 0; gi < 3; gi = gi + 1) begin : g_cons
+      wire [21:0] coef_a = sg_a[22*gi+:22];
+      wire [26:0] one_a = {{5{coef_a[21]}}, coef_a};
+      wire [26:0] two_a = {{4{coef_a[21]}}, coef_a, 1'b0};
+      wire [26:0] four_a = {{3{coef_a[21]}}, coef_a, 2'b0};
+      wire [26:0] eight_a = {{2{coef_a[21]}}, coef_a, 3'b0};
+      genvar ri;
+      genvar qi;
+      for (ri = 0; ri < 2; ri = ri + 1) begin : g_row
+        wire [SW-5:0] corner = sg_ecorner_sat[3*ri+gi][SW-1:4];
+        wire [  26:0] base = {{(31 - SW) {corner[SW-5]}}, corner};
+        for (qi = 0; qi < 8; qi = qi + 1) begin : g_quad
+          wire [26:0] term_p = (qi == 7) ? eight_a : (qi % 2 == 1) ? one_a :
+              (qi % 4 >= 2) ? two_a : (qi == 4) ? four_a : 27'd0;
+          wire [26:0] term_q = (qi == 7) ? ~one_a : (qi == 3) ? two_a :
+              (qi == 5 || qi == 6) ? four_a : 27'd0;
+          wire [26:0] part_s = base ^ term_p ^ term_q;
+          wire [26:0] part_c = {
+            (base[25:0] & term_p[25:0]) | (base[25:0] & term_q[25:0]) |
+                (term_p[25:0] & term_q[25:0]),
+            qi == 7
+          };
+          // only the sign of each corner value is used
+          /* verilator lint_off UNUSEDSIGNAL */
+          wire [26:0] value = part_s + part_c;
+          /* verilator lint_on UNUSEDSIGNAL */
+          assign sg_edge_ok[gi][8*ri+qi] = !value[26];
+        end
+      end
+    end
+  endgenerate
+  wire [15:0] sg_mask = sg_in_cols_q & sg_edge_ok[0] & sg_edge_ok[1] & sg_edge_ok[2];
+
+  assign cm_mask = cm_in_mask_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cm_in_valid_q <= 1'b0;
       cm_in_kind_q  <= IK_QUAD;
-      cm_in_slot_q  <= 2'd0;
+      cm_in_slot_q  <= 3'd0;
     end else if (cm_advance) begin
       cm_in_valid_q <= sg_in_valid_q;
       cm_in_kind_q  <= sg_in_kind_q;
@@ -310,115 +440,106 @@ module tn_rast_block (
   always @(posedge clk) begin
     if (cm_advance) begin
       cm_in_qy_q   <= sg_in_qy_q;
-      cm_in_sx_q   <= sg_in_sx_q;
-      cm_in_cols_q <= sg_cols;
-      for (k = 0; k < 3; k = k + 1) cm_in_eseg_q[k] <= saturate(sg_in_eseg_q[k]);
+      cm_in_qx_q   <= sg_in_qx_q;
+      cm_in_mask_q <= sg_mask;
+      cm_in_end_q  <= sg_in_end_q;
+      for (k = 0; k < 3; k = k + 1) begin
+        cm_in_eseg_q[k] <= saturate(sg_in_eseg_q[k]);
+      end
       cm_in_z_q    <= {sg_in_zhi_q + {{(ZH - 1) {1'b0}}, sg_in_zcy_q}, sg_in_zlo_q};
       cm_in_tile_q <= sg_in_tile_q;
     end
   end
 
-  // Conservative mask. The largest value over a quad's closed square is at
-  // the corner picked by the signs of A and B. Quad corners are multiples of
-  // 16 eighths, so the segment value is compared at that scale, in carry-save
-  // form until the last add.
-  wire [3:0] cm_edge_ok[0:2];
-  generate
-    for (gi = 0; gi < 3; gi = gi + 1) begin : g_cons
-      wire [21:0] coef_a = cm_a[22*gi+:22];
-      wire [21:0] coef_b = cm_b[22*gi+:22];
-      wire corner_a = !coef_a[21] && (coef_a != 22'd0);
-      wire corner_b = !coef_b[21] && (coef_b != 22'd0);
-      wire [26:0] one_a = {{5{coef_a[21]}}, coef_a};
-      wire [26:0] two_a = {{4{coef_a[21]}}, coef_a, 1'b0};
-      wire [26:0] t0 = {{2{cm_in_eseg_q[gi][SW-1]}}, cm_in_eseg_q[gi][SW-1:4]};
-      wire [26:0] t1 = corner_b ? {{5{coef_b[21]}}, coef_b} : 27'd0;
-      wire [26:0] t2 = corner_a ? one_a : 27'd0;
-      wire [26:0] base_s = t0 ^ t1 ^ t2;
-      wire [26:0] base_c = {
-        (t0[25:0] & t1[25:0]) | (t0[25:0] & t2[25:0]) | (t1[25:0] & t2[25:0]), 1'b0
-      };
-      wire [26:0] plus_a_s = base_s ^ base_c ^ one_a;
-      wire [26:0] plus_a_c = {
-        (base_s[25:0] & base_c[25:0]) | (base_s[25:0] & one_a[25:0]) | (base_c[25:0] & one_a[25:0]),
-        1'b0
-      };
-      wire [26:0] plus_2a_s = base_s ^ base_c ^ two_a;
-      wire [26:0] plus_2a_c = {
-        (base_s[25:0] & base_c[25:0]) | (base_s[25:0] & two_a[25:0]) | (base_c[25:0] & two_a[25:0]),
-        1'b0
-      };
-      wire [26:0] plus_3a_s = plus_a_s ^ plus_a_c ^ two_a;
-      wire [26:0] plus_3a_c = {
-        (plus_a_s[25:0] & plus_a_c[25:0]) | (plus_a_s[25:0] & two_a[25:0]) |
-            (plus_a_c[25:0] & two_a[25:0]),
-        1'b0
-      };
-      // only the sign of each corner value is used
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [26:0] value0 = base_s + base_c;
-      wire [26:0] value1 = plus_a_s + plus_a_c;
-      wire [26:0] value2 = plus_2a_s + plus_2a_c;
-      wire [26:0] value3 = plus_3a_s + plus_3a_c;
-      /* verilator lint_on UNUSEDSIGNAL */
-      assign cm_edge_ok[gi] = {!value3[26], !value2[26], !value1[26], !value0[26]};
-    end
-  endgenerate
-  assign cm_mask = cm_in_cols_q & cm_edge_ok[0] & cm_edge_ok[1] & cm_edge_ok[2];
 
-  // quad emission
-  reg [1:0] en_quad;
-  always @(*) begin
-    en_quad = 2'd0;
-    for (k = 3; k >= 0; k = k - 1) begin
-      if (en_mask_q[k]) en_quad = k[1:0];
+  // next segment, held while the emitter is busy so empty ones drain behind it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid_q <= 1'b0;
+      rd_kind_q  <= IK_QUAD;
+      rd_slot_q  <= 3'd0;
+      rd_mask_q  <= 16'd0;
+      rd_end_q   <= 1'b0;
+    end else if (rd_advance) begin
+      rd_valid_q <= cm_in_valid_q && !cm_drop;
+      rd_kind_q  <= cm_empty ? IK_PEND : cm_in_kind_q;
+      rd_slot_q  <= cm_in_slot_q;
+      rd_mask_q  <= cm_mask;
+      rd_end_q   <= cm_in_end_q;
+    end else if (cm_merge_rd) begin
+      rd_end_q <= 1'b1;
     end
   end
-  wire [3:0] en_quad_bit = 4'd1 << en_quad;
+
+  always @(posedge clk) begin
+    if (rd_advance) begin
+      rd_qy_q <= cm_in_qy_q;
+      rd_qx_q <= cm_in_qx_q;
+      for (k = 0; k < 3; k = k + 1) rd_eseg_q[k] <= cm_in_eseg_q[k];
+      rd_z_q    <= cm_in_z_q;
+      rd_tile_q <= cm_in_tile_q;
+    end
+  end
+
+  // quad emission
+  reg [3:0] en_quad;
+  always @(*) begin
+    en_quad = 4'd0;
+    for (k = 15; k >= 0; k = k - 1) begin
+      if (en_mask_q[k]) en_quad = k[3:0];
+    end
+  end
+  wire [15:0] en_quad_bit = 16'd1 << en_quad;
   wire en_sample_done = !cfg_msaa || (en_sample_q == 2'd3);
   wire en_is_quad = en_kind_q == IK_QUAD;
-  assign en_last_out  = !en_is_quad || (en_sample_done && ((en_mask_q & ~en_quad_bit) == 4'd0));
+  assign en_last_out  = !en_is_quad || (en_sample_done && ((en_mask_q & ~en_quad_bit) == 16'd0));
   assign en_out_valid = en_valid_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       en_valid_q  <= 1'b0;
       en_kind_q   <= IK_QUAD;
-      en_slot_q   <= 2'd0;
-      en_mask_q   <= 4'd0;
+      en_slot_q   <= 3'd0;
+      en_mask_q   <= 16'd0;
       en_sample_q <= 2'd0;
+      en_end_q    <= 1'b0;
     end else begin
       if (en_free) begin
-        en_valid_q  <= cm_in_valid_q && !cm_drop;
-        en_kind_q   <= cm_in_kind_q;
-        en_slot_q   <= cm_in_slot_q;
-        en_mask_q   <= cm_mask;
+        en_valid_q  <= rd_valid_q;
+        en_kind_q   <= rd_kind_q;
+        en_slot_q   <= rd_slot_q;
+        en_mask_q   <= rd_mask_q;
         en_sample_q <= 2'd0;
-      end else if (qd_bk_ready) begin
-        en_sample_q <= en_sample_done ? 2'd0 : en_sample_q + 2'd1;
-        if (en_sample_done) en_mask_q <= en_mask_q & ~en_quad_bit;
+        en_end_q    <= rd_end_q || cm_merge_rd;
+      end else begin
+        if (qd_bk_ready) begin
+          en_sample_q <= en_sample_done ? 2'd0 : en_sample_q + 2'd1;
+          if (en_sample_done) en_mask_q <= en_mask_q & ~en_quad_bit;
+        end
+        if (cm_merge_en) en_end_q <= 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
     if (en_free) begin
-      en_qy_q <= cm_in_qy_q;
-      en_sx_q <= cm_in_sx_q;
-      for (k = 0; k < 3; k = k + 1) en_eseg_q[k] <= cm_in_eseg_q[k];
-      en_z_q    <= cm_in_z_q;
-      en_tile_q <= cm_in_tile_q;
+      en_qy_q <= rd_qy_q;
+      en_qx_q <= rd_qx_q;
+      for (k = 0; k < 3; k = k + 1) en_eseg_q[k] <= rd_eseg_q[k];
+      en_z_q    <= rd_z_q;
+      en_tile_q <= rd_tile_q;
     end
   end
 
   assign bk_qd_valid  = en_out_valid;
   assign bk_qd_kind   = en_kind_q;
   assign bk_qd_slot   = en_slot_q;
-  assign bk_qd_qx     = {en_sx_q, en_quad};
-  assign bk_qd_qy     = en_qy_q;
+  assign bk_qd_qx     = en_qx_q + {8'd0, en_quad[2:0]};
+  assign bk_qd_qy     = en_qy_q + {10'd0, en_quad[3]};
   assign bk_qd_quad   = en_quad;
   assign bk_qd_sample = en_sample_q;
   assign bk_qd_last   = en_sample_done;
+  assign bk_qd_end    = en_is_quad && en_last_out && (en_end_q || cm_merge_en);
   assign bk_qd_edge   = {en_eseg_q[2], en_eseg_q[1], en_eseg_q[0]};
   assign bk_qd_z      = en_z_q;
   assign bk_qd_tile   = en_tile_q;

@@ -15,30 +15,32 @@ module tn_rast_quad (
     input  wire        bk_qd_valid,
     output wire        qd_bk_ready,
     input  wire [ 2:0] bk_qd_kind,
-    input  wire [ 1:0] bk_qd_slot,
+    input  wire [ 2:0] bk_qd_slot,
     input  wire [10:0] bk_qd_qx,
     input  wire [10:0] bk_qd_qy,
-    input  wire [ 1:0] bk_qd_quad,
+    input  wire [ 3:0] bk_qd_quad,
     input  wire [ 1:0] bk_qd_sample,
     input  wire        bk_qd_last,
-    input  wire [86:0] bk_qd_edge,
+    input  wire        bk_qd_end,
+    input  wire [89:0] bk_qd_edge,
     input  wire [57:0] bk_qd_z,
     input  wire [19:0] bk_qd_tile,
 
-    input wire [4*48-1:0] slot_box,
-    input wire [4*66-1:0] slot_a,
-    input wire [4*66-1:0] slot_b,
-    input wire [4*39-1:0] slot_gx,
-    input wire [4*39-1:0] slot_gy,
+    input wire [8*48-1:0] slot_box,
+    input wire [8*66-1:0] slot_a,
+    input wire [8*66-1:0] slot_b,
+    input wire [8*39-1:0] slot_gx,
+    input wire [8*39-1:0] slot_gy,
 
     output wire        qd_is_valid,
     input  wire        is_qd_ready,
     output wire [ 2:0] qd_is_kind,
-    output wire [ 1:0] qd_is_slot,
+    output wire [ 2:0] qd_is_slot,
     output wire [10:0] qd_is_qx,
     output wire [10:0] qd_is_qy,
     output wire [ 1:0] qd_is_sample,
     output wire        qd_is_last,
+    output wire        qd_is_end,
     output wire [ 3:0] qd_is_cover,
     output wire [95:0] qd_is_depth,
     output wire [57:0] qd_is_zq,
@@ -53,7 +55,7 @@ module tn_rast_quad (
   localparam [2:0] IK_QUAD = 3'd0;
   localparam integer NST = 6;
 
-  localparam integer SW = 29;
+  localparam integer SW = 30;
   localparam integer VW = 31;
   localparam integer ZW = TN_ZP_W;
   localparam integer ZL = 29;
@@ -69,14 +71,15 @@ module tn_rast_quad (
   // stage registers
   reg [NST-1:0] valid_q;
   reg [2:0] kind_q[1:NST];
-  reg [1:0] slot_q[1:NST];
+  reg [2:0] slot_q[1:NST];
   reg [10:0] qx_q[1:NST];
   reg [10:0] qy_q[1:NST];
   reg [1:0] sample_q[1:NST];
   reg last_q[1:NST];
+  reg end_q[1:NST];
   reg [19:0] tile_q[1:NST];
 
-  reg [1:0] s1_quad_q;
+  reg [3:0] s1_quad_q;
   reg [SW-1:0] s1_edge_q[0:2];
   reg [ZW-1:0] s1_z_q;
 
@@ -159,6 +162,7 @@ module tn_rast_quad (
       qy_q[1] <= bk_qd_qy;
       sample_q[1] <= bk_qd_sample;
       last_q[1] <= bk_qd_last;
+      end_q[1] <= bk_qd_end;
       tile_q[1] <= bk_qd_tile;
       for (k = 2; k <= NST; k = k + 1) begin
         kind_q[k] <= kind_q[k-1];
@@ -167,6 +171,7 @@ module tn_rast_quad (
         qy_q[k] <= qy_q[k-1];
         sample_q[k] <= sample_q[k-1];
         last_q[k] <= last_q[k-1];
+        end_q[k] <= end_q[k-1];
         tile_q[k] <= tile_q[k-1];
       end
       s1_quad_q <= bk_qd_quad;
@@ -179,6 +184,7 @@ module tn_rast_quad (
   wire [65:0] s1_a = slot_a[66*slot_q[1]+:66];
   wire [65:0] s1_b = slot_b[66*slot_q[1]+:66];
   wire [38:0] s1_gx = slot_gx[39*slot_q[1]+:39];
+  wire [38:0] s1_gy = slot_gy[39*slot_q[1]+:39];
   wire [ 5:0] s1_offset = sample_offset(cfg_msaa, sample_q[1]);
 
   generate
@@ -196,6 +202,8 @@ module tn_rast_quad (
       wire [PW-1:0] t6 = s1_offset[0] ? b1 : {PW{1'b0}};
       wire [PW-1:0] t7 = s1_offset[1] ? b1 << 1 : {PW{1'b0}};
       wire [PW-1:0] t8 = s1_offset[2] ? b1 << 2 : {PW{1'b0}};
+      wire [PW-1:0] t9 = s1_quad_q[2] ? a1 << 6 : {PW{1'b0}};
+      wire [PW-1:0] t10 = s1_quad_q[3] ? b1 << 4 : {PW{1'b0}};
       wire [PW-1:0] u0 = csa_sum(t0, t1, t2);
       wire [PW-1:0] u1 = csa_carry(t0, t1, t2);
       wire [PW-1:0] u2 = csa_sum(t3, t4, t5);
@@ -208,14 +216,18 @@ module tn_rast_quad (
       wire [PW-1:0] v3 = csa_carry(u3, u4, u5);
       wire [PW-1:0] w0 = csa_sum(v0, v1, v2);
       wire [PW-1:0] w1 = csa_carry(v0, v1, v2);
-      /* verilator lint_off UNUSEDSIGNAL */
       wire [PW-1:0] x0 = csa_sum(w0, w1, v3);
       wire [PW-1:0] x1 = csa_carry(w0, w1, v3);
+      wire [PW-1:0] y0 = csa_sum(x0, x1, t9);
+      wire [PW-1:0] y1 = csa_carry(x0, x1, t9);
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [PW-1:0] z0 = csa_sum(y0, y1, t10);
+      wire [PW-1:0] z1 = csa_carry(y0, y1, t10);
       /* verilator lint_on UNUSEDSIGNAL */
       always @(posedge clk) begin
         if (advance) begin
-          s2_es_q[gi] <= x0[VW-1:0];
-          s2_ec_q[gi] <= x1[VW-1:0];
+          s2_es_q[gi] <= z0[VW-1:0];
+          s2_ec_q[gi] <= z1[VW-1:0];
         end
       end
     end
@@ -223,10 +235,24 @@ module tn_rast_quad (
 
   wire [ZW-1:0] s1_gq0 = s1_quad_q[0] ? {{(ZW - 43) {s1_gx[38]}}, s1_gx, 4'd0} : {ZW{1'b0}};
   wire [ZW-1:0] s1_gq1 = s1_quad_q[1] ? {{(ZW - 44) {s1_gx[38]}}, s1_gx, 5'd0} : {ZW{1'b0}};
-  wire [ZW-1:0] s1_zs = s1_z_q ^ s1_gq0 ^ s1_gq1;
-  wire [ZW-1:0] s1_zc = {
+  wire [ZW-1:0] s1_gq2 = s1_quad_q[2] ? {{(ZW - 45) {s1_gx[38]}}, s1_gx, 6'd0} : {ZW{1'b0}};
+  wire [ZW-1:0] s1_zps = s1_z_q ^ s1_gq0 ^ s1_gq1;
+  wire [ZW-1:0] s1_zpc = {
     (s1_z_q[ZW-2:0] & s1_gq0[ZW-2:0]) | (s1_z_q[ZW-2:0] & s1_gq1[ZW-2:0]) |
         (s1_gq0[ZW-2:0] & s1_gq1[ZW-2:0]),
+    1'b0
+  };
+  wire [ZW-1:0] s1_zqs = s1_zps ^ s1_zpc ^ s1_gq2;
+  wire [ZW-1:0] s1_zqc = {
+    (s1_zps[ZW-2:0] & s1_zpc[ZW-2:0]) | (s1_zps[ZW-2:0] & s1_gq2[ZW-2:0]) |
+        (s1_zpc[ZW-2:0] & s1_gq2[ZW-2:0]),
+    1'b0
+  };
+  wire [ZW-1:0] s1_gqy = s1_quad_q[3] ? {{(ZW - 43) {s1_gy[38]}}, s1_gy, 4'd0} : {ZW{1'b0}};
+  wire [ZW-1:0] s1_zs = s1_zqs ^ s1_zqc ^ s1_gqy;
+  wire [ZW-1:0] s1_zc = {
+    (s1_zqs[ZW-2:0] & s1_zqc[ZW-2:0]) | (s1_zqs[ZW-2:0] & s1_gqy[ZW-2:0]) |
+        (s1_zqc[ZW-2:0] & s1_gqy[ZW-2:0]),
     1'b0
   };
 
@@ -401,6 +427,7 @@ module tn_rast_quad (
   assign qd_is_qy     = qy_q[NST];
   assign qd_is_sample = sample_q[NST];
   assign qd_is_last   = last_q[NST];
+  assign qd_is_end    = end_q[NST];
   assign qd_is_cover  = s6_cover_q;
   assign qd_is_depth  = s6_depth_q;
   assign qd_is_zq     = s6_zq_q;

@@ -3,7 +3,7 @@
 // A primitive takes a slot at intake, where its coefficients, box and handle
 // are written straight from the walker record. Its edge and depth values are
 // then moved from the anchor to the first segment of its box in this tile by
-// a radix-4 Horner loop over the segment and quad-row offsets, kept in
+// a radix-4 Horner loop over the quad-column and quad-row offsets, kept in
 // carry-save form, so a primitive near its anchor needs one or two clocks.
 // Draw states go straight to the issue stage, which sends them to tn_order.
 
@@ -20,7 +20,7 @@ module tn_rast_start (
     output reg          st_bk_valid,
     input  wire         bk_st_ready,
     output reg  [  2:0] st_bk_kind,
-    output reg  [  1:0] st_bk_slot,
+    output reg  [  2:0] st_bk_slot,
     output reg  [ 19:0] st_bk_tile,
     output wire [191:0] st_bk_edge,
     output wire [ 87:0] st_bk_z,
@@ -30,16 +30,16 @@ module tn_rast_start (
     input  wire         is_state_take,
 
     input wire       is_slot_release,
-    input wire [1:0] is_slot_release_idx,
+    input wire [2:0] is_slot_release_idx,
 
-    output wire [4*48-1:0] slot_box,
-    output wire [4*66-1:0] slot_a,
-    output wire [4*66-1:0] slot_b,
-    output wire [4*39-1:0] slot_gx,
-    output wire [4*39-1:0] slot_gy,
-    output wire [4*32-1:0] slot_handle,
-    output wire [     3:0] slot_facing,
-    output wire [     3:0] slot_empty
+    output wire [8*48-1:0] slot_box,
+    output wire [8*66-1:0] slot_a,
+    output wire [8*66-1:0] slot_b,
+    output wire [8*39-1:0] slot_gx,
+    output wire [8*39-1:0] slot_gy,
+    output wire [8*32-1:0] slot_handle,
+    output wire [     7:0] slot_facing,
+    output wire [     7:0] slot_empty
 );
 
   // The shared include holds every unit's constants, most of them unused here.
@@ -65,15 +65,15 @@ module tn_rast_start (
   integer k;
   genvar gi;
 
-  reg [3:0] slot_busy_q;
+  reg [7:0] slot_busy_q;
   reg [7:0] tile_x_q;
   reg [7:0] tile_y_q;
 
   // Horner loop
   reg lp_busy_q;
-  reg [1:0] lp_slot_q;
+  reg [2:0] lp_slot_q;
   reg [2:0] lp_idx_q;
-  reg [11:0] lp_segx_q;
+  reg [11:0] lp_colx_q;
   reg [11:0] lp_rowy_q;
   reg [EW-1:0] lp_e_q[0:2];
   reg [ZW-1:0] lp_za_q;
@@ -91,14 +91,14 @@ module tn_rast_start (
   reg [ZH-1:0] out_zhc_q;
 
   // slot table
-  reg [47:0] tab_box_q[0:3];
-  reg [65:0] tab_a_q[0:3];
-  reg [65:0] tab_b_q[0:3];
-  reg [38:0] tab_gx_q[0:3];
-  reg [38:0] tab_gy_q[0:3];
-  reg [31:0] tab_handle_q[0:3];
-  reg [3:0] tab_facing_q;
-  reg [3:0] tab_empty_q;
+  reg [47:0] tab_box_q[0:7];
+  reg [65:0] tab_a_q[0:7];
+  reg [65:0] tab_b_q[0:7];
+  reg [38:0] tab_gx_q[0:7];
+  reg [38:0] tab_gy_q[0:7];
+  reg [31:0] tab_handle_q[0:7];
+  reg [7:0] tab_facing_q;
+  reg [7:0] tab_empty_q;
 
   // record view
   wire [TN_EDGE_W-1:0] in_e[0:2];
@@ -131,15 +131,14 @@ module tn_rast_start (
   wire [TN_PIX_W-1:0] box_y1 = (in_ymax < tile_py1) ? in_ymax : tile_py1;
   wire box_empty = (box_x0 > box_x1) || (box_y0 > box_y1);
 
-  // Offsets from the anchor in segments (8 pixels) and quad rows. The anchor
-  // tile corner is a multiple of 16 pixels, so both divisions are exact.
-  wire [8:0] anchor_seg = cfg_msaa ? {in_xmin[11:4], 1'b0} : {in_xmin[11:5], 2'b00};
+  // Offsets from the anchor in quad columns and quad rows
+  wire [10:0] anchor_col = cfg_msaa ? {in_xmin[11:4], 3'd0} : {in_xmin[11:5], 4'd0};
   wire [10:0] anchor_row = cfg_msaa ? {in_ymin[11:4], 3'd0} : {in_ymin[11:5], 4'd0};
-  wire [8:0] off_x = box_empty ? 9'd0 : box_x0[11:3] - anchor_seg;
+  wire [10:0] off_x = box_empty ? 11'd0 : box_x0[11:1] - anchor_col;
   wire [10:0] off_y = box_empty ? 11'd0 : box_y0[11:1] - anchor_row;
 
   // highest radix-4 digit of either offset
-  wire [11:0] off_any = {3'd0, off_x} | {1'b0, off_y};
+  wire [11:0] off_any = {1'b0, off_x} | {1'b0, off_y};
   reg [2:0] top_digit;
   always @(*) begin
     top_digit = 3'd0;
@@ -164,11 +163,11 @@ module tn_rast_start (
   wire accept = wk_rs_valid && rs_wk_ready;
   wire prim_go = accept && is_prim;
 
-  reg [1:0] free_slot;
+  reg [2:0] free_slot;
   always @(*) begin
-    free_slot = 2'd0;
-    for (k = 3; k >= 0; k = k - 1) begin
-      if (!slot_busy_q[k]) free_slot = k[1:0];
+    free_slot = 3'd0;
+    for (k = 7; k >= 0; k = k - 1) begin
+      if (!slot_busy_q[k]) free_slot = k[2:0];
     end
   end
 
@@ -222,7 +221,7 @@ module tn_rast_start (
     end
   endfunction
 
-  wire [1:0] digit_x = lp_segx_q[2*lp_idx_q+:2];
+  wire [1:0] digit_x = lp_colx_q[2*lp_idx_q+:2];
   wire [1:0] digit_y = lp_rowy_q[2*lp_idx_q+:2];
 
   wire [EW-1:0] step_es[0:2];
@@ -231,7 +230,7 @@ module tn_rast_start (
     for (gi = 0; gi < 3; gi = gi + 1) begin : g_edge
       wire [21:0] coef_a = tab_a_q[lp_slot_q][22*gi+:22];
       wire [21:0] coef_b = tab_b_q[lp_slot_q][22*gi+:22];
-      wire [ZW-1:0] step_x = {{(ZW - 28) {coef_a[21]}}, coef_a, 6'd0};
+      wire [ZW-1:0] step_x = {{(ZW - 26) {coef_a[21]}}, coef_a, 4'd0};
       wire [ZW-1:0] step_y = {{(ZW - 26) {coef_b[21]}}, coef_b, 4'd0};
       wire [ZW-1:0] anchor = lp_final ? {{(ZW - EW) {lp_e_q[gi][EW-1]}}, lp_e_q[gi]} : {ZW{1'b0}};
       /* verilator lint_off UNUSEDSIGNAL */
@@ -260,7 +259,7 @@ module tn_rast_start (
       acc_zs_q,
       acc_zc_q,
       {
-        {(ZW - 45) {lp_gx[38]}}, lp_gx, 6'd0
+        {(ZW - 43) {lp_gx[38]}}, lp_gx, 4'd0
       },
       {
         {(ZW - 43) {lp_gy[38]}}, lp_gy, 4'd0
@@ -275,15 +274,15 @@ module tn_rast_start (
   // control
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_busy_q <= 4'd0;
+      slot_busy_q <= 8'd0;
       tile_x_q    <= 8'd0;
       tile_y_q    <= 8'd0;
       lp_busy_q   <= 1'b0;
-      lp_slot_q   <= 2'd0;
+      lp_slot_q   <= 3'd0;
       lp_idx_q    <= 3'd0;
       st_bk_valid <= 1'b0;
       st_bk_kind  <= IK_QUAD;
-      st_bk_slot  <= 2'd0;
+      st_bk_slot  <= 3'd0;
       st_bk_tile  <= {TN_TD_W{1'b0}};
     end else begin
       if (st_bk_valid && bk_st_ready) st_bk_valid <= 1'b0;
@@ -295,7 +294,7 @@ module tn_rast_start (
       // markers
       if (accept && !is_prim) begin
         st_bk_valid <= 1'b1;
-        st_bk_slot  <= 2'd0;
+        st_bk_slot  <= 3'd0;
         st_bk_tile  <= wk_rs_data[TN_TD_W-1:0];
         case (wk_rs_kind)
           TN_WK_TILE_BEGIN: st_bk_kind <= IK_TBEGIN;
@@ -335,7 +334,7 @@ module tn_rast_start (
       lp_za_q   <= wk_rs_data[TN_REC_ZA+:TN_ZP_W];
       acc_zs_q  <= {ZW{1'b0}};
       acc_zc_q  <= {ZW{1'b0}};
-      lp_segx_q <= {3'd0, off_x};
+      lp_colx_q <= {1'b0, off_x};
       lp_rowy_q <= {1'b0, off_y};
     end else if (lp_busy_q && !lp_final) begin
       for (k = 0; k < 3; k = k + 1) begin
@@ -372,8 +371,8 @@ module tn_rast_start (
   // Facing and empty flags are read by control logic, so they are reset.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tab_facing_q <= 4'd0;
-      tab_empty_q  <= 4'd0;
+      tab_facing_q <= 8'd0;
+      tab_empty_q  <= 8'd0;
     end else if (prim_go) begin
       tab_facing_q[free_slot] <= wk_rs_data[TN_REC_FACING];
       tab_empty_q[free_slot]  <= box_empty;
@@ -385,7 +384,7 @@ module tn_rast_start (
     for (gi = 0; gi < 3; gi = gi + 1) begin : g_pack
       assign st_bk_edge[EPACK*gi+:EPACK] = {out_ehc_q[gi], out_ehs_q[gi], out_elo_q[gi]};
     end
-    for (gi = 0; gi < 4; gi = gi + 1) begin : g_view
+    for (gi = 0; gi < 8; gi = gi + 1) begin : g_view
       assign slot_box[48*gi+:48]    = tab_box_q[gi];
       assign slot_a[66*gi+:66]      = tab_a_q[gi];
       assign slot_b[66*gi+:66]      = tab_b_q[gi];
