@@ -32,7 +32,7 @@ tn_list    tile-table clear, record and chunk allocation, 32-line tail
            overflow reserve
 tn_walk    raster-order tile scheduler, table and chunk walk, record and
            draw-state prefetch, bounds checks
-tn_rast    start values, 8x8 block traversal, quad coverage, sample depth,
+tn_rast    start values, block traversal, quad coverage, sample depth,
            early depth and stencil requests, early or late decision
 tn_order   tag pool, 128-entry ordered queue, scoreboard, late depth, blend
 tn_tile    color ping-pong, depth buffer, depth-port pipeline, writeback,
@@ -134,6 +134,17 @@ geometry has settled.
 
 The tile descriptor (``TN_TD_*``) holds the tile position, ``LAST`` for the
 last tile of the render, ``RELOAD``, ``SAVE`` and ``EMPTY``.
+
+tn_rast holds up to eight primitives in slots. Each slot's edge and depth
+values are moved from the anchor to the tile origin by a radix-4 shift-and-add
+loop in carry-save form, one or two clocks for a primitive near its anchor,
+overlapped with the previous primitive's quads. Traversal runs over segments
+of two quad rows by eight quads within the primitive's box, starting at the
+box's first quad column. A segment's conservative mask comes from the edge
+values at each quad's sample box (the bounding box of its sample positions),
+so few empty quads reach the exact test. The exact test then takes one quad
+per clock at 1x and one sample index per clock at 4x, and the primitive's last
+quad carries the flag that frees its slot.
 
 tn_rast to tn_order (``rs_od_*``) carries four kinds:
 

@@ -47,7 +47,8 @@ testbench and checkers are SystemVerilog.
   between tiles.
 - Raster-order tile walker with chunk prefetch, a 32-record buffer, a
   draw-state cache, pointer bounds checks and bounded chain walks.
-- Rasterizer with shift-and-add start values, 8x8 block traversal, quads at 1x
+- Rasterizer with eight primitive slots, shift-and-add start values, traversal
+  of two-row segments of 8x8-quad blocks with a sample-box quad mask, quads at 1x
   and one sample index per clock at 4x, the top-left rule, per-sample depth,
   and early or late depth and stencil decided per quad against a per-position
   scoreboard. A new tile's quads run late while the old tile's late quads
@@ -102,9 +103,9 @@ to its last quad of the frame; every such quad is retired.
 |---|---|---|---|
 | one triangle binned every 12 clocks, up to four tiles, 100-cycle memory | `bin_rate_mesh` (1920x1080 mesh) | 12.06 clocks per triangle | missed by 0.5% |
 | (reported) scattered stream | `bin_rate_scattered` | 18.6 clocks per triangle | |
-| at least 0.9 quads retired per clock, 8 to 16-pixel boxes, returns permuted across 64 tags, shader latency 20, memory latency 100 | `quad_rate` | 0.435 quads per clock | missed |
-| (reported) smaller triangles | `quad_rate_small` | 0.234 quads per clock | |
-| at most 64 idle rasterizer clocks per tile change at 1x | `tile_change` | 28 clocks at most | met |
+| at least 0.9 quads retired per clock, 8 to 16-pixel boxes, returns permuted across 64 tags, shader latency 20, memory latency 100 | `quad_rate` | 0.828 quads per clock | missed |
+| (reported) smaller triangles | `quad_rate_small` | 0.358 quads per clock | |
+| at most 64 idle rasterizer clocks per tile change at 1x | `tile_change` | 27 clocks at most | met |
 | depth within one 24-bit LSB of float64 | `python3 -m tnref.accuracy` in `make test` | worst error 1 LSB | met |
 
 Synthesis of the whole design (`make synth`, ASAP7 slow corner, one clock of
@@ -112,11 +113,11 @@ Synthesis of the whole design (`make synth`, ASAP7 slow corner, one clock of
 
 ## Known issues
 
-- The quad rate misses its target (0.435 of 0.9). The rasterizer is the limit:
-  its conservative quad mask covers each quad's whole 2x2 square, so many
-  candidate quads fail the exact test, and each primitive costs extra clocks
-  at its start and end. The ordered queue sustains 0.99 quads per clock in its
-  own testbench.
+- The quad rate misses its target (0.828 of 0.9 quads per clock). The
+  rasterizer is the limit: 13% of the quads it sends to the exact test are
+  empty, and its emitter idles about 6% of the time. Testing every quad of a
+  segment in one clock would close the gap at the cost of about 144 adders.
+  The ordered queue sustains 0.99 quads per clock in its own testbench.
 - The binning rate on the mesh is 12.06 clocks per triangle against 12; the
   excess is start-up and a few pending-queue stalls.
 - The tile-change idle figure is not measured for resumed renders, where each
