@@ -526,8 +526,9 @@ module tn_bin (
   assign bn_out_in_data = {bn_out_kind, bn_slot_s2, bn_tile_s2};
 
   tn_fifo #(
-      .WIDTH(OUT_W),
-      .DEPTH(OUT_DEPTH)
+      .WIDTH  (OUT_W),
+      .DEPTH  (OUT_DEPTH),
+      .OUT_REG(1)
   ) u_out_fifo (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -274,6 +274,9 @@ module tn_list (
   wire [GW-1:0] draw_granule = slot_known ? ls_slot_granule[bn_lst_slot] :
                                lt_alloc ? top_less_two : top_less_one;
 
+  // line a miss or flush evicts, without the lookup
+  wire [4:0] evict_line = flush_op ? ls_flush_line : lt_victim_line;
+
   // one operation into the tail cache
   always @(*) begin
     ls_op_valid = 1'b0;
@@ -535,6 +538,8 @@ module tn_list (
       .lt_op_valid      (ls_op_valid),
       .lt_op_kind       (ls_op_kind),
       .lt_op_line       (ls_op_line),
+      .lt_evict_line    (evict_line),
+      .lt_miss_start    (miss_started),
       .lt_op_tile       (ls_op_tile),
       .lt_op_rec        (ls_op_rec),
       .lt_op_draw       (ls_op_draw),

@@ -26,6 +26,8 @@ module tn_list_tail (
     input  wire        lt_op_valid,
     input  wire [ 1:0] lt_op_kind,
     input  wire [ 4:0] lt_op_line,
+    input  wire [ 4:0] lt_evict_line,
+    input  wire        lt_miss_start,
     input  wire [15:0] lt_op_tile,
     input  wire [23:0] lt_op_rec,
     input  wire [23:0] lt_op_draw,
@@ -162,16 +164,36 @@ module tn_list_tail (
   assign lt_victim_line  = lt_victim_enc;
 
   // tags, states and reference bits
-  wire lt_op_miss = lt_op_valid && (lt_op_kind == OP_MISS);
+  wire lt_op_miss = lt_miss_start;
   wire lt_op_flush = lt_op_valid && (lt_op_kind == OP_FLUSH);
   wire lt_forwarded = lt_valid_a && (lt_kind_a == OP_MISS) && lt_forward_hit;
+
+  // A miss always takes the victim line, so we decode the write enables from
+  // lt_victim_enc and AND in the late miss flag last.
+  reg [NLINE-1:0] lt_tag_write;
+  always @(*) begin
+    for (i = 0; i < NLINE; i = i + 1) begin
+      lt_tag_write[i] = (lt_victim_enc == i[4:0]) && !lt_clear_all && lt_op_miss;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < NLINE; i = i + 1) begin
+        lt_tag[i] <= 16'd0;
+      end
+    end else begin
+      for (i = 0; i < NLINE; i = i + 1) begin
+        if (lt_tag_write[i]) lt_tag[i] <= lt_op_tile;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lt_ref <= {NLINE{1'b0}};
       for (i = 0; i < NLINE; i = i + 1) begin
         lt_state[i] <= LS_INVALID;
-        lt_tag[i]   <= 16'd0;
       end
     end else if (lt_clear_all) begin
       lt_ref <= {NLINE{1'b0}};
@@ -180,8 +202,7 @@ module tn_list_tail (
       end
     end else begin
       if (lt_op_miss) begin
-        lt_tag[lt_op_line]   <= lt_op_tile;
-        lt_state[lt_op_line] <= LS_FILLING;
+        lt_state[lt_victim_enc] <= LS_FILLING;
       end
       if (lt_op_flush) begin
         lt_state[lt_op_line] <= LS_INVALID;
@@ -215,8 +236,10 @@ module tn_list_tail (
 
   always @(posedge clk) begin
     lt_tile_a      <= lt_op_tile;
-    lt_old_tile_a  <= lt_tag[lt_op_line];
-    lt_old_valid_a <= (lt_state[lt_op_line] == LS_VALID);
+    // These are only read for a miss or a flush, so we index them by the
+    // early evict line to keep the 32-way mux off the lookup path.
+    lt_old_tile_a  <= lt_tag[lt_evict_line];
+    lt_old_valid_a <= (lt_state[lt_evict_line] == LS_VALID);
     lt_rec_a       <= lt_op_rec;
     lt_draw_a      <= lt_op_draw;
   end

@@ -53,6 +53,28 @@ module tn_fifo_sva #(
       in_data
   ));
 
+  // word order against a model queue
+  logic [WIDTH-1:0] model_mem[DEPTH];
+  int model_wr;
+  int model_rd;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_wr <= 0;
+      model_rd <= 0;
+    end else begin
+      if (in_valid && in_ready) model_wr <= (model_wr == DEPTH - 1) ? 0 : model_wr + 1;
+      if (out_valid && out_ready) model_rd <= (model_rd == DEPTH - 1) ? 0 : model_rd + 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid && in_ready) model_mem[model_wr] <= in_data;
+  end
+
+  a_order :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_data == model_mem[model_rd]);
+
   c_full :
   cover property (@(posedge clk) disable iff (!rst_n) int'(level) == DEPTH);
 

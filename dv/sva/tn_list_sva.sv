@@ -45,6 +45,10 @@ module tn_list_sva (
     input wire [  4:0] ls_fills_out,
     input wire         miss_started,
     input wire         ls_op_valid,
+    input wire [  1:0] ls_op_kind,
+    input wire [  4:0] ls_op_line,
+    input wire [  4:0] lt_victim_line,
+    input wire [  4:0] evict_line,
     input wire         lt_apply_busy,
     input wire         lc_idle,
     input wire         lm_idle,
@@ -227,6 +231,22 @@ module tn_list_sva (
   a_granule_once :
   assert property (@(posedge clk) disable iff (!rst_n || ax_bin_start || ax_bin_resume)
       granules_fresh);
+
+  localparam [1:0] OP_MISS = 2'd1;
+  localparam [1:0] OP_FLUSH = 2'd2;
+
+  // the tail cache writes misses and reads evictions by these lines
+  a_miss_takes_victim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ls_op_valid && ls_op_kind == OP_MISS |-> ls_op_line == lt_victim_line && evict_line == ls_op_line);
+
+  a_miss_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      miss_started == (ls_op_valid && ls_op_kind == OP_MISS));
+
+  a_flush_evict_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ls_op_valid && ls_op_kind == OP_FLUSH |-> evict_line == ls_op_line);
 
   // records grow up to the top region and never into it
   a_regions_apart :
