@@ -15,6 +15,7 @@ UNITS = ["setup", "bin", "list", "walk", "rast", "order", "tile", "axi"]
 TESTS = {"setup": "unit_setup", "order": "unit_order", "tile": "unit_tile"}
 EXTRA = {"setup": ["tn_mul18.v"], "order": ["tn_blend.v"], "tile": ["tn_zs_test.v"]}
 PER_CLASS = 15
+HIGHEST_DRAWN = 43
 
 # (name, pattern, replacement), applied to the code part of the line
 OPERATORS = [
@@ -110,7 +111,8 @@ def main():
                 break
             picked.append(keyed[key])
         chosen += picked
-    start = 1 + max([int(row[0][1:]) for row in rows] or [0])
+    # numbers are never reused, so a new row starts after every row ever drawn
+    start = 1 + max([int(row[0][1:]) for row in rows] + [HIGHEST_DRAWN])
     with TABLE.open("a") as table:
         if start == 1:
             table.write("id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest\n")
