@@ -28,7 +28,7 @@ the current tree; ``make test`` runs the top-level tests.
      - Murphi model ``depth_port.m``; top-level test
        ``late_then_early_backpressure``; SVA and proof that no early depth
        write hits P while an older late quad at P is pending
-     - model and test pass; proof not yet written
+     - model, test and SVA pass; bounded proof passes (16 clocks, ``make formal``)
    * - 2
      - The last quad of tile N is late and blends word W. The boundary
        releases a clock later and starts writeback and depth clear before
@@ -105,7 +105,7 @@ the current tree; ``make test`` runs the top-level tests.
      - Run-length entries over a sequential record region, state entries
        fetched in parallel, and the rate workload of 8 to 16-pixel boxes.
      - quad-rate measurement at 100-cycle memory latency
-     - measured, target missed (see the README)
+     - ``quad_rate`` at 0.828 quads per clock, target missed (see the README)
    * - 10
      - With tags tied to queue entries, a returned quad holds its tag until
        every older quad returns, giving 0.83 to 0.88 quads per clock.
@@ -114,7 +114,7 @@ the current tree; ``make test`` runs the top-level tests.
        order.
      - quad-rate measurement; unit test of tn_order with all 64 returns in
        reverse order
-     - unit test and ``returns_reversed`` pass; rate target missed at the top level
+     - unit test (0.99 quads per clock) and ``returns_reversed`` pass; top-level rate limited by the rasterizer
    * - 11
      - Two consecutive blends to one word need the first result as the
        second's destination within 1.67 ns.
@@ -122,7 +122,7 @@ the current tree; ``make test`` runs the top-level tests.
      - A three-stage blend; a same-word blending pair waits two clocks.
      - ``make synth`` timing report; directed same-word blends in the
        tn_order unit test
-     - same-word blends pass in the unit test; synthesis timing not yet closed
+     - same-word blends pass in the unit test; tn_order meets 1.667 ns in unit synthesis
    * - 12
      - A mesh enters a new tile every few triangles; a blocking miss stalls
        setup for about 80 clocks, and a 1920-wide row has more tiles than
@@ -132,7 +132,7 @@ the current tree; ``make test`` runs the top-level tests.
        several misses in flight.
      - bin-rate measurement on a 1920x1080 mesh; Murphi model
        ``tail_cache.m`` for the refill ordering
-     - model and ``tail_refill_race`` pass; rate target missed (see the README)
+     - model and ``tail_refill_race`` pass; 12.06 clocks per triangle on the mesh, target missed by 0.5%
    * - 13
      - The plan claimed 34-bit gradients, but one reciprocal limb and one
        residual correction give about 31.
@@ -147,4 +147,4 @@ the current tree; ``make test`` runs the top-level tests.
      - minor
      - Small means within 128 pixels of the anchor, still one limb.
      - bin-rate measurement including one-by-four-tile triangles
-     - measured, target missed (see the README)
+     - included in ``bin_rate_mesh``; see row 12
