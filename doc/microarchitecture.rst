@@ -274,7 +274,11 @@ clock.
 Frame sequencer
 ---------------
 
-START with a passing pool check pulses ``ax_bin_start``: tn_list clears the
+tn_list registers its pass geometry from ``cfg_pb_size`` and
+``cfg_tile_count`` over two clocks, so ``ax_bin_start`` and ``ax_bin_resume``
+must come at least two clocks after reset and after a change of either. The
+sequencer's pool check and the APB access that writes START already take
+longer. START with a passing pool check pulses ``ax_bin_start``: tn_list clears the
 tile table and resets its allocation, and tn_setup opens the packet stream
 until it has taken ``EOF``. ``ls_bin_done`` starts the final render with
 ``ax_render_start``. ``tl_render_done`` ends the frame.

@@ -397,7 +397,14 @@ The harnesses keep to these interface rules:
   never enter the queue.
 - The list harness sends ``REC``, ``APPEND`` and ``TRI_END`` in order and
   ``EOF`` once, answers single-beat reads in order and answers a write burst
-  only after its last beat. One pass starts right after reset.
+  only after its last beat. A triangle's tile count (1 to 16) is on
+  ``bn_lst_ntiles`` from the clock before its ``REC`` until the ``REC`` is
+  taken, and it bounds the triangle's ``APPEND`` items, whose tiles rise in
+  raster order. One pass starts three clocks after reset, because the
+  admission limit is registered twice from ``PB_SIZE`` and an earlier start
+  opens the pass with no room. ``ax_bin_resume`` is free once
+  ``ls_overflow`` has pulsed, and a resume starts a new pass for the granule
+  check.
 
 In the release-order proof every item carries its allocation number in its
 ``zq`` field (quads) or tile descriptor (tile ends), so the check does not
@@ -407,30 +414,35 @@ item that the solver picks (a quad number, a position or a granule).
 =============  ======================================  ==============  ======================  ===========  ===========  ======  ========
 proof          property                                module          size                    method       depth        result  run time
 =============  ======================================  ==============  ======================  ===========  ===========  ======  ========
-tags           no tag lost or duplicated, the pool     tn_order_tags   8 tags                  k-induction  complete     pass    96 s
+tags           no tag lost or duplicated, the pool     tn_order_tags   8 tags                  k-induction  complete     pass    93 s
                never hands out a tag in flight, and                                            (yices)      (k = 4)
                a return frees its tag and steers to
                the entry it was taken for
-order          release in allocation order with the    tn_order        2 tags, 4 entries,      BMC          20 clocks    pass    74 s
+order          release in allocation order with the    tn_order        2 tags, 4 entries,      BMC          20 clocks    pass    160 s
                payload intact, so in order at every                    4 positions, 1x and 4x  (abc bmc3)
                position
-bound          every quad released within B = 14       tn_order        2 tags, 2 entries       BMC          19 clocks    pass    80 s
+bound          every quad released within B = 14       tn_order        2 tags, 2 entries       BMC          19 clocks    pass    84 s
                clocks of acceptance, with the shader                                           (abc bmc3)
                returning within L = 2 clocks and the
                request, depth and token ports never
                stalled for more than 1 clock
-scoreboard     no early depth write at P while an      tn_order and    2 tags, 2 entries,      BMC          16 clocks    pass    58 s
+scoreboard     no early depth write at P while an      tn_order and    2 tags, 2 entries,      BMC          16 clocks    pass    24 s
                older late quad at P is pending         an abstract     4 positions             (abc bmc3)
                                                        rasterizer
-granules       no granule handed out twice in a pass,  tn_list         64 granules, 16 tiles   BMC          24 clocks    pass    17 s
+granules       no granule handed out twice in a pass,  tn_list         102 granules, 16 tiles  BMC          36 clocks    pass    110 s
                records stay below the chunks and                                               (yices)
                draw-state records
 =============  ======================================  ==============  ======================  ===========  ===========  ======  ========
 
-Run times are from one ``make formal``, which took about six minutes in
-all. The list task ``reach`` (a cover run of 20 clocks) shows that the
-granule proof sees a chunk and two records taken, so its depth reaches real
-allocations.
+Run times are from one ``make formal``, which took about ten minutes in all
+on a shared machine. The list pool of 102 granules is the smallest that the
+frame-start check accepts, so the admission limit is 4 granules and every
+triangle of more than 4 tiles is large. The list task ``reach`` is a cover
+run of 46 clocks (112 s). It refuses a triangle at clock 8
+(``c_overflow_declared``) and takes a chunk after two records at clock 18
+(``c_chunk_and_record``), so the granule proof reaches real allocations and
+refused triangles. The flush that follows an overflow ends with
+``ls_overflow`` at clock 44 (``c_overflow``).
 
 The bounded proofs are short, so note what they leave out:
 
@@ -450,8 +462,14 @@ The bounded proofs are short, so note what they leave out:
   sample words fails this proof only at clock 17, and clock 18 took more than
   five minutes. That fault is caught in the unit testbench by the
   scoreboard's underflow check.
-- The granule proof runs with a pool far larger than 24 clocks can use. Pool
-  exhaustion belongs to the overflow reserve and is not covered.
+- The granule proof stops at 36 clocks. An overflow completes only at clock
+  44, so the resumed pass, the rewritten record of a large triangle and the
+  second pass's allocations are not proved. The overflow path is checked in
+  simulation (``a_pool_left``, ``a_overflow_boundary``). A depth of 40
+  clocks took more than four minutes.
+- The harness leaves record contents, draw-state contents and memory read
+  data free, and it does not model tn_bin holding a large triangle's record
+  (``ls_bn_keep``).
 
 Every proved property is also a concurrent assertion in the bound checkers,
 where it runs against the full-size design in the unit and top-level

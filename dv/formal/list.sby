@@ -1,19 +1,19 @@
-# tn_list with a 64-granule pool and 16 tiles
+# tn_list with a 102-granule pool and 16 tiles
 [tasks]
 granules
 reach
 
 [options]
 granules: mode bmc
-granules: depth 24
+granules: depth 36
 reach: mode cover
-reach: depth 20
+reach: depth 46
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -I . -f files.f --top fv_list -G POOL=64
+read_slang -I . -f files.f --top fv_list -G POOL=102
 prep -top fv_list
 memory_map
 
