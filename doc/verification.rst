@@ -450,7 +450,8 @@ The bounded proofs are short, so note what they leave out:
   the first five clocks after reset, with at most one entry ahead. B = 10
   fails there. Deeper runs did not finish in five minutes, so the bound at
   the real queue depth is not proved. In simulation ``a_release_progress``
-  is a watchdog of 4,096 clocks instead.
+  is a watchdog instead: the oldest entry must leave within 4,096 clocks of
+  becoming the oldest.
 - The scoreboard proof follows the first late quad at the watched position
   and assumes that no second late quad is decided there until the first one
   has its last depth answer. That is the case of the design review's first
@@ -490,3 +491,23 @@ The simulation checkers keep a shadow of the queue built from the rasterizer
 and shader ports, so ``a_release_order`` compares every released entry with
 the one allocated in its turn, and ``a_sb_covers_late`` counts each late quad
 from its decision to the depth answer of its last sample word.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` lists deliberate test bugs: one-line faults of the
+RTL, each with the old and new text and the test that must catch it. They are
+never part of the product. ``dv/mutants/draw.py`` drew the lines once with
+``shuf`` on a fixed random source, half in control logic and half in the
+datapath, and took each line's fault from a fixed list of operators. The table
+was committed before any run. A row leaves it only when its line is gone or it
+does not build, and later draws only add rows, with numbers never reused.
+
+``make mutants`` applies each fault to its own copy of the tree and runs its
+test: the unit testbench for tn_setup, tn_order and tn_tile, and ten
+top-level scenes for the other units. A fault is killed when the test fails,
+including by an assertion or the testbench's cycle watchdog. A build error or
+a wall-clock time-out is not a kill. A mutant that survives is either given a
+new test, proved equivalent, waived with a reason in ``waivers.tsv`` (at most
+two), or listed in ``known_survivors.txt`` as an open test gap until then.
+
