@@ -128,6 +128,9 @@ Synthesis of the whole design (`make synth`, ASAP7 slow corner, one clock of
   buffered before placement, so part of the negative slack is that.
 - Formal proofs are bounded at small depths except the tag proof; the release
   bound is proved only for quads accepted in the first clocks after reset.
-- Mutants that survive their test are listed in `dv/mutants/known_survivors.txt`
-  with the reason; they are test gaps still to be closed.
+- `make mutants` kills 27 of the 30 deliberate test faults. The three
+  survivors (M05, M23, M31) are listed in `dv/mutants/known_survivors.txt`
+  with their reasons: a probe stream no test checks, a write to an array
+  element that does not exist (likely equivalent, not yet proved), and a
+  chain-length bound no test reaches exactly.
 - No coverage run yet.
