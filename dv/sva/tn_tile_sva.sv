@@ -238,6 +238,7 @@ module tn_tile_depth_sva (
     input logic         commit_go,
     input logic         commit_save,
     input logic         s4_write,
+    input logic         zt_wr_s5,
     input logic [  7:0] zt_word_s4,
     input logic [255:0] zt_clear_q,
     input logic         save_active_q,
@@ -291,6 +292,10 @@ module tn_tile_depth_sva (
   assert property (save_active_q && !$rose(save_active_q) |-> save_ptr_q >= $past(save_ptr_q));
   a_save_read_word :
   assert property (sv_rd |-> {1'b0, sv_word} == save_ptr_q);
+  // stage 5 forwards only a word that stage 4 wrote, also on the first clock out of reset
+  a_forward_s5 :
+  assert property (zt_wr_s5 |-> $past(s4_write));
+
   a_save_not_written :
   assert property (sv_rd && s4_write |-> zt_word_s4 != sv_word);
   a_save_queue :

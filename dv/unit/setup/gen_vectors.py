@@ -35,6 +35,7 @@ class Frame:
         self.state = None
         self.cull = 0
         self.counts = [0, 0, 0, 0]  # tri_in, culled, err_packet, err_coord
+        self.probes = []
 
     def draw_state(self, cull, rng):
         pkt = state_packet(cull, rng.getrandbits(64))
@@ -56,12 +57,30 @@ class Frame:
         tri = {"x": xs, "y": ys, "z": zs, "facing": facing, "handle": handle}
         rec, reason = arith.setup_triangle_reason(tri, self.width, self.height, self.msaa,
                                                   self.cull)
+        self.probe(xs, ys, rec is not None)
         if rec is None:
             self.counts[1] += 1
             if reason == "coord":
                 self.counts[3] += 1
             return
         self.expect.append("R %064x %0128x" % (self.state, arith.record_to_int(rec)))
+
+    def probe(self, xs, ys, required):
+        # A culled triangle on target may or may not get probes, a survivor always does
+        if any(v >= LIMIT for v in xs + ys):
+            return
+        xmin, ymin = min(xs) >> 8, min(ys) >> 8
+        if xmin > self.width - 1 or ymin > self.height - 1:
+            return
+        xmax = min(max(xs) >> 8, self.width - 1)
+        ymax = min(max(ys) >> 8, self.height - 1)
+        size = 16 if self.msaa else 32
+        tiles_x = (self.width + size - 1) // size
+        tiles = [ty * tiles_x + tx
+                 for ty in range(ymin // size, ymax // size + 1)
+                 for tx in range(xmin // size, xmax // size + 1)][:4]
+        self.probes.append("T %d %d %s" % (int(required), len(tiles),
+                                           " ".join(str(t) for t in tiles)))
 
     def close(self):
         self.packets.append(PKT_EOF | (0xABCDEF << 40))
@@ -167,7 +186,8 @@ def main():
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     frames = build(args.seed, args.count)
-    with open(out / "stim.txt", "w") as stim, open(out / "expect.txt", "w") as exp:
+    with open(out / "stim.txt", "w") as stim, open(out / "expect.txt", "w") as exp, \
+            open(out / "probe.txt", "w") as probe:
         for f in frames:
             tiles_x = (f.width + (15 if f.msaa else 31)) // (16 if f.msaa else 32)
             stim.write("C %x %x %x %d %d\n" % (f.width - 1, f.height - 1, tiles_x - 1, f.msaa,
@@ -175,6 +195,7 @@ def main():
             for pkt in f.packets:
                 stim.write("P %064x\n" % pkt)
             exp.write("\n".join(f.expect) + "\n")
+            probe.write("".join(line + "\n" for line in f.probes) + "F\n")
         stim.write("Q\n")
 
 

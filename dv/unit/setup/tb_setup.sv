@@ -46,6 +46,7 @@ module tb_setup;
   int failed = 0;
   int stim_fd;
   int exp_fd;
+  int probe_fd;
   bit always_ready = 1'b0;
   longint cycle = 0;
   int tile_count = 0;
@@ -64,6 +65,7 @@ module tb_setup;
   int cnt_culled;
   int cnt_err_packet;
   int cnt_err_coord;
+  int probe_seen[$];
   bit frame_done;
   longint first_tri_cycle;
   longint last_tri_cycle;
@@ -98,8 +100,76 @@ module tb_setup;
       cnt_err_coord  <= cnt_err_coord + int'(su_err_coord);
       if (su_probe_valid && ls_probe_ready && (int'(su_probe_tile) >= tile_count))
         fail($sformatf("probe tile %0d outside %0d tiles", su_probe_tile, tile_count));
+      if (su_probe_valid) probe_seen.push_back(int'(su_probe_tile));
     end
   end
+
+  // Probe order check. Every probe on offer is recorded, taken or not. The
+  // sequence must split into a non-empty prefix of each surviving triangle's
+  // expected tiles, in packet order. A culled triangle may add a prefix or none.
+  task automatic check_probes();
+    string tag;
+    int required[$];
+    int tiles[$][$];
+    bit states[int];
+    bit next_states[int];
+    bit accepted;
+    int tri_index;
+    int position;
+    int last;
+    forever begin
+      int want[$];
+      int is_required;
+      int count;
+      void'($fscanf(probe_fd, " %s", tag));
+      if (tag != "T") break;
+      void'($fscanf(probe_fd, " %d %d", is_required, count));
+      for (int n = 0; n < count; n++) begin
+        int tile;
+        void'($fscanf(probe_fd, " %d", tile));
+        want.push_back(tile);
+      end
+      required.push_back(is_required);
+      tiles.push_back(want);
+    end
+    if (tag != "F") fail("expected probe frame line");
+
+    // states are tri_index * 8 + position, tri_index -1 before the first probe
+    last = tiles.size();
+    states[-8] = 1'b1;
+    foreach (probe_seen[n]) begin
+      next_states.delete();
+      foreach (states[state]) begin
+        tri_index = (state >= 0) ? state / 8 : -1;
+        position  = (state >= 0) ? state % 8 : 0;
+        if (tri_index >= 0 && position < tiles[tri_index].size() &&
+            tiles[tri_index][position] == probe_seen[n])
+          next_states[state+1] = 1'b1;
+        for (int k = tri_index + 1; k < last; k++) begin
+          if (tiles[k][0] == probe_seen[n]) next_states[k*8+1] = 1'b1;
+          if (required[k] != 0) break;
+        end
+      end
+      if (next_states.size() == 0) begin
+        fail($sformatf("probe %0d (tile %0d) fits no triangle's first tiles in order", n,
+                       probe_seen[n]));
+        probe_seen.delete();
+        return;
+      end
+      states = next_states;
+    end
+
+    accepted = 1'b0;
+    foreach (states[state]) begin
+      bit rest_optional = 1'b1;
+      tri_index = (state >= 0) ? state / 8 : -1;
+      for (int k = tri_index + 1; k < last; k++) if (required[k] != 0) rest_optional = 1'b0;
+      if (rest_optional) accepted = 1'b1;
+    end
+    if (accepted) passed++;
+    else fail($sformatf("%0d probes leave a surviving triangle without one", probe_seen.size()));
+    probe_seen.delete();
+  endtask
 
   always @(posedge clk) begin
     string tag;
@@ -178,6 +248,7 @@ module tb_setup;
     if (!frame_done) fail("no EOF");
     repeat (3) @(posedge clk);
     check_eof_counts();
+    check_probes();
     if (s_axis_tready) fail("stream still open after END_FRAME");
   endtask
 
@@ -189,7 +260,8 @@ module tb_setup;
     if (!$value$plusargs("vec=%s", dir)) dir = ".";
     stim_fd = $fopen({dir, "/stim.txt"}, "r");
     exp_fd  = $fopen({dir, "/expect.txt"}, "r");
-    if (stim_fd == 0 || exp_fd == 0) $fatal(1, "cannot open vectors in %s", dir);
+    probe_fd = $fopen({dir, "/probe.txt"}, "r");
+    if (stim_fd == 0 || exp_fd == 0 || probe_fd == 0) $fatal(1, "cannot open vectors in %s", dir);
     repeat (4) @(negedge clk);
     if (s_axis_tready) fail("tready high in reset");
     rst_n = 1'b1;

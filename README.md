@@ -108,8 +108,16 @@ to its last quad of the frame; every such quad is retired.
 | at most 64 idle rasterizer clocks per tile change at 1x | `tile_change` | 27 clocks at most | met |
 | depth within one 24-bit LSB of float64 | `python3 -m tnref.accuracy` in `make test` | worst error 1 LSB | met |
 
-Synthesis of the whole design (`make synth`, ASAP7 slow corner, one clock of
-1.667 ns, before placement): see Known issues for the figures.
+Synthesis of the whole design with `make synth` (OpenROAD flow, ASAP7, slow
+corner, one clock of 1.667 ns, timed before placement on data pins and
+outputs, with the reset tree left to placement):
+
+| figure | value |
+|---|---|
+| cells | 390,501 |
+| area | 58,855 um2, with the tile buffers, ordered-queue RAMs and walker record buffer in register-file macros |
+| worst slack | -545 ps (target 0) |
+| worst slack per unit | tn_setup +318, tn_bin +122, tn_list -114, tn_walk -459, tn_rast -197, tn_order -191, tn_tile +379, tn_axi +278 ps |
 
 ## Known issues
 
@@ -123,14 +131,23 @@ Synthesis of the whole design (`make synth`, ASAP7 slow corner, one clock of
 - The tile-change idle figure is not measured for resumed renders, where each
   tile reloads first; the tile unit's own testbench shows about 125 clocks
   before the first depth test of a reloading tile.
-- The whole design does not yet meet 1.667 ns before placement; the failing
-  groups are listed with the synthesis figures below. High-fanout nets are not
-  buffered before placement, so part of the negative slack is that.
+- The clock target is missed before placement: worst slack -545 ps at
+  1.667 ns after two rounds of fixes (from -3,716 ps). The worst paths run
+  from the configuration registers and the rasterizer's ready through the
+  walker's output stage into its record RAM, and through the list unit's tail
+  cache, the rasterizer's start unit and the ordered queue's tables. High-fanout
+  nets are not buffered before placement, so part of this is that. Layout
+  has not been run, and there is no `make pnr` target yet.
 - Formal proofs are bounded at small depths except the tag proof; the release
   bound is proved only for quads accepted in the first clocks after reset.
-- `make mutants` kills 27 of the 30 deliberate test faults. The three
-  survivors (M05, M23, M31) are listed in `dv/mutants/known_survivors.txt`
-  with their reasons: a probe stream no test checks, a write to an array
-  element that does not exist (likely equivalent, not yet proved), and a
-  chain-length bound no test reaches exactly.
+- `make mutants`: of the 30 deliberate test faults, 27 are killed, M23 is
+  proved equivalent by eqy (`dv/mutants/m23_eqy.sh`, waived with that reason
+  in `dv/mutants/waivers.tsv`), and two survive, listed in
+  `dv/mutants/known_survivors.txt`: M13 changes only an internal column
+  register of tn_bin that is reloaded before use (no equivalence proof yet),
+  and for M31 no test walks a chunk chain that reaches the chain bound
+  exactly.
+- Only one frame runs per simulation, so switching the sample mode, formats or
+  target size between frames, and a register write during a frame, are not
+  tested at the top level.
 - No coverage run yet.
