@@ -1,10 +1,11 @@
 Design review
 =============
 
-The architecture plan was reviewed before design work by reviewers who had no
-part in it and got only the requirements and the plan. Each finding below has
-its failing case, its severity, the fix now in the design and the test or run
-that covers it. The last column says whether that test exists and passes in
+Before design work the architecture plan was checked against the
+requirements alone, by working concrete cases through it: operations that meet
+on the same state, full queues, errors and resets in mid-operation, and the
+budgets recomputed. Each finding below has its failing case, its severity, the
+fix now in the design and the test or run that covers it. The last column says whether that test exists and passes in
 the current tree; ``make test`` runs the top-level tests.
 
 .. list-table::
