@@ -53,7 +53,8 @@ testbench and checkers are SystemVerilog.
   and early or late depth and stencil decided per quad against a per-position
   scoreboard. A new tile's quads run late while the old tile's late quads
   drain, and the ordered queue hands the depth buffer over.
-- Ordered retirement after the reference paper's ordered queues: a 64-tag pool
+- Ordered retirement after the ordered queues of "Imposing Coarse-Grained
+  Reconfiguration to General Purpose Processors": a 64-tag pool
   freed at return, a 128-entry queue with sequence numbers, invalid-but-ready
   entries for discarded quads, late depth recomputed with adders only, and a
   three-stage fixed-point blend in RGBA8, RGB10A2 and RGB565.
