@@ -97,18 +97,22 @@ model:
 	  timeout 300 $(BUILD)/model/$$name; \
 	done
 
-# Synthesis and pre-placement timing at the slow corner
+# Synthesis and pre-placement timing at the slow corner. SYNTH_TOP=tn_rast (or
+# any other module) synthesizes that unit alone under the same constraints.
+SYNTH_TOP  ?= tn_top
+SYNTH_DIR  := $(BUILD)/synth$(if $(filter tn_top,$(SYNTH_TOP)),,_$(SYNTH_TOP))
+SYNTH_VARS := DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(SYNTH_DIR) NUM_CORES=$(JOBS) \
+  DESIGN_NAME=$(SYNTH_TOP) DESIGN_NICKNAME=$(SYNTH_TOP)
+
 synth:
-	@mkdir -p $(BUILD)/synth
-	$(MAKE) -C $(BUILD)/synth -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
-	  WORK_HOME=$(BUILD)/synth NUM_CORES=$(JOBS) synth
-	$(MAKE) -C $(BUILD)/synth -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
-	  WORK_HOME=$(BUILD)/synth NUM_CORES=$(JOBS) \
-	  SYNTH_REPORT=$(BUILD)/synth/report.txt RUN_SCRIPT=$(ROOT)/syn/report.tcl run
+	@mkdir -p $(SYNTH_DIR)
+	$(MAKE) -C $(SYNTH_DIR) -f $(FLOW_HOME)/Makefile $(SYNTH_VARS) synth
+	$(MAKE) -C $(SYNTH_DIR) -f $(FLOW_HOME)/Makefile $(SYNTH_VARS) \
+	  SYNTH_REPORT=$(SYNTH_DIR)/report.txt RUN_SCRIPT=$(ROOT)/syn/report.tcl run
 	@for key in cells area_um2 worst_slack_ps; do \
-	  grep -Eq "^$$key: -?[0-9]" $(BUILD)/synth/report.txt || { echo "synth: $$key missing from report"; exit 1; }; \
+	  grep -Eq "^$$key: -?[0-9]" $(SYNTH_DIR)/report.txt || { echo "synth: $$key missing from report"; exit 1; }; \
 	done
-	@cat $(BUILD)/synth/report.txt
+	@cat $(SYNTH_DIR)/report.txt
 
 clean:
 	rm -rf $(BUILD)

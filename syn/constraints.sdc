@@ -1,6 +1,4 @@
-# tn_top timing constraints: one clock near 600 MHz (ASAP7 units are ps)
-
-current_design tn_top
+# Timing constraints: one clock near 600 MHz (ASAP7 units are ps)
 
 set clk_period 1667
 create_clock -name core_clock -period $clk_period [get_ports clk]

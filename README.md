@@ -85,7 +85,7 @@ The test command is `make ci` (lint, elab, test and mutants), which
 | `make mutants` | the deliberate test faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
 | `make formal` | the SymbiYosys proofs in `dv/formal/` (outside CI) |
 | `make model` | the two Murphi protocol models (rumur, outside CI) |
-| `make synth` | synthesis of `tn_top` on ASAP7 and pre-placement timing at the slow corner (outside CI) |
+| `make synth` | synthesis of `tn_top` on ASAP7 and pre-placement timing at the slow corner (outside CI); `SYNTH_TOP=tn_rast` synthesizes one unit alone |
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with SymbiYosys, Python 3 with
 NumPy, the OpenROAD flow with ASAP7 for `make synth`, and for `make model`
