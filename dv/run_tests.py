@@ -52,7 +52,8 @@ def read_known_failures():
 def run_scene(scene, sim, build_dir, env, args):
     case_dir = build_dir / "runs" / scene
     case_dir.mkdir(parents=True, exist_ok=True)
-    for stale in ["writes.hex", "result.txt"] + [p.name for p in case_dir.glob("writes_pass*.hex")]:
+    for stale in ["writes.hex", "result.txt", "reset.txt"] + [
+            p.name for p in case_dir.glob("writes_*pass*.hex")]:
         (case_dir / stale).unlink(missing_ok=True)
 
     gen = [sys.executable, "-m", "tnref.gen", scene, str(case_dir), "--seed", str(args.seed)]

@@ -1,4 +1,4 @@
-// APB register driver: frame setup from regs.hex, frame-done wait, register dump
+// APB register driver: frame setup and mid-frame commands from regs.hex, register dump per frame
 
 // The model updates its own bookkeeping with blocking assignments, so that
 // later steps in the same clock see earlier ones.
@@ -21,8 +21,12 @@ module tb_apb_driver (
     input int unsigned stray_count,
     input int unsigned request_count,
     input int unsigned error_responses,
+    input int unsigned late_discards,
+    input int unsigned late_whole_discards,
 
     output logic frame_done,
+    output logic frame_end,
+    output int   frame_index,
     output logic finished
 );
 
@@ -32,12 +36,21 @@ module tb_apb_driver (
   /* verilator lint_on UNUSEDPARAM */
 
   typedef enum logic [2:0] {
-    LOAD,
+    RUN,
+    WAIT_STATUS,
+    WAIT_CYCLES,
     POLL_STATUS,
     POLL_INT,
     DUMP,
     FINISHED
   } phase_t;
+
+  typedef enum logic [1:0] {
+    CMD_WRITE,
+    CMD_WAIT_STATUS,
+    CMD_WAIT_CYCLES,
+    CMD_FRAME_END
+  } command_t;
 
   localparam int NREG = 22;
   localparam logic [7:0] REG_OFFSET[NREG] = '{
@@ -91,12 +104,18 @@ module tb_apb_driver (
 
   string case_dir;
   string out_dir;
-  logic [7:0] load_addr[$];
-  logic [31:0] load_data[$];
+  command_t cmd_kind[$];
+  logic [7:0] cmd_addr[$];
+  logic [31:0] cmd_data[$];
+  logic [31:0] cmd_mask[$];
 
+  // Commands, one a line: "AA DDDDDDDD" writes, "wait_status MASK VALUE" polls
+  // STATUS, "wait_cycles N" idles and "frame_end" waits for frame-done and
+  // dumps the registers.
   initial begin
     int fd;
     string line;
+    string word;
     logic [31:0] addr;
     logic [31:0] data;
     if (!$value$plusargs("case_dir=%s", case_dir)) case_dir = ".";
@@ -106,54 +125,100 @@ module tb_apb_driver (
     while ($fgets(
         line, fd
     ) > 0) begin
-      if ($sscanf(line, "%h %h", addr, data) == 2) begin
+      word = "";
+      void'($sscanf(line, "%s", word));
+      if (word == "wait_status") begin
+        if ($sscanf(line, "%s %h %h", word, addr, data) != 3)
+          $fatal(1, "APB driver: bad line in regs.hex: %s", line);
+        cmd_kind.push_back(CMD_WAIT_STATUS);
+        cmd_addr.push_back(TN_REG_STATUS);
+        cmd_mask.push_back(addr);
+        cmd_data.push_back(data);
+      end else if (word == "wait_cycles") begin
+        if ($sscanf(line, "%s %d", word, data) != 2)
+          $fatal(1, "APB driver: bad line in regs.hex: %s", line);
+        cmd_kind.push_back(CMD_WAIT_CYCLES);
+        cmd_addr.push_back(8'h00);
+        cmd_mask.push_back(32'h0);
+        cmd_data.push_back(data);
+      end else if (word == "frame_end") begin
+        cmd_kind.push_back(CMD_FRAME_END);
+        cmd_addr.push_back(8'h00);
+        cmd_mask.push_back(32'h0);
+        cmd_data.push_back(32'h0);
+      end else if ($sscanf(line, "%h %h", addr, data) == 2) begin
         if (addr > 32'hFF) $fatal(1, "APB driver: address %08x in regs.hex is off the map", addr);
-        load_addr.push_back(addr[7:0]);
-        load_data.push_back(data);
+        cmd_kind.push_back(CMD_WRITE);
+        cmd_addr.push_back(addr[7:0]);
+        cmd_mask.push_back(32'h0);
+        cmd_data.push_back(data);
       end
     end
     $fclose(fd);
-    if (load_addr.size() == 0) $fatal(1, "APB driver: %s/regs.hex holds no writes", case_dir);
+    if (cmd_kind.size() == 0) $fatal(1, "APB driver: %s/regs.hex holds no commands", case_dir);
+    if (cmd_kind[cmd_kind.size()-1] != CMD_FRAME_END) begin
+      cmd_kind.push_back(CMD_FRAME_END);
+      cmd_addr.push_back(8'h00);
+      cmd_mask.push_back(32'h0);
+      cmd_data.push_back(32'h0);
+    end
   end
 
   phase_t phase;
   int index;
+  int dump_index;
+  int wait_left;
+  bit frame_started;
   longint cycle;
   longint start_cycle;
   longint last_sample;
   longint binning_cycles;
   longint rendering_cycles;
   longint frame_cycles;
+  int unsigned stray_base;
+  int unsigned request_base;
+  int unsigned error_base;
+  int unsigned late_discard_base;
+  int unsigned late_whole_base;
   logic [31:0] reg_value[NREG];
 
+  // Frame 0 truncates result.txt, so a rerun after a mid-frame reset starts it afresh.
   task automatic write_result();
     int fd;
-    fd = $fopen({out_dir, "/result.txt"}, "w");
+    fd = $fopen({out_dir, "/result.txt"}, frame_index == 0 ? "w" : "a");
     if (fd == 0) begin
       $error("APB driver: cannot write %s/result.txt", out_dir);
       return;
     end
+    $fdisplay(fd, "frame %0d", frame_index);
     for (int r = 0; r < NREG; r++) $fdisplay(fd, "%s 0x%08x", REG_NAME[r], reg_value[r]);
     $fdisplay(fd, "cycles_binning %0d", binning_cycles);
     $fdisplay(fd, "cycles_rendering %0d", rendering_cycles);
     $fdisplay(fd, "cycles_frame %0d", frame_cycles);
-    $fdisplay(fd, "quads_requested %0d", request_count);
-    $fdisplay(fd, "stray_returns %0d", stray_count);
-    $fdisplay(fd, "error_responses %0d", error_responses);
+    $fdisplay(fd, "quads_requested %0d", request_count - request_base);
+    $fdisplay(fd, "stray_returns %0d", stray_count - stray_base);
+    $fdisplay(fd, "error_responses %0d", error_responses - error_base);
+    $fdisplay(fd, "late_discard_quads %0d", late_discards - late_discard_base);
+    $fdisplay(fd, "late_whole_discard_quads %0d", late_whole_discards - late_whole_base);
     $fclose(fd);
+    request_base = request_count;
+    stray_base = stray_count;
+    error_base = error_responses;
+    late_discard_base = late_discards;
+    late_whole_base = late_whole_discards;
   endtask
 
-  // Set up the transfer for the current phase and index
+  // Set up the transfer for the current phase and command
   task automatic start_transfer();
     psel <= 1'b1;
     penable <= 1'b0;
     case (phase)
-      LOAD: begin
+      RUN: begin
         pwrite <= 1'b1;
-        paddr  <= load_addr[index];
-        pwdata <= load_data[index];
+        paddr  <= cmd_addr[index];
+        pwdata <= cmd_data[index];
       end
-      POLL_STATUS: begin
+      WAIT_STATUS, POLL_STATUS: begin
         pwrite <= 1'b0;
         paddr  <= TN_REG_STATUS;
       end
@@ -163,9 +228,26 @@ module tb_apb_driver (
       end
       DUMP: begin
         pwrite <= 1'b0;
-        paddr  <= REG_OFFSET[index];
+        paddr  <= REG_OFFSET[dump_index];
       end
       default: psel <= 1'b0;
+    endcase
+  endtask
+
+  // Phase of the command at index, entered once the previous one is done
+  task automatic next_command();
+    if (index >= cmd_kind.size()) begin
+      phase = FINISHED;
+      return;
+    end
+    case (cmd_kind[index])
+      CMD_WRITE: phase = RUN;
+      CMD_WAIT_STATUS: phase = WAIT_STATUS;
+      CMD_WAIT_CYCLES: begin
+        phase = WAIT_CYCLES;
+        wait_left = int'(cmd_data[index]);
+      end
+      default: phase = POLL_STATUS;
     endcase
   endtask
 
@@ -177,36 +259,72 @@ module tb_apb_driver (
       paddr <= '0;
       pwdata <= '0;
       frame_done <= 1'b0;
+      frame_end <= 1'b0;
+      frame_index <= 0;
       finished <= 1'b0;
-      phase = LOAD;
       index = 0;
+      dump_index = 0;
+      wait_left = 0;
+      frame_started = 1'b0;
       cycle = 0;
       start_cycle = 0;
       last_sample = 0;
       binning_cycles = 0;
       rendering_cycles = 0;
       frame_cycles = 0;
+      stray_base = 0;
+      request_base = 0;
+      error_base = 0;
+      late_discard_base = 0;
+      late_whole_base = 0;
+      phase = RUN;
+      if (cmd_kind.size() > 0) next_command();
     end else begin
       cycle++;
+      frame_end <= 1'b0;
 
-      if (irq_frame_done && !frame_done && phase != LOAD) begin
+      if (irq_frame_done && !frame_done && frame_started) begin
         frame_done <= 1'b1;
         frame_cycles = cycle - start_cycle;
       end
 
+      if (phase == WAIT_CYCLES && !psel) begin
+        if (wait_left > 0) wait_left--;
+        else begin
+          index++;
+          next_command();
+        end
+      end
+
       if (!psel) begin
-        if (phase != FINISHED) start_transfer();
+        if (phase != FINISHED && phase != WAIT_CYCLES) start_transfer();
       end else if (!penable) begin
         penable <= 1'b1;
       end else if (pready) begin
         case (phase)
-          LOAD: begin
+          RUN: begin
             if (pslverr) $display("APB driver: write of %02x answered with pslverr", paddr);
-            index++;
-            if (index == load_addr.size()) begin
+            // A frame starts with the first START write after the previous frame-done
+            if (paddr == TN_REG_CONTROL && pwdata[TN_CTRL_START] && !frame_started) begin
+              frame_started = 1'b1;
+              frame_done <= 1'b0;
               start_cycle = cycle;
               last_sample = cycle;
-              phase = POLL_STATUS;
+              binning_cycles = 0;
+              rendering_cycles = 0;
+            end
+            index++;
+            next_command();
+          end
+          WAIT_STATUS: begin
+            if ((prdata & cmd_mask[index]) == cmd_data[index]) begin
+              index++;
+              next_command();
+            end else if (irq_frame_done || frame_done) begin
+              $error("APB driver: STATUS never matched %08x under mask %08x before frame-done",
+                     cmd_data[index], cmd_mask[index]);
+              index++;
+              next_command();
             end
           end
           POLL_STATUS: begin
@@ -215,7 +333,7 @@ module tb_apb_driver (
             last_sample = cycle;
             if (irq_frame_done || frame_done) begin
               phase = DUMP;
-              index = 0;
+              dump_index = 0;
             end else if (!prdata[TN_STAT_BUSY]) begin
               phase = POLL_INT;
             end
@@ -227,23 +345,27 @@ module tb_apb_driver (
                 frame_cycles = cycle - start_cycle;
               end
               phase = DUMP;
-              index = 0;
+              dump_index = 0;
             end else begin
               phase = POLL_STATUS;
             end
           end
           DUMP: begin
-            reg_value[index] = prdata;
-            index++;
-            if (index == NREG) begin
+            reg_value[dump_index] = prdata;
+            dump_index++;
+            if (dump_index == NREG) begin
               write_result();
-              finished <= 1'b1;
-              phase = FINISHED;
+              frame_end   <= 1'b1;
+              frame_index <= frame_index + 1;
+              frame_started = 1'b0;
+              index++;
+              next_command();
+              if (phase == FINISHED) finished <= 1'b1;
             end
           end
           default: ;
         endcase
-        if (phase == FINISHED) begin
+        if (phase == FINISHED || phase == WAIT_CYCLES) begin
           psel <= 1'b0;
           penable <= 1'b0;
         end else begin

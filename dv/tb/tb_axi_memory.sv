@@ -37,11 +37,11 @@ module tb_axi_memory
     output logic         m_axi_rvalid,
     input  logic         m_axi_rready,
 
-    input  logic dump,
-    input  logic snapshot,
-    input  logic [31:0] snapshot_base,
-    input  logic [31:0] snapshot_size,
-    output logic idle
+    input  logic frame_end,
+    input  int   frame_index,
+    input  int   packets_accepted,
+    output logic idle,
+    output int   open_bursts
 );
 
   localparam int NID = 16;
@@ -159,14 +159,18 @@ module tb_axi_memory
     else written[beat_addr] = strobe;
   endtask
 
-  task automatic dump_writes();
+  // Beats written since the last frame-done, as one "# frame N" section of
+  // writes.hex. The driver has already counted the frame when frame_end is
+  // seen. Frame 0 truncates the file, so a rerun after a reset starts afresh.
+  task automatic dump_frame(input int frame);
     int fd;
     logic [127:0] data;
-    fd = $fopen({out_dir, "/writes.hex"}, "w");
+    fd = $fopen({out_dir, "/writes.hex"}, frame == 0 ? "w" : "a");
     if (fd == 0) begin
       $error("memory model: cannot write %s/writes.hex", out_dir);
       return;
     end
+    $fdisplay(fd, "# frame %0d", frame);
     foreach (written[beat_addr]) begin
       data = memory[beat_addr];
       for (int b = 0; b < 16; b++) if (!written[beat_addr][b]) data[8*b+:8] = 8'h00;
@@ -175,37 +179,33 @@ module tb_axi_memory
     $fclose(fd);
   endtask
 
-  always @(posedge dump) dump_writes();
-
-  // Parameter-buffer image at every render start, for the per-pass list check
+  // Parameter-buffer image at every render start, for the per-pass list check.
+  // A render starts with the walker's first read (ID 1), which the block issues
+  // only after every binning write has its response. The image holds the beats
+  // that the list unit (ID 0) wrote in this frame, and the number of packets
+  // the block had taken by then.
+  logic [15:0] list_written[logic [27:0]];
   int unsigned pass_count;
+  bit rendering;
 
   task automatic dump_pass();
     int fd;
     logic [127:0] data;
-    logic [27:0] first;
-    logic [27:0] last;
-    first = snapshot_base[31:4];
-    last = 28'((snapshot_base + snapshot_size - 32'd1) >> 4);
-    fd = $fopen($sformatf("%s/writes_pass%0d.hex", out_dir, pass_count), "w");
+    fd = $fopen($sformatf("%s/writes_f%0d_pass%0d.hex", out_dir, frame_index, pass_count), "w");
     if (fd == 0) begin
-      $error("memory model: cannot write %s/writes_pass%0d.hex", out_dir, pass_count);
+      $error("memory model: cannot write %s/writes_f%0d_pass%0d.hex", out_dir, frame_index,
+             pass_count);
       return;
     end
-    foreach (written[beat_addr]) begin
-      if (beat_addr < first || beat_addr > last) continue;
+    $fdisplay(fd, "# accepted %0d", packets_accepted);
+    foreach (list_written[beat_addr]) begin
       data = memory[beat_addr];
-      for (int b = 0; b < 16; b++) if (!written[beat_addr][b]) data[8*b+:8] = 8'h00;
-      $fdisplay(fd, "%08x %032x %04x", {beat_addr, 4'h0}, data, written[beat_addr]);
+      for (int b = 0; b < 16; b++) if (!list_written[beat_addr][b]) data[8*b+:8] = 8'h00;
+      $fdisplay(fd, "%08x %032x %04x", {beat_addr, 4'h0}, data, list_written[beat_addr]);
     end
     $fclose(fd);
     pass_count++;
   endtask
-
-  always @(posedge clk) begin
-    if (!rst_n) pass_count = 0;
-    else if (snapshot) dump_pass();
-  end
 
   always @(posedge clk or negedge rst_n) begin
     burst_t burst;
@@ -230,7 +230,11 @@ module tb_axi_memory
         read_bursts[i].delete();
       end
       written.delete();
+      list_written.delete();
+      pass_count = 0;
+      rendering  = 1'b0;
       idle <= 1'b1;
+      open_bursts <= 0;
       read_id = -1;
       next_serial = 0;
       error_responses = 0;
@@ -238,6 +242,15 @@ module tb_axi_memory
       if (rng != null) rng.reseed({32'hA11E_0000, seed});
     end else begin
       cycle++;
+
+      // frame boundary
+      if (frame_end) begin
+        dump_frame(frame_index - 1);
+        written.delete();
+        list_written.delete();
+        pass_count = 0;
+        rendering  = 1'b0;
+      end
 
       // write address
       if (m_axi_awvalid && m_axi_awready) begin
@@ -252,6 +265,7 @@ module tb_axi_memory
             bytes: '0
         };
         next_serial++;
+        if (m_axi_awid == 4'd0) rendering = 1'b0;
         write_bursts.push_back(burst);
         open_writes.push_back(burst);
       end
@@ -264,6 +278,11 @@ module tb_axi_memory
           burst = write_bursts[0];
           if (!burst.error) begin
             write_beat(burst.addr[31:4] + 28'(burst.beat), m_axi_wdata, m_axi_wstrb);
+            if (burst.id == 4'd0) begin
+              if (list_written.exists(burst.addr[31:4] + 28'(burst.beat)))
+                list_written[burst.addr[31:4]+28'(burst.beat)] |= m_axi_wstrb;
+              else list_written[burst.addr[31:4]+28'(burst.beat)] = m_axi_wstrb;
+            end
             poison_reads(burst.addr[31:4] + 28'(burst.beat), m_axi_wstrb);
             foreach (open_writes[k])
             if (open_writes[k].serial == burst.serial)
@@ -316,6 +335,10 @@ module tb_axi_memory
 
       // read address
       if (m_axi_arvalid && m_axi_arready) begin
+        if (m_axi_arid == 4'd1 && !rendering) begin
+          rendering = 1'b1;
+          dump_pass();
+        end
         burst = '{
             id: m_axi_arid,
             addr: m_axi_araddr,
@@ -378,6 +401,7 @@ module tb_axi_memory
       m_axi_arready <= backpressure ? rng.chance(3, 4) : 1'b1;
       m_axi_wready <= (write_bursts.size() > 0) && (backpressure ? rng.chance(3, 4) : 1'b1);
       idle <= (write_bursts.size() == 0) && (open_writes.size() == 0) && (outstanding_reads() == 0);
+      open_bursts <= open_writes.size() + outstanding_reads();
     end
   end
 

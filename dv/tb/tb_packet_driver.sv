@@ -10,7 +10,8 @@ module tb_packet_driver
     input  logic         s_axis_tready,
     output logic [255:0] s_axis_tdata,
 
-    output logic all_sent
+    output logic all_sent,
+    output int   accepted
 );
 
   int unsigned seed;
@@ -50,9 +51,13 @@ module tb_packet_driver
       s_axis_tdata <= '0;
       next_index <= 0;
       gap <= 0;
+      accepted <= 0;
       if (rng != null) rng.reseed({32'h9AC4_0000, seed});
     end else begin
-      if (s_axis_tvalid && s_axis_tready) s_axis_tvalid <= 1'b0;
+      if (s_axis_tvalid && s_axis_tready) begin
+        s_axis_tvalid <= 1'b0;
+        accepted <= accepted + 1;
+      end
 
       if (!s_axis_tvalid || s_axis_tready) begin
         if (gap > 0) begin

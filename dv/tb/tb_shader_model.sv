@@ -32,7 +32,10 @@ module tb_shader_model
 
     output logic        idle,
     output int unsigned stray_count,
-    output int unsigned request_count
+    output int unsigned request_count,
+    output int unsigned quads_out,
+    output int unsigned late_discards,
+    output int unsigned late_whole_discards
 );
 
   localparam int NTAG = 64;
@@ -71,6 +74,7 @@ module tb_shader_model
   bit             stray_mid_sent;
 
   assign idle = (in_flight == 0) && !sh_ret_valid;
+  assign quads_out = int'(in_flight);
 
   function automatic int pick_due_tag();
     int start;
@@ -114,6 +118,8 @@ module tb_shader_model
       stray_mid_sent = 1'b0;
       stray_count = 0;
       request_count = 0;
+      late_discards = 0;
+      late_whole_discards = 0;
       if (rng != null) rng.reseed({32'h5AD3_0000, seed});
     end else begin
       cycle++;
@@ -137,6 +143,9 @@ module tb_shader_model
         pending_color[sh_req_tag] = shade_colors(sh_req_handle, sh_req_x, sh_req_y);
         pending_discard[sh_req_tag] = shade_discards(sh_req_handle, sh_req_x, sh_req_y);
         pending_late[sh_req_tag] = sh_req_late;
+        // Late quads that the shader discards, so a scene can show that they happened
+        if (sh_req_late && pending_discard[sh_req_tag] != 4'b0000) late_discards++;
+        if (sh_req_late && pending_discard[sh_req_tag] == 4'b1111) late_whole_discards++;
         if (reverse_mode) arrival_order.push_back(int'(sh_req_tag));
         in_flight++;
         request_count++;

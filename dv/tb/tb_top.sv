@@ -79,14 +79,20 @@ module tb_top;
   logic irq_frame_done;
 
   logic frame_done;
+  logic frame_end;
+  int frame_index;
   logic finished;
   logic all_sent;
+  int packets_accepted;
   logic shader_idle;
   logic memory_idle;
-  logic dump;
+  int unsigned quads_out;
+  int open_bursts;
   int unsigned stray_count;
   int unsigned request_count;
   int unsigned error_responses;
+  int unsigned late_discards;
+  int unsigned late_whole_discards;
 
   // Clock and reset
   initial begin
@@ -96,10 +102,15 @@ module tb_top;
 
   // Reset starts high for a moment so that its first assertion is an
   // edge, which every asynchronous reset needs when flops start random.
-  // With +reset_at the block and both models go back into reset in
-  // mid-frame, and the drivers then rerun the whole frame.
+  // With +reset_at=N the block and every model go back into reset N clocks
+  // after the first reset ends, or with +reset_frame=F N clocks after frame
+  // F starts, and the drivers then rerun the whole scene. What was in flight
+  // at that moment goes to reset.txt.
   initial begin
     int reset_at;
+    int reset_frame;
+    int fd;
+    string out_dir;
     // Silicon flops clear on the level of their reset, but simulated ones
     // only on its edge. The synchronizer therefore starts released, so the
     // first reset edge below also falls on the reset of every unit.
@@ -109,11 +120,24 @@ module tb_top;
     #1 rst_n = 1'b0;
     repeat (8) @(negedge clk);
     rst_n = 1'b1;
+    if (!$value$plusargs("out_dir=%s", out_dir)) out_dir = ".";
+    if (!$value$plusargs("reset_frame=%d", reset_frame)) reset_frame = 0;
     if ($value$plusargs("reset_at=%d", reset_at)) begin
+      if (reset_frame > 0) wait (frame_index == reset_frame && !frame_done && s_axis_tready);
       repeat (reset_at) @(negedge clk);
-      if (frame_done) $display("reset_at %0d: frame already done, no mid-frame reset", reset_at);
-      else begin
-        $display("reset in mid-frame at cycle %0d", reset_at + 8);
+      if (finished || frame_index != reset_frame || frame_done) begin
+        $display("reset_at %0d: frame %0d already done, no mid-frame reset", reset_at, reset_frame);
+      end else begin
+        $display("reset in frame %0d: %0d quads at the shaders, %0d bursts open, %0d packets taken",
+                 frame_index, quads_out, open_bursts, packets_accepted);
+        fd = $fopen({out_dir, "/reset.txt"}, "w");
+        if (fd != 0) begin
+          $fdisplay(fd, "reset_frame %0d", frame_index);
+          $fdisplay(fd, "reset_quads_out %0d", quads_out);
+          $fdisplay(fd, "reset_bursts_open %0d", open_bursts);
+          $fdisplay(fd, "reset_packets_taken %0d", packets_accepted);
+          $fclose(fd);
+        end
         rst_n = 1'b0;
         repeat (4) @(negedge clk);
         rst_n = 1'b1;
@@ -193,7 +217,8 @@ module tb_top;
       .s_axis_tvalid(s_axis_tvalid),
       .s_axis_tready(s_axis_tready),
       .s_axis_tdata(s_axis_tdata),
-      .all_sent(all_sent)
+      .all_sent(all_sent),
+      .accepted(packets_accepted)
   );
 
   tb_apb_driver u_apb (
@@ -211,7 +236,11 @@ module tb_top;
       .stray_count(stray_count),
       .request_count(request_count),
       .error_responses(error_responses),
+      .late_discards(late_discards),
+      .late_whole_discards(late_whole_discards),
       .frame_done(frame_done),
+      .frame_end(frame_end),
+      .frame_index(frame_index),
       .finished(finished)
   );
 
@@ -235,7 +264,10 @@ module tb_top;
       .sh_ret_late(sh_ret_late),
       .idle(shader_idle),
       .stray_count(stray_count),
-      .request_count(request_count)
+      .request_count(request_count),
+      .quads_out(quads_out),
+      .late_discards(late_discards),
+      .late_whole_discards(late_whole_discards)
   );
 
   tb_axi_memory u_memory (
@@ -267,11 +299,11 @@ module tb_top;
       .m_axi_rlast(m_axi_rlast),
       .m_axi_rvalid(m_axi_rvalid),
       .m_axi_rready(m_axi_rready),
-      .dump(dump),
-      .snapshot(u_dut.ax_render_start),
-      .snapshot_base(u_dut.cfg_pb_base),
-      .snapshot_size(u_dut.cfg_pb_size),
-      .idle(memory_idle)
+      .frame_end(frame_end),
+      .frame_index(frame_index),
+      .packets_accepted(packets_accepted),
+      .idle(memory_idle),
+      .open_bursts(open_bursts)
   );
 
   tb_watchdog u_watchdog (
@@ -280,21 +312,25 @@ module tb_top;
       .frame_done(frame_done)
   );
 
-  // Wrap-up after frame-done
-  // Once frame-done has risen the block must be quiet: every quad returned,
-  // every burst answered and no new request on any port.
+  // Every frame-done leaves the block quiet: every quad returned, every
+  // burst answered and no new request on any port until the next START.
+  always @(posedge clk) begin
+    if (rst_n && frame_end) begin
+      if (!shader_idle)
+        $error("frame %0d done with quads still at the shader model", frame_index - 1);
+      if (!memory_idle) $error("frame %0d done with AXI bursts still open", frame_index - 1);
+    end
+  end
+
+  // Wrap-up after the last frame
   initial begin
-    dump = 1'b0;
     @(posedge rst_n);
     wait (finished);
     @(posedge clk);
     // A frame that fails the pool check ends without taking a packet.
-    if (!all_sent) $display("tb_top: frame done with packets still unsent");
-    if (!shader_idle) $error("frame done with quads still at the shader model");
-    if (!memory_idle) $error("frame done with AXI bursts still open");
-    dump = 1'b1;
+    if (!all_sent) $display("tb_top: last frame done with packets still unsent");
     @(posedge clk);
-    $display("tb_top: frame done, %0d quads requested", request_count);
+    $display("tb_top: %0d frames done, %0d quads requested", frame_index, request_count);
     $finish;
   end
 

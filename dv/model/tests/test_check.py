@@ -17,13 +17,13 @@ class FakeMemory:
         for offset, value in enumerate(data):
             self.bytes[address + offset] = value
 
-    def dump(self, path):
+    def dump(self, path, mode="w"):
         beats = {}
         for address, value in self.bytes.items():
             data, strobe = beats.get(address & ~15, (0, 0))
             lane = address & 15
             beats[address & ~15] = (data | value << (8 * lane), strobe | 1 << lane)
-        with open(path, "w") as handle:
+        with open(path, mode) as handle:
             for address in sorted(beats):
                 data, strobe = beats[address]
                 handle.write("%08X %032X %04X\n" % (address, data, strobe))
@@ -78,23 +78,43 @@ def encode_lists(scene, binned, memory, split_runs):
 
 
 def fake_run(name, outdir, corrupt=None, split_runs=False):
+    """Stand-in writes of every frame of a scene, then the checker."""
     scene = cases.load(name, 0)
     scene.write(outdir, 0)
-    binned = binning.bin_scene(scene)
-    rendered = render.render(scene, binned)
-    memory = FakeMemory()
-    encode_lists(scene, binned, memory, split_runs)
-    for address, data in render.framebuffer_rows(scene, rendered.pixels):
-        memory.write(address, data)
-    if corrupt:
-        corrupt(scene, binned, memory)
-    memory.dump(os.path.join(outdir, "writes.hex"))
-    with open(os.path.join(outdir, "result.txt"), "w") as handle:
-        handle.write("STATUS 00000000\nINT_STATUS 00000001\nERROR %08X\n" % binned.errors)
-        handle.write("CNT_TRI_IN %08X\nCNT_CULLED %08X\nCNT_BINNED %08X\n"
-                     % (binned.triangles_in, binned.culled, len(binned.records)))
-        handle.write("CNT_PARTIAL 00000000\nCNT_STRAY 00000000\n")
-        handle.write("CNT_ISSUED 00000010\nCNT_RELEASED 00000010\ncycles 1234\n")
+    with open(os.path.join(outdir, "writes.hex"), "w"), open(
+            os.path.join(outdir, "result.txt"), "w"):
+        pass
+    for frame in scene.frames:
+        binned = binning.bin_scene(frame)
+        rendered = render.render(frame, binned)
+        memory = FakeMemory()
+        encode_lists(frame, binned, memory, split_runs)
+        for address, data in render.framebuffer_rows(frame, rendered.pixels):
+            memory.write(address, data)
+        if corrupt:
+            corrupt(frame, binned, memory)
+        with open(os.path.join(outdir, "writes.hex"), "a") as handle:
+            handle.write("# frame %d\n" % frame.index)
+        memory.dump(os.path.join(outdir, "writes.hex"), "a")
+        errors = binned.errors | frame.expect_error
+        with open(os.path.join(outdir, "result.txt"), "a") as handle:
+            handle.write("frame %d\n" % frame.index)
+            handle.write("STATUS 00000000\nINT_STATUS 00000001\nERROR %08X\n" % errors)
+            handle.write("CNT_TRI_IN %08X\nCNT_CULLED %08X\nCNT_BINNED %08X\n"
+                         % (binned.triangles_in, binned.culled, len(binned.records)))
+            handle.write("CNT_PARTIAL 00000000\nCNT_STRAY 00000000\n")
+            handle.write("CNT_ISSUED 00000010\nCNT_RELEASED 00000010\ncycles 1234\n")
+            for register, value in frame.register_values().items():
+                handle.write("%s %08X\n" % (register, value))
+            # testbench counts that a scene asks for, as a testbench run would show them
+            for count, least in frame.expect_counts.items():
+                handle.write("%s %d\n" % (count, least))
+    reset_file = os.path.join(outdir, "reset.txt")
+    if scene.reset_needs:
+        with open(reset_file, "w") as handle:
+            handle.write("".join("%s 1\n" % key for key in scene.reset_needs))
+    elif os.path.exists(reset_file):
+        os.remove(reset_file)
     return check.run(name, outdir)
 
 

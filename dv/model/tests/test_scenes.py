@@ -140,8 +140,9 @@ def test_every_scene_builds_with_docstring_and_plusargs():
             assert "\n" not in doc, name
         scene = module.build(0)
         assert isinstance(scene, Scene) and scene.name == name, name
-        assert scene.packets[-1] & 0xF == arith.PKT_END_FRAME, name
-        assert scene.width <= 4096 and scene.height <= 4096, name
+        for frame in scene.frames:
+            assert frame.packets[-1] & 0xF == arith.PKT_END_FRAME, name
+            assert frame.width <= 4096 and frame.height <= 4096, name
         line = cases.plusargs(name)
         assert all(word.startswith("+") and "=" in word for word in line.split()), name
 
@@ -164,12 +165,15 @@ def test_gen_writes_plusargs_and_lists_scenes():
 
 
 def test_stand_in_passes_every_scene():
+    """The stand-in writes one pass, so scenes that must overflow are left out too."""
     skipped = []
     with tempfile.TemporaryDirectory() as outdir:
         for name in cases.names():
-            scene = load(name)
-            if scene.width * scene.height > STAND_IN_LIMIT:
+            frames = load(name).frames
+            if any(frame.width * frame.height > STAND_IN_LIMIT for frame in frames):
                 skipped.append(name)
+                continue
+            if any(frame.expect_overflow for frame in frames):
                 continue
             assert fake_run(name, outdir), name
     assert skipped == ["bin_rate_mesh", "bin_rate_scattered"], skipped
@@ -329,6 +333,132 @@ def test_tile_change_tiles_outlast_writeback():
     seen = trace(load("tile_change"))
     assert len(seen.quads) == 16 and min(seen.quads.values()) > 256
 
+
+# Scenes of several frames
+
+def combos(scene):
+    return {(frame.msaa, frame.color_format, frame.depth_format) for frame in scene.frames}
+
+
+def test_frame_formats_switch_every_frame():
+    scene = load("frame_formats")
+    assert len(combos(scene)) == 12
+    for before, after in zip(scene.frames, scene.frames[1:]):
+        assert before.msaa != after.msaa
+        assert before.tiles_x * before.tiles_y != after.tiles_x * after.tiles_y
+
+
+def test_target_size_change_meets_stale_entries():
+    """Some tile-table entry of every later frame lies where an earlier frame
+    left a valid entry, while that tile of the later frame is empty."""
+    scene = load("target_size_change")
+    valid = set()
+    for number, frame in enumerate(scene.frames):
+        lists = binning.bin_scene(frame).tile_lists
+        entries = {frame.pb_base + 8 * tile for tile in range(frame.tiles_x * frame.tiles_y)}
+        if number:
+            stale = [address for address in entries & valid
+                     if (address - frame.pb_base) // 8 not in lists]
+            assert stale, number
+            before = scene.frames[number - 1]
+            assert (frame.width, frame.height, frame.msaa, frame.pb_base) != (
+                before.width, before.height, before.msaa, before.pb_base)
+        valid = (valid - entries) | {frame.pb_base + 8 * tile for tile in lists}
+
+
+def test_register_write_busy_sequence():
+    scene = load("register_write_busy")
+    first, second, third = scene.frames
+    assert any(command.startswith("wait_status") for command in first.commands)
+    assert any(command.startswith("20 ") for command in first.commands)
+    assert any(command.startswith("04 ") for command in first.commands)
+    assert second.program == () and second.settings() == first.settings()
+    assert third.register_values()["TARGET"] != first.register_values()["TARGET"]
+    assert third.msaa == arith.MSAA_4X and third.pb_base != first.pb_base
+
+
+def early_discards_behind_late(scene):
+    """Covered quads of early discarding draws with an older late quad at the
+    same position in the same tile, and how many of those are wholly discarded."""
+    behind = whole = 0
+    for frame in scene.frames:
+        binned = binning.bin_scene(frame)
+        for tile, entries in binned.tile_lists.items():
+            late = set()
+            for index, packet in entries:
+                rec = binned.records[index]
+                state = arith.decode_draw_state(packet)
+                quads = set()
+                for y in range(rec["ymin"], rec["ymax"] + 1):
+                    for x in range(rec["xmin"], rec["xmax"] + 1):
+                        if (y // frame.tile) * frame.tiles_x + x // frame.tile != tile:
+                            continue
+                        if any(arith.covered(rec, 256 * x + ox, 256 * y + oy, frame.msaa)
+                               for ox, oy in arith.sample_offsets(frame.msaa)):
+                            quads.add((x // 2, y // 2))
+                if not state["early"]:
+                    late |= quads
+                elif rec["handle"] >> 31:
+                    for qx, qy in quads & late:
+                        behind += 1
+                        whole += all(arith.shader_discard(rec["handle"], 2 * qx + p % 2,
+                                                          2 * qy + p // 2) for p in range(4))
+    return behind, whole
+
+
+def test_discard_early_runs_late_behind_late_quads():
+    behind, whole = early_discards_behind_late(load("discard_early_runs_late"))
+    assert behind > 1000 and whole >= 20, (behind, whole)
+    behind, whole = early_discards_behind_late(load("discard_early_behind_late"))
+    assert behind >= 64
+
+
+def test_overflow_tile_edges_on_boundaries():
+    """Edge values of zero at samples show edges through samples; both frames must overflow."""
+    scene = load("overflow_tile_edges")
+    assert [frame.msaa for frame in scene.frames] == [arith.MSAA_1X, arith.MSAA_4X]
+    for frame in scene.frames:
+        assert frame.expect_overflow
+        binned = binning.bin_scene(frame)
+        on_sample = 0
+        for rec in binned.records[:10]:
+            for k in range(3):
+                bias = 0 if rec["A%d" % k] > 0 or (rec["A%d" % k] == 0 and rec["B%d" % k] > 0) \
+                    else 1
+                for y in range(rec["ymin"], rec["ymax"] + 1):
+                    for x in range(rec["xmin"], rec["xmax"] + 1):
+                        for ox, oy in arith.sample_offsets(frame.msaa):
+                            value = arith.edge_value(rec, k, 256 * x + ox, 256 * y + oy,
+                                                     frame.msaa)
+                            on_sample += value + bias == 0
+        assert on_sample > 20, (frame.index, on_sample)
+        seen = trace(frame)
+        assert seen.quads
+
+
+def test_random_frames_cover_the_modes():
+    scene = load("random_frames")
+    assert len(combos(scene)) == 12
+    small = [frame for frame in scene.frames
+             if (frame.pb_size - frame.table_bytes) // 64 < 200]
+    assert any(frame.msaa == arith.MSAA_4X for frame in small)
+    functions, culls, early, blends = set(), set(), set(), 0
+    for frame in scene.frames:
+        for packet in frame.packets:
+            if packet & 0xF == arith.PKT_DRAW_STATE:
+                state = arith.decode_draw_state(packet)
+                functions.add(state["depth_func"])
+                culls.add(state["cull"])
+                early.add(state["early"])
+                blends += state["blend"]
+    assert functions == set(range(8)) and culls == set(range(4)) and early == {0, 1}
+    assert blends > 10
+
+
+def test_reset_scenes_ask_for_traffic():
+    for name in ("reset_in_flight", "reset_in_binning", "reset_second_frame"):
+        assert load(name).reset_needs, name
+        assert "+reset_at=" in cases.plusargs(name), name
 
 if __name__ == "__main__":
     for test_name, function in sorted(globals().items()):

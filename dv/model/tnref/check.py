@@ -20,17 +20,20 @@ class Memory:
 
     def load(self, path):
         with open(path) as handle:
-            for number, line in enumerate(handle, 1):
-                words = line.split()
-                if not words or words[0].startswith(("#", "//")):
-                    continue
-                if len(words) != 3:
-                    raise ValueError("%s:%d: expected ADDR DATA STROBE" % (path, number))
-                address, data, strobe = (int(word, 16) for word in words)
-                if address & 15:
-                    raise ValueError("%s:%d: beat address %08X not 16-byte aligned"
-                                     % (path, number, address))
-                self.merge(address, data, strobe)
+            self.load_lines(handle, path)
+
+    def load_lines(self, lines, where):
+        for number, line in enumerate(lines, 1):
+            words = line.split()
+            if not words or words[0].startswith(("#", "//")):
+                continue
+            if len(words) != 3:
+                raise ValueError("%s:%d: expected ADDR DATA STROBE" % (where, number))
+            address, data, strobe = (int(word, 16) for word in words)
+            if address & 15:
+                raise ValueError("%s:%d: beat address %08X not 16-byte aligned"
+                                 % (where, number, address))
+            self.merge(address, data, strobe)
 
     def merge(self, address, data, strobe):
         old_data, old_strobe = self.beats.get(address, (0, 0))
@@ -87,24 +90,53 @@ class Report:
         return total == 0
 
 
-TESTBENCH_COUNTS = ("stray_returns", "error_responses", "quads_requested")
+TESTBENCH_COUNTS = ("stray_returns", "error_responses", "quads_requested", "late_discard_quads",
+                    "late_whole_discard_quads")
+
+
+def split_sections(path, marker):
+    """Lines of a file per frame. A line starting with marker opens the next frame;
+    a file without markers is one frame."""
+    head = []
+    sections = []
+    with open(path) as handle:
+        for line in handle:
+            if line.startswith(marker):
+                sections.append([])
+            elif sections:
+                sections[-1].append(line)
+            else:
+                head.append(line)
+    return sections if sections else [head]
+
+
+def parse_results(lines):
+    values = {}
+    for line in lines:
+        words = line.replace("=", " ").replace(":", " ").split()
+        if len(words) < 2:
+            continue
+        try:
+            if words[0].upper() in REGISTER_NAMES:
+                values[words[0].upper()] = int(words[1], 16)
+            elif words[0] in TESTBENCH_COUNTS:
+                values[words[0]] = int(words[1], 10)
+        except ValueError:
+            continue
+    return values
 
 
 def read_results(path):
-    values = {}
-    with open(path) as handle:
-        for line in handle:
-            words = line.replace("=", " ").replace(":", " ").split()
-            if len(words) < 2:
-                continue
-            try:
-                if words[0].upper() in REGISTER_NAMES:
-                    values[words[0].upper()] = int(words[1], 16)
-                elif words[0] in TESTBENCH_COUNTS:
-                    values[words[0]] = int(words[1], 10)
-            except ValueError:
-                continue
-    return values
+    return [parse_results(lines) for lines in split_sections(path, "frame ")]
+
+
+def read_writes(path):
+    memories = []
+    for number, lines in enumerate(split_sections(path, "# frame ")):
+        memory = Memory()
+        memory.load_lines(lines, "%s frame %d" % (path, number))
+        memories.append(memory)
+    return memories
 
 
 # Parameter buffer
@@ -236,27 +268,38 @@ def check_passes(scene, outdir, binned, partial, report):
     """Per tile, the lists of every pass joined in pass order must equal the reference list.
 
     Records are compared by value, because a triangle gets a new record index
-    in every pass that holds it.
+    in every pass that holds it. Returns, per pass, the decoded lists (as
+    reference record indices and states) and the packets the block had taken
+    when that render started, or None when a pass cannot be read.
     """
     pool = scene.pb_base + scene.table_bytes
+    by_value = {value: index for index, value in enumerate(binned.record_values)}
     joined = {}
+    passes = []
     for number in range(partial + 1):
-        path = os.path.join(outdir, "writes_pass%d.hex" % number)
+        path = os.path.join(outdir, "writes_f%d_pass%d.hex" % (scene.index, number))
         if not os.path.isfile(path):
             report.fail("lists", "no %s for render %d" % (os.path.basename(path), number))
-            return
+            return None
         memory = Memory()
         memory.load(path)
+        accepted = None
+        with open(path) as handle:
+            words = handle.readline().split()
+        if words[:2] == ["#", "accepted"]:
+            accepted = int(words[2])
+        lists = {}
         for tile, entries in decode_lists(scene, memory, binned, report).items():
             for index, state in entries:
                 record = memory.read_int(pool + 64 * index, 64)
                 if record is None:
                     report.fail("records", "pass %d: record %d not written" % (number, index))
-                    return
+                    return None
                 joined.setdefault(tile, []).append((record, state))
+                lists.setdefault(tile, []).append((by_value.get(record), state))
+        passes.append((lists, accepted))
     expected = {tile: [(binned.record_values[index], state) for index, state in entries]
                 for tile, entries in binned.tile_lists.items()}
-    by_value = {value: index for index, value in enumerate(binned.record_values)}
     for tile in range(scene.tiles_x * scene.tiles_y):
         want = expected.get(tile, [])
         seen = joined.get(tile, [])
@@ -270,6 +313,50 @@ def check_passes(scene, outdir, binned, partial, report):
         if position < len(seen):
             text += ", seen record of triangle %s" % by_value.get(seen[position][0], "unknown")
         report.fail("lists", text)
+    return passes
+
+
+def check_draw_split(scene, binned, passes, packet_offset, report):
+    """Some overflow must fall between two draws while the later draw's state was
+    already taken, and the resumed pass must start with another draw than the one
+    the previous pass ended with.
+
+    From the per-pass lists: L is the last triangle of pass p and W the first of
+    pass p + 1. The split is at a draw boundary when W follows L directly and a
+    DRAW_STATE packet lies between them. That packet was taken before the partial
+    render when the block's packet count at the render start is past it.
+    """
+    found = []
+    for number in range(len(passes) - 1):
+        lists, accepted = passes[number]
+        next_lists, _ = passes[number + 1]
+        here = [index for entries in lists.values() for index, _ in entries if index is not None]
+        after = [index for entries in next_lists.values() for index, _ in entries
+                 if index is not None]
+        if not here or not after:
+            report.note("split %d: an empty pass" % number)
+            continue
+        last, first = max(here), min(after)
+        last_packet = binned.packet_index[last]
+        first_packet = binned.packet_index[first]
+        states = [position for position in range(last_packet + 1, first_packet)
+                  if scene.packets[position] & 0xF == arith.PKT_DRAW_STATE]
+        boundary = first == last + 1 and bool(states)
+        taken = (boundary and accepted is not None
+                 and accepted - packet_offset > states[-1])
+        tail_tile = max(tile for tile, entries in lists.items() if entries)
+        head_tile = min(tile for tile, entries in next_lists.items() if entries)
+        differs = lists[tail_tile][-1][1] != next_lists[head_tile][0][1]
+        report.note("split %d: last triangle %d (packet %d), first of the next pass %d "
+                    "(packet %d), draw boundary %s, next state taken before the render %s "
+                    "(%s packets taken), first tile starts with another draw %s"
+                    % (number, last, last_packet, first, first_packet, boundary, taken,
+                       "?" if accepted is None else accepted - packet_offset, differs))
+        if boundary and taken and differs:
+            found.append(number)
+    if not found:
+        report.fail("draw split", "no overflow fell at a draw boundary with the next draw "
+                    "taken and a new draw at the start of the resumed pass")
 
 
 # Framebuffer and stray writes
@@ -313,6 +400,19 @@ def check_regions(scene, memory, save_allowed, report):
         report.fail("stray writes", "byte %08X written outside every buffer" % byte)
 
 
+# Setup registers as they read back: fields not listed and low address bits read zero
+READ_MASKS = {
+    "TARGET": 0x0FFF0FFF,
+    "FORMAT": 0x00000131,
+    "PB_BASE": 0xFFFFFFC0,
+    "PB_SIZE": 0xFFFFFFC0,
+    "FB_BASE": 0xFFFFFFF0,
+    "FB_PITCH": 0xFFFFFFF0,
+    "SAVE_BASE": 0xFFFFFFC0,
+    "CLEAR_COLOR": 0xFFFFFFFF,
+    "CLEAR_DEPTH": 0xFFFFFFFF,
+}
+
 ERROR_AXI_READ = 1 << 0
 ERROR_AXI_WRITE = 1 << 1
 ERROR_STRAY = 1 << 7
@@ -331,10 +431,13 @@ def check_registers(scene, binned, results, report):
         del expected["ERROR"]
         if not results.get("ERROR", 0) & (ERROR_AXI_READ | ERROR_AXI_WRITE):
             report.fail("registers", "AXI error responses sent but ERROR shows none")
-    if not scene.expect_overflow:
+    for name, value in scene.register_values().items():
+        expected[name] = value & READ_MASKS[name]
+    overflowed = results.get("CNT_PARTIAL", 0) != 0
+    if scene.expect_overflow is False or (scene.expect_overflow is None and not overflowed):
         expected["CNT_BINNED"] = len(binned.records)
         expected["CNT_PARTIAL"] = 0
-    elif not results.get("CNT_PARTIAL", 0):
+    elif not overflowed:
         report.fail("registers", "overflow expected but CNT_PARTIAL is 0")
     elif not results.get("INT_STATUS", 0) & INT_OVERFLOW:
         report.fail("registers", "partial renders but INT_STATUS.OVERFLOW not set")
@@ -355,6 +458,50 @@ def check_registers(scene, binned, results, report):
         report.fail("registers", "CNT_ISSUED %d but CNT_RELEASED %s" % (issued, released))
 
 
+def check_frame(scene, frame, outdir, results, memory, packet_offset, report):
+    binned = binning.bin_scene(frame)
+    rendered = render.render(frame, binned)
+    partial = results.get("CNT_PARTIAL", 0)
+    for name, least in frame.expect_counts.items():
+        if results.get(name, 0) < least:
+            report.fail("scene purpose", "%s: at least %d expected, seen %d"
+                        % (name, least, results.get(name, 0)))
+    check_registers(frame, binned, results, report)
+    check_regions(frame, memory, partial > 0 or frame.zstore, report)
+    injected = results.get("error_responses", 0)
+    # a write answered with an error may be lost, so then no pixel has to have landed
+    if not results.get("ERROR", 0) & ERROR_AXI_WRITE:
+        check_framebuffer(frame, memory, rendered, report, values=not injected)
+    if injected:
+        report.note("%d AXI error responses injected, lists, records and pixel values not checked"
+                    % injected)
+    elif partial and frame.expect_overflow is not False:
+        passes = check_passes(frame, outdir, binned, partial, report)
+        if frame.expect_draw_split and passes is not None:
+            check_draw_split(frame, binned, passes, packet_offset, report)
+    else:
+        lists = decode_lists(frame, memory, binned, report)
+        for text in check_lists(frame, binned, lists):
+            report.fail("lists", text)
+        check_records(frame, memory, binned, report)
+        if frame.expect_draw_split:
+            report.fail("draw split", "no partial render")
+
+
+class FrameReport:
+    """A report whose groups carry the frame number, for scenes of several frames."""
+
+    def __init__(self, report, prefix):
+        self.report = report
+        self.prefix = prefix
+
+    def fail(self, group, text):
+        self.report.fail(self.prefix + group, text)
+
+    def note(self, text):
+        self.report.note(self.prefix + text)
+
+
 def run(name, outdir, seed=None):
     report = Report()
     if seed is None:
@@ -367,47 +514,50 @@ def run(name, outdir, seed=None):
                 seed = int(words[1])
 
     scene = cases.load(name, seed)
-    binned = binning.bin_scene(scene)
-    rendered = render.render(scene, binned)
+    frames = scene.frames
 
     packet_file = os.path.join(outdir, "packets.hex")
     if os.path.isfile(packet_file):
         with open(packet_file) as handle:
             stimulus = [int(line, 16) for line in handle if line.strip()]
-        if stimulus != scene.packets:
+        if stimulus != scene.all_packets():
             report.fail("stimulus", "packets.hex differs from scene %s seed %d" % (name, seed))
 
-    results = {}
     result_file = os.path.join(outdir, "result.txt")
-    if os.path.isfile(result_file):
-        results = read_results(result_file)
-    else:
-        report.fail("registers", "no result.txt in %s" % outdir)
-
-    memory = Memory()
     write_file = os.path.join(outdir, "writes.hex")
+    if not os.path.isfile(result_file):
+        report.fail("registers", "no result.txt in %s" % outdir)
+        results = [{}]
+    else:
+        results = read_results(result_file)
     if not os.path.isfile(write_file):
         report.fail("memory", "no writes.hex in %s" % outdir)
         return report.print(name)
-    memory.load(write_file)
+    memories = read_writes(write_file)
+    if len(results) != len(frames) or len(memories) != len(frames):
+        report.fail("frames", "%d frames in the scene, %d in result.txt, %d in writes.hex"
+                    % (len(frames), len(results), len(memories)))
 
-    partial = results.get("CNT_PARTIAL", 0)
-    check_registers(scene, binned, results, report)
-    check_regions(scene, memory, partial > 0 or scene.zstore, report)
-    injected = results.get("error_responses", 0)
-    # a write answered with an error may be lost, so then no pixel has to have landed
-    if not results.get("ERROR", 0) & ERROR_AXI_WRITE:
-        check_framebuffer(scene, memory, rendered, report, values=not injected)
-    if injected:
-        report.note("%d AXI error responses injected, lists, records and pixel values not checked"
-                    % injected)
-    elif partial and scene.expect_overflow:
-        check_passes(scene, outdir, binned, partial, report)
-    else:
-        lists = decode_lists(scene, memory, binned, report)
-        for text in check_lists(scene, binned, lists):
-            report.fail("lists", text)
-        check_records(scene, memory, binned, report)
+    reset_file = os.path.join(outdir, "reset.txt")
+    if os.path.isfile(reset_file):
+        with open(reset_file) as handle:
+            reset = {words[0]: int(words[1]) for words in (line.split() for line in handle)
+                     if len(words) == 2}
+        report.note("reset in frame %d with %d quads at the shaders and %d bursts open"
+                    % (reset.get("reset_frame", 0), reset.get("reset_quads_out", 0),
+                       reset.get("reset_bursts_open", 0)))
+        for key in getattr(scene, "reset_needs", ()):
+            if not reset.get(key, 0):
+                report.fail("reset", "%s is zero at the mid-frame reset" % key)
+    elif getattr(scene, "reset_needs", ()):
+        report.fail("reset", "no mid-frame reset happened")
+
+    packet_offset = 0
+    for frame, values, memory in zip(frames, results, memories):
+        prefix = "frame %d: " % frame.index if len(frames) > 1 else ""
+        check_frame(scene, frame, outdir, values, memory, packet_offset,
+                    FrameReport(report, prefix))
+        packet_offset += len(frame.packets)
     return report.print(name)
 
 

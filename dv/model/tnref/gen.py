@@ -28,11 +28,12 @@ def main():
     with open(os.path.join(args.outdir, "plusargs.txt"), "w") as handle:
         line = cases.plusargs(args.case)
         handle.write(line + "\n" if line else "")
-    binned = binning.bin_scene(scene)
-    listed = sum(len(entries) for entries in binned.tile_lists.values())
-    print("%s: %dx%d, %d packets, %d triangles, %d records, %d list entries"
-          % (args.case, scene.width, scene.height, len(scene.packets),
-             binned.triangles_in, len(binned.records), listed))
+    for frame in scene.frames:
+        binned = binning.bin_scene(frame)
+        listed = sum(len(entries) for entries in binned.tile_lists.values())
+        print("%s frame %d: %dx%d, %d packets, %d triangles, %d records, %d list entries"
+              % (args.case, frame.index, frame.width, frame.height, len(frame.packets),
+                 binned.triangles_in, len(binned.records), listed))
 
 
 if __name__ == "__main__":

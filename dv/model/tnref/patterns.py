@@ -107,3 +107,96 @@ def small_triangle(rng, cx, cy, box, z_range=(0x080000, 0xF80000)):
     if rng.getrandbits(1):
         vertices.reverse()
     return [(max(0, x), max(0, y), rng.randint(*z_range)) for x, y in vertices]
+
+
+def mixed_frame(scene, rng, handle, count=24):
+    """A frame of mixed work that scales to the target: a depth floor, then
+    depth-tested, stencilled, blended, late and discarding draws. Only late
+    draws discard, as the Interface specification asks of software.
+
+    Stencil state is the same in every depth format, so a D16 frame shows that
+    it changes nothing there.
+    """
+    width, height = scene.width, scene.height
+    count_up = face(func=arith.CMP_ALWAYS, zpass=arith.SOP_INCR_SAT, zfail=arith.SOP_INVERT)
+    scene.state(depth_test=1, depth_write=1, depth_func=arith.CMP_ALWAYS)
+    scene.tri([(0, 0, 0xA00000), (2 * width, 0, 0xA00000), (0, 2 * height, 0xA00000)], handle)
+
+    draws = [
+        dict(depth_test=1, depth_write=1, depth_func=arith.CMP_LESS, stencil_test=1,
+             front=count_up),
+        dict(depth_test=1, depth_write=1, depth_func=arith.CMP_LEQUAL, early=0, blend=1,
+             rgb_src=arith.BF_SRC_ALPHA, rgb_dst=arith.BF_INV_SRC_ALPHA),
+        dict(depth_test=1, depth_write=0, depth_func=arith.CMP_GREATER, blend=1,
+             rgb_src=arith.BF_ONE, rgb_dst=arith.BF_ONE, a_src=arith.BF_ZERO,
+             a_dst=arith.BF_ONE),
+        dict(depth_test=1, depth_write=1, depth_func=arith.CMP_LESS, early=0),
+    ]
+    for index in range(count):
+        draw = draws[(index // 6) % len(draws)]
+        if index % 6 == 0:
+            scene.state(**draw)
+        box_x = max(4, width // 3)
+        box_y = max(4, height // 3)
+        x = rng.randint(0, (width - 2) * 256)
+        y = rng.randint(0, (height - 2) * 256)
+        vertices = [(min(x + rng.randint(-box_x * 128, box_x * 256), (width + 8) * 256),
+                     min(y + rng.randint(-box_y * 128, box_y * 256), (height + 8) * 256),
+                     rng.randint(0x100000, 0xF00000)) for _ in range(3)]
+        vertices = [(max(0, vx), max(0, vy), z) for vx, vy, z in vertices]
+        # Discards only in late draws, as software keeps them
+        discard = 0x80000000 if index % 5 == 4 and draw.get("early", 1) == 0 else 0
+        scene.tri_raw(vertices, discard | (handle + 1 + index), facing=rng.getrandbits(1))
+
+    # Stencil readout, so a wrong stencil value shows in color
+    probe = face(func=arith.CMP_LESS, ref=0, rmask=0xFF, wmask=0)
+    scene.state(stencil_test=1, front=probe, back=probe, blend=1,
+                rgb_src=arith.BF_CONST_COLOR, rgb_dst=arith.BF_ONE,
+                a_src=arith.BF_CONST_ALPHA, a_dst=arith.BF_ONE, const=(0x0C0, 0x040, 0, 0x100))
+    scene.tri([(0, 0, 0), (2 * width, 0, 0), (0, 2 * height, 0)], handle + 0x100)
+
+
+def random_face(rng):
+    return face(func=rng.randrange(8), sfail=rng.randrange(8), zfail=rng.randrange(8),
+                zpass=rng.randrange(8), ref=rng.randrange(256),
+                rmask=rng.choice([0xFF, 0x0F, rng.randrange(256)]),
+                wmask=rng.choice([0xFF, 0xF0, rng.randrange(256)]))
+
+
+def random_draw(rng):
+    """Draw state with every field drawn at random. Discards are left to the
+    caller, which keeps them out of early draws."""
+    blend = rng.random() < 0.5
+    return dict(depth_test=int(rng.random() < 0.8), depth_write=rng.getrandbits(1),
+                depth_func=rng.randrange(8), stencil_test=int(rng.random() < 0.4),
+                early=rng.getrandbits(1), cull=rng.randrange(4), blend=int(blend),
+                write_mask=rng.choice([0xF, 0xF, 0xF, rng.randrange(16)]),
+                front=random_face(rng), back=random_face(rng),
+                rgb_src=rng.randrange(16), rgb_dst=rng.randrange(16), rgb_op=rng.randrange(8),
+                a_src=rng.randrange(16), a_dst=rng.randrange(16), a_op=rng.randrange(8),
+                const=tuple(rng.randrange(1024) for _ in range(4)))
+
+
+def random_frame(scene, rng, handle, draws=8, full_screen=True):
+    """Random draws of random triangles, from slivers to triangles far larger
+    than the target, with random facing. Late draws discard one pixel in four."""
+    width, height = scene.width, scene.height
+    if full_screen:
+        scene.state(depth_test=1, depth_write=1, depth_func=arith.CMP_ALWAYS,
+                    stencil_test=1, front=face(zpass=arith.SOP_REPLACE, ref=0x5A),
+                    back=face(zpass=arith.SOP_REPLACE, ref=0xA5))
+        scene.tri([(0, 0, 0x800000), (2 * width, 0, 0x800000), (0, 2 * height, 0x800000)],
+                  handle, facing=rng.getrandbits(1))
+    for draw in range(draws):
+        state = random_draw(rng)
+        scene.state(**state)
+        discard = 0x80000000 if not state["early"] and rng.random() < 0.6 else 0
+        for index in range(rng.randint(1, 10)):
+            size = rng.choice([1, 3, 8, 8, 16, 16, 32, 2 * max(width, height)])
+            x = rng.randint(-size // 2 * 256, width * 256)
+            y = rng.randint(-size // 2 * 256, height * 256)
+            vertices = [(max(0, x + rng.randint(0, size * 256)),
+                         max(0, y + rng.randint(0, size * 256)),
+                         rng.randrange(1 << 24)) for _ in range(3)]
+            scene.tri_raw(vertices, discard | (handle + 0x40 * (draw + 1) + index),
+                          facing=rng.getrandbits(1))

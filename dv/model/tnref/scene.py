@@ -131,8 +131,22 @@ def end_frame():
     return arith.PKT_END_FRAME
 
 
+# Registers that a frame programs before START, in the order they are written
+SETUP_REGISTERS = ("TARGET", "FORMAT", "PB_BASE", "PB_SIZE", "FB_BASE", "FB_PITCH",
+                   "SAVE_BASE", "CLEAR_COLOR", "CLEAR_DEPTH")
+
+# Settings that a later frame takes over from the one before it
+SETTINGS = ("width", "height", "msaa", "color_format", "depth_format", "clear_color",
+            "clear_depth", "clear_stencil", "pb_base", "pb_size", "fb_base", "fb_pitch",
+            "save_base", "zstore")
+
+
 class Scene:
-    """Frame registers and the packet stream of one test case."""
+    """Frame registers and the packet stream of one test case.
+
+    A scene is its first frame. Further frames, each with its own registers and
+    packets, run in the same simulation after it (see add_frame).
+    """
 
     def __init__(self, name, width, height, msaa=arith.MSAA_1X,
                  color_format=arith.CFMT_RGBA8, depth_format=arith.ZFMT_D24S8,
@@ -159,8 +173,49 @@ class Scene:
         self.save_base = save_base
         self.zstore = zstore
         self.expect_error = expect_error
+        # True: the frame must overflow, False: it must not, None: either
         self.expect_overflow = expect_overflow
+        # Check that some overflow splits the frame at a draw boundary (see check)
+        self.expect_draw_split = False
+        # Names in reset.txt that must be non-zero at a mid-frame reset
+        self.reset_needs = ()
+        # Least values of testbench counts in result.txt, which show that a scene did its job
+        self.expect_counts = {}
         self.packets = []
+        self.index = 0
+        self.program = None
+        self.commands = []
+        self.later = []
+
+    # Frames
+    @property
+    def frames(self):
+        return [self] + self.later
+
+    def settings(self):
+        return {key: getattr(self, key) for key in SETTINGS}
+
+    def add_frame(self, program=None, **changes):
+        """Append a frame that starts from the last frame's settings.
+
+        program names the registers of SETUP_REGISTERS that the frame writes
+        before START (all of them when None). A register left out keeps its
+        value, so the frame's settings must then be those of the frame before.
+        The row pitch follows a new width or color format unless given.
+        """
+        last = self.frames[-1]
+        settings = last.settings()
+        if "fb_pitch" not in changes and ("width" in changes or "color_format" in changes):
+            settings["fb_pitch"] = None
+        settings.update(changes)
+        frame = Scene(self.name, **settings)
+        frame.index = len(self.frames)
+        frame.program = program
+        self.later.append(frame)
+        return frame
+
+    def all_packets(self):
+        return [packet for frame in self.frames for packet in frame.packets]
 
     # Packet stream
     def state(self, **fields):
@@ -177,6 +232,16 @@ class Scene:
 
     def end(self):
         self.packets.append(end_frame())
+
+    # APB commands after START, before the wait for frame-done
+    def wait_status(self, mask, value):
+        self.commands.append("wait_status %08X %08X" % (mask, value))
+
+    def wait_cycles(self, count):
+        self.commands.append("wait_cycles %d" % count)
+
+    def write_register(self, name, value):
+        self.commands.append("%02X %08X" % (REGISTER_NAMES[name], value & 0xFFFFFFFF))
 
     # Frame geometry
     @property
@@ -199,17 +264,29 @@ class Scene:
     def bytes_per_pixel(self):
         return arith.color_bytes(self.color_format)
 
+    def register_values(self):
+        """Values of the setup registers as written, and as they read back."""
+        return {
+            "TARGET": (self.width - 1) | (self.height - 1) << 16,
+            "FORMAT": self.msaa | self.color_format << 4 | self.depth_format << 8,
+            "PB_BASE": self.pb_base,
+            "PB_SIZE": self.pb_size,
+            "FB_BASE": self.fb_base,
+            "FB_PITCH": self.fb_pitch,
+            "SAVE_BASE": self.save_base,
+            "CLEAR_COLOR": self.clear_color & 0xFFFFFFFF,
+            "CLEAR_DEPTH": (self.clear_depth & 0xFFFFFF) | (self.clear_stencil & 0xFF) << 24,
+        }
+
     def register_writes(self):
-        writes = [
-            (REG_TARGET, (self.width - 1) | (self.height - 1) << 16),
-            (REG_FORMAT, self.msaa | self.color_format << 4 | self.depth_format << 8),
-            (REG_PB_BASE, self.pb_base),
-            (REG_PB_SIZE, self.pb_size),
-            (REG_FB_BASE, self.fb_base),
-            (REG_FB_PITCH, self.fb_pitch),
-            (REG_SAVE_BASE, self.save_base),
-            (REG_CLEAR_COLOR, self.clear_color),
-            (REG_CLEAR_DEPTH, (self.clear_depth & 0xFFFFFF) | (self.clear_stencil & 0xFF) << 24),
+        values = self.register_values()
+        writes = []
+        if self.index:
+            writes += [(REG_INT_STATUS, INT_FRAME_DONE | INT_OVERFLOW), (REG_ERROR, 0xFFFFFFFF)]
+        for name in SETUP_REGISTERS:
+            if self.program is None or name in self.program:
+                writes.append((REGISTER_NAMES[name], values[name]))
+        writes += [
             (REG_INT_ENABLE, INT_FRAME_DONE | INT_OVERFLOW),
             (REG_CONTROL, 1 | (self.zstore & 1) << 1),
         ]
@@ -218,10 +295,14 @@ class Scene:
     def write(self, outdir, seed=None):
         os.makedirs(outdir, exist_ok=True)
         with open(os.path.join(outdir, "regs.hex"), "w") as handle:
-            for address, data in self.register_writes():
-                handle.write("%02X %08X\n" % (address, data & 0xFFFFFFFF))
+            for frame in self.frames:
+                for address, data in frame.register_writes():
+                    handle.write("%02X %08X\n" % (address, data & 0xFFFFFFFF))
+                for command in frame.commands:
+                    handle.write(command + "\n")
+                handle.write("frame_end\n")
         with open(os.path.join(outdir, "packets.hex"), "w") as handle:
-            for packet in self.packets:
+            for packet in self.all_packets():
                 handle.write("%064X\n" % packet)
         with open(os.path.join(outdir, "case.txt"), "w") as handle:
             handle.write("%s %d\n" % (self.name, 0 if seed is None else seed))

@@ -31,4 +31,5 @@ def build(seed):
             scene.tri([(128, 64, depth), (0, 64, depth), (128, 0, depth)], handle)
             handle += 1
     scene.end()
+    scene.expect_draw_split = True
     return scene

@@ -6,4 +6,6 @@ PLUSARGS = "+reset_at=1500"
 
 
 def build(seed):
-    return derive("depth_overlap", "reset_in_flight", seed)
+    scene = derive("depth_overlap", "reset_in_flight", seed)
+    scene.reset_needs = ("reset_quads_out", "reset_bursts_open")
+    return scene
