@@ -6,7 +6,7 @@ from tnref import arith
 from tnref.patterns import mixed_frame
 from tnref.scene import Scene
 
-PLUSARGS = "+reset_frame=1 +reset_at=900"
+PLUSARGS = "+reset_frame=1 +reset_at=7000"
 
 
 def build(seed):
@@ -21,5 +21,5 @@ def build(seed):
     frame = scene.add_frame(msaa=arith.MSAA_1X, depth_format=arith.ZFMT_D16)
     mixed_frame(frame, rng, 0xD400, count=30)
     frame.end()
-    scene.reset_needs = ("reset_quads_out",)
+    scene.reset_needs = ("reset_quads_out", "reset_bursts_open")
     return scene
