@@ -322,6 +322,32 @@ module tb_top;
     end
   end
 
+  // First cycle after every reset
+  // The logic leaves reset on the second rising edge after rst_n rises, so the
+  // third edge is its first working clock. The APB driver's first access and
+  // the packet driver's first beat are timed to meet it there.
+  int edges_since_reset;
+  bit first_access_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edges_since_reset <= 0;
+      first_access_seen <= 1'b0;
+    end else begin
+      edges_since_reset <= edges_since_reset + 1;
+      if (psel && penable && !first_access_seen) begin
+        first_access_seen <= 1'b1;
+        if (edges_since_reset != 2 || !pready)
+          $error(
+              "first APB access completes %0d edges after reset ends, not at the first",
+              edges_since_reset - 2
+          );
+      end
+      if (edges_since_reset == 2 && !s_axis_tvalid)
+        $error("no packet presented in the first cycle after reset");
+    end
+  end
+
   // Wrap-up after the last frame
   initial begin
     @(posedge rst_n);

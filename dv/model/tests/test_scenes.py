@@ -415,9 +415,9 @@ def test_discard_early_runs_late_behind_late_quads():
 
 def test_overflow_tile_edges_on_boundaries():
     """Edge values of zero at samples show edges through samples; both frames must overflow."""
-    scene = load("overflow_tile_edges")
-    assert [frame.msaa for frame in scene.frames] == [arith.MSAA_1X, arith.MSAA_4X]
-    for frame in scene.frames:
+    frames = load("overflow_tile_edges").frames + load("overflow_tile_edges_4x").frames
+    assert [frame.msaa for frame in frames] == [arith.MSAA_1X, arith.MSAA_4X]
+    for frame in frames:
         assert frame.expect_overflow
         binned = binning.bin_scene(frame)
         on_sample = 0

@@ -1,4 +1,4 @@
-"""Edges on tile boundaries in frames that overflow, at 1x and then 4x: shared vertical and horizontal edges on and next to the boundaries, diagonals through tile corners and slivers, layered additively so a sample covered twice or missed shows."""
+"""Edges on tile boundaries in a 1x frame that overflows: shared vertical and horizontal edges on and next to the boundaries, diagonals through tile corners and slivers, layered additively so a sample covered twice or missed shows."""
 
 from fractions import Fraction
 
@@ -54,6 +54,4 @@ def build(seed):
     scene = Scene("overflow_tile_edges", 128, 96, clear_color=0x00000000, pb_size=PB_SIZE,
                   expect_overflow=True)
     layers(scene, 0xB000)
-    frame = scene.add_frame(width=64, height=48, msaa=arith.MSAA_4X, expect_overflow=True)
-    layers(frame, 0xC000)
     return scene
