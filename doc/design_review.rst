@@ -59,9 +59,10 @@ the current tree; ``make test`` runs the top-level tests.
      - Each triangle carries its own draw-state slot, every state still
        referenced is written again after a pool reset, states travel as
        list entries and the walker's state cache is emptied per render.
-     - top-level test ``overflow_draw_boundary``
-     - passes; the run shows the split at a draw boundary but the test does not
-       assert it
+     - top-level test ``overflow_draw_boundary`` with its draw-split check
+       (lists of every pass and the packet count at each render start)
+     - passes; with seed 1, 7 of its 10 splits fall at a draw boundary with
+       the next draw state taken before the partial render
    * - 5
      - A partial render must save tile N's depth, but the boundary clears
        the single depth buffer; saving serially stalls release for about
@@ -77,10 +78,11 @@ the current tree; ``make test`` runs the top-level tests.
        holds stale entries and the walker follows a stale head.
      - data corruption or hang
      - The tile table is cleared at the start of every binning phase.
-     - top-level tests ``random_memory_frame`` and ``target_size_change``; every
-       overflow scene clears the table again at each resume
-     - ``random_memory_frame`` and the overflow scenes pass;
-       ``target_size_change`` not yet written
+     - top-level tests ``random_memory_frame``, ``target_size_change`` (four
+       frames whose tables lie on valid entries of earlier frames) and
+       ``frame_formats``; every overflow scene clears the table again at each
+       resume
+     - all pass
    * - 7
      - A chunk read returns SLVERR with a link to itself; the walker loops
        and frame-done never rises.
@@ -96,8 +98,10 @@ the current tree; ``make test`` runs the top-level tests.
      - data corruption
      - The shader cluster and interconnect reset with the block; stray
        returns are dropped and counted.
-     - top-level tests ``reset_in_flight`` and ``stray_return``
-     - both pass
+     - top-level tests ``reset_in_flight``, ``reset_in_binning``,
+       ``reset_second_frame`` and ``stray_return``; each reset scene fails
+       unless the quads, bursts or packets it names are in flight at the reset
+     - all pass
    * - 9
      - A chunk link costs a memory latency, so dense tiles yield at most 15
        primitives per 104 clocks and small triangles reach 0.3 to 0.6 quads

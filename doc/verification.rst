@@ -11,33 +11,69 @@ case, and a checker compares the two bit for bit.
 Test cases
 ----------
 
-A test case is a scene: register settings and a packet stream. Scenes are
+A test case is a scene: one or more frames, each with its register settings
+and packet stream, run one after the other in one simulation. Scenes are
 written in Python under ``dv/tests/cases/`` and turned into files that the
 testbench reads:
 
 ==============  ===========================================================
 file            contents
 ==============  ===========================================================
-regs.hex        APB writes in order, one ``ADDR DATA`` pair of hex words per
-                line; the last line writes START
-packets.hex     one 256-bit packet per line, 64 hex digits, most significant
-                digit first
+regs.hex        APB commands in order, one a line (see below)
+packets.hex     the packets of every frame in order, one 256-bit packet per
+                line, 64 hex digits, most significant digit first
 plusargs.txt    the testbench plusargs that the scene asks for, on one line
                 (an empty file when it asks for none)
 ==============  ===========================================================
 
+The APB driver runs the lines of ``regs.hex`` in order:
+
+=============================  ==============================================
+line                           action
+=============================  ==============================================
+``ADDR DATA``                  write ``DATA`` to ``ADDR`` (hex)
+``wait_status MASK VALUE``     read ``STATUS`` until ``STATUS & MASK`` equals
+                               ``VALUE``. Frame-done before that is an error
+``wait_cycles N``              idle for ``N`` clocks
+``frame_end``                  wait for frame-done, then read every register
+=============================  ==============================================
+
+A frame's lines are its setup writes ending with START, the commands that the
+scene issues during the frame, and ``frame_end``. Every frame after the first
+begins by clearing ``INT_STATUS`` and ``ERROR``. A scene may leave setup
+registers out of a later frame, which then runs on the values already in the
+block. The packets of all frames go out as one stream, because the block
+takes none outside a binning phase.
+
 The testbench writes ``writes.hex``, one line per 16-byte beat that the block
 wrote to memory (``ADDR DATA STROBE`` in hex, last value written), and
-``result.txt`` with the final register values and the cycle counts. The
-checker reads these, runs the reference model and reports every mismatch.
+``result.txt`` with the register values and cycle counts. Both have one
+section per frame, opened by a line ``# frame N`` and ``frame N``. A section
+of ``writes.hex`` holds only what was written during that frame, so every
+frame is checked on its own writes. The checker reads these, runs the
+reference model on every frame and reports every mismatch.
 
 In ``writes.hex`` the address is 16-byte aligned, ``DATA`` has 32 hex digits
 with byte 0 in the least significant digits, and strobe bit ``i`` is set when
 byte ``i`` was written at least once. When an address appears on several
 lines, the checker applies them in file order. ``result.txt`` holds one
 ``NAME VALUE`` pair per line, with the register name of the Interface
-specification and the value in hex (for example ``CNT_BINNED 00000190``).
-Lines with other names, such as cycle counts, are ignored by the checker.
+specification and the value in hex (for example ``CNT_BINNED 00000190``), and
+testbench counts in decimal. Lines with other names, such as cycle counts, are
+ignored by the checker.
+
+At the start of every render the memory model also writes
+``writes_fN_passP.hex`` (frame ``N``, render ``P``), the beats that the list
+unit (ID 0) wrote in the frame so far. Its first line ``# accepted K`` gives
+the number of packets the block had taken by then. The start of a render is
+the walker's first read (ID 1), which the block issues only after every write
+of the binning phase has its response, so everything here comes from the
+ports.
+
+A mid-frame reset (``+reset_at=N``, counted from the first reset or, with
+``+reset_frame=F``, from the start of binning in frame ``F``) resets the
+models with the block and reruns the scene from its first frame. The
+testbench writes what was in flight at that moment to ``reset.txt``.
 
 Each scene is a file ``dv/tests/cases/NAME.py`` with a function
 ``build(seed)`` that returns a ``tnref.scene.Scene``. The case files and the
@@ -49,7 +85,14 @@ check come from the model package::
   python3 -m tnref.check one_triangle build/one_triangle
 
 ``gen`` also writes ``case.txt`` (scene name and seed), so ``check`` rebuilds
-the same scene without being told the seed again.
+the same scene without being told the seed again. ``Scene.add_frame`` appends
+a frame that starts from the settings of the frame before, and
+``wait_status``, ``wait_cycles`` and ``write_register`` add commands during a
+frame. For example, ``register_write_busy`` writes ``TARGET`` once the block
+reports BINNING::
+
+  scene.wait_status(STATUS_BINNING, STATUS_BINNING)
+  scene.write_register("TARGET", NEW_TARGET)
 
 A scene that needs a particular testbench mode says so with a module-level
 string of plusargs, for example::
@@ -125,17 +168,20 @@ NumPy and keep the triangle order serial.
 Checks
 ------
 
-A run passes when every check below passes. The report lists the first
-mismatches of each group with tile or pixel coordinates and the expected and
-seen values, and ``check`` exits with status 1.
+A run passes when every check below passes for every frame. The report lists
+the first mismatches of each group with the frame, tile or pixel coordinates
+and the expected and seen values, and ``check`` exits with status 1. The
+number of frames in ``result.txt`` and ``writes.hex`` must equal the scene's.
 
 ==============  ==============================================================
 group           what is compared
 ==============  ==============================================================
 registers       ``ERROR``, ``CNT_TRI_IN``, ``CNT_CULLED``, ``CNT_BINNED``,
                 ``CNT_PARTIAL`` and ``CNT_STRAY`` equal the model's values,
-                ``INT_STATUS.FRAME_DONE`` is set, ``STATUS.BUSY`` is clear and
-                ``CNT_ISSUED`` equals ``CNT_RELEASED``
+                ``INT_STATUS.FRAME_DONE`` is set, ``STATUS.BUSY`` is clear,
+                ``CNT_ISSUED`` equals ``CNT_RELEASED``, and ``TARGET`` to
+                ``CLEAR_DEPTH`` read back the frame's settings with the
+                unlisted fields and low address bits zero
 tile table      every tile-table entry was written
 lists           per tile, the decoded list (chunk chain, runs and draw-state
                 records) equals the reference sequence of (record index,
@@ -148,14 +194,32 @@ stray writes    no byte outside the parameter buffer, the target rows of the
                 framebuffer and (after a partial render or with ZSTORE) the
                 save area was written
 stimulus        ``packets.hex`` equals the scene's packets
+draw split      (``overflow_draw_boundary``) see below
+scene purpose   testbench counts that show a scene did its job, such as late
+                quads with discarded pixels, reach the scene's least values
+reset           (reset scenes) the mid-frame reset happened with the traffic
+                that the scene names in flight
 ==============  ==============================================================
 
 The framebuffer rows are padded by 64 bytes beyond the target width by
 default, so a write past the right edge of the target shows up as a stray
-write. Lists and records can only be read back for the last pass of a frame.
-A scene that expects an overflow is therefore checked on registers and the
-framebuffer alone, and any other scene fails when ``CNT_PARTIAL`` is not
-zero.
+write. A frame that overflows is checked on its lists over all passes instead
+of the lists and records of one pass: per tile, the lists of the pass images
+joined in pass order must equal the reference list, with records compared by
+value. A frame that must not overflow fails when ``CNT_PARTIAL`` is not zero,
+and the random frames may do either.
+
+The draw-split check reads, for every split between passes ``p`` and
+``p + 1``, the last triangle ``L`` in the lists of pass ``p`` and the first
+triangle ``W`` of pass ``p + 1`` (by record contents). It passes when some
+split has ``W`` right after ``L`` with a DRAW_STATE packet between them, that
+packet was taken before the partial render (``# accepted`` of pass ``p``), and
+the first non-empty tile of pass ``p + 1`` starts with another draw state
+than the last non-empty tile of pass ``p`` ends with.
+
+The testbench itself checks that the block is quiet at every frame-done, that
+the first APB access after every reset completes on the first clock at which
+the block is out of reset, and that a packet is presented on that clock.
 
 Test plan
 ---------
@@ -285,6 +349,135 @@ tail_refill_race              1024x256   ``+mem_lat=100``  four sweeps over all
                                                            and appended again
 ============================  =========  ================  ======================
 
+Discards in early-depth draws that the block runs late. The shader model
+counts late requests whose returned discard mask is not zero, and wholly
+discarded ones, and the scenes require a least number of each:
+
+=========================  =========  ==============  ==============================
+scene                      target     plusargs        what it checks
+=========================  =========  ==============  ==============================
+discard_early_runs_late    128x64,    ``+sh_lat=60``  per 16-pixel cell a late draw,
+                           then                       an early discarding draw on
+                           64x32 4x                   the same pixels while the late
+                                                      quads are at the shaders, and
+                                                      an EQUAL probe that passes
+                                                      only where discarded pixels
+                                                      wrote depth. Every tile starts
+                                                      with an early discarding draw
+                                                      and ends with a late one, so
+                                                      quads also run late across
+                                                      tile changes. Stencil counts
+                                                      are read out in color. Handles
+                                                      are picked for many wholly
+                                                      discarded quads
+discard_early_behind_late  32x32      ``+sh_lat=60``  short case: one late square,
+                                                      one early discarding square on
+                                                      it and the probe
+=========================  =========  ==============  ==============================
+
+Overflow and partial renders. Each frame that overflows is checked on its
+lists over all passes:
+
+=======================  ==========  ================  ============================
+scene                    target      plusargs          what it checks
+=======================  ==========  ================  ============================
+overflow_mid_draw        128x64                        one long blended draw over a
+                                                       pool that holds a third of it
+overflow_draw_boundary   128x64                        24 draws of one or two
+                                                       screen-wide triangles, with
+                                                       the draw-split check
+overflow_misses_pending  1024x64     ``+mem_lat=100``  overflow while many tiles
+                                                       have tail-cache misses
+                                                       pending
+overflow_large_triangle  512x256                       triangles larger than the
+                                                       pool after the reserve, split
+                                                       between tiles
+overflow_depth_split     128x64                        depth and stencil written
+                                                       before a split and tested
+                                                       after it
+overflow_4x              128x64, 4x                    partial renders on 16x16
+                                                       tiles
+overflow_tile_edges      128x96                        eight layers of shared
+                                                       vertical and horizontal edges
+                                                       on the boundaries ``x = 2T``
+                                                       and ``y = T`` and through the
+                                                       samples next to them,
+                                                       diagonals through tile
+                                                       corners and slivers, added
+                                                       with a constant factor so a
+                                                       sample covered twice or
+                                                       missed shows, over a pool of
+                                                       140 granules
+overflow_tile_edges_4x   64x48, 4x                     the same layers on 16x16
+                                                       tiles
+late_blend_4x_short      64x48, 4x                     short case of the 4x failure
+                                                       in the known issues: five
+                                                       triangles, the last three
+                                                       late
+=======================  ==========  ================  ============================
+
+Errors, backpressure and resets. A reset scene names what must be in flight
+when the reset comes (quads at the shader model, open AXI bursts, packets
+taken), and fails when it was not:
+
+===================  =======  ==================  ===================================
+scene                target   plusargs            what it checks
+===================  =======  ==================  ===================================
+axi_error_table      128x128  ``+err_id=1``       error responses on tile-table reads
+axi_error_records    128x128  ``+err_id=2``       error responses on record and
+                                                  draw-state reads
+axi_error_writes     256x128  ``+err_id=0``       error responses on list-unit writes
+axi_error_writeback  64x64    ``+err_id=3``       error responses on framebuffer
+                                                  writes
+backpressure_mesh    256x128  ``+bp=1``           random backpressure on every port
+returns_reversed     128x128  ``+sh_reverse=1``   every 64 returns newest first
+handover_empty_tile  256x64                       tiles ending on a late quad, each
+                                                  followed by an empty tile
+stray_return         128x128  ``+stray=1``        stray returns in the first cycle
+                                                  after reset and in mid-frame
+reset_in_flight      128x128  ``+reset_at=1500``  reset with quads at the shaders
+                                                  and bursts open
+reset_in_binning     256x128  ``+reset_at=2500``  reset in binning with packets
+                                                  taken and list writes open
+reset_second_frame   96x64    ``+reset_frame=1``  reset with quads and bursts in
+                                                  flight in the second of three
+                                                  frames. All three frames rerun
+===================  =======  ==================  ===================================
+
+Several frames per run. Every frame after the first starts from the
+registers the frame before left, and each frame's writes, lists and
+registers are checked on their own:
+
+====================  ===============  ==============================================
+scene                 frames           what it checks
+====================  ===============  ==============================================
+frame_formats         12 at 64x48      every combination of sample mode, color
+                                       format and depth format, the sample mode
+                                       flipping every frame, so the tile table
+                                       changes size and must be cleared each time
+target_size_change    4, from 256x128  target sizes, sample modes and
+                      to 96x64         parameter-buffer bases that put each table on
+                                       valid entries that an earlier frame left.
+                                       The later frames leave most tiles empty, so
+                                       a stale entry would be followed
+register_write_busy   3 at 96x64,      ``TARGET``, ``FORMAT`` and ``PB_BASE``
+                      then 64x64 4x    written in binning, ``CLEAR_COLOR``,
+                                       ``CLEAR_DEPTH`` and START in rendering. They
+                                       are ignored, ``ERROR.REG_BUSY`` is set and the
+                                       frame is unchanged. The next frame writes
+                                       only START and ``INT_ENABLE`` (allowed while
+                                       busy) and runs on the old values, the third
+                                       writes the new values while idle
+random_frames         12, 40x24 to     random frames with ``+bp=1``, one for every
+                      96x64            sample mode, color format and depth format:
+                                       random depth, stencil, blend, cull and
+                                       early state per draw, slivers to triangles
+                                       far larger than the target, a full-screen
+                                       triangle first, discards in late draws, and
+                                       a pool of 126 granules in every 4x frame and
+                                       every third 1x frame, so those may split
+====================  ===============  ==============================================
+
 Measurement scenes. Each is also checked bit for bit:
 
 ==================  ==========  ========================  ==========================
@@ -358,8 +551,15 @@ happen in late and early draws, early quads follow pending late ones at the
 same pixels, the last primitive of every tile is late and blends, a 32-line
 LRU tail cache would refill more than 600 tails in ``tail_refill_race``, the
 bin-rate triangles are small and touch at most four tiles, and every tile of
-``tile_change`` has more than 256 quads. The stand-in writes exactly what the
-model expects, so it exercises neither shader reordering, backpressure nor
+``tile_change`` has more than 256 quads. For the scenes of several frames it
+checks that ``frame_formats`` and ``random_frames`` hold all twelve mode
+combinations, that every later frame of ``target_size_change`` has an empty
+tile whose table entry an earlier frame left valid, that the discard scenes
+put early discarding quads behind late quads at the same position (more than
+1,000 of them and at least 20 wholly discarded), that the tile-edge layers
+put edges through samples, and that every reset scene names the traffic it
+needs. The stand-in skips scenes that must overflow, because it writes one
+pass. The stand-in writes exactly what the model expects, so it exercises neither shader reordering, backpressure nor
 random initial memory. Those need the top-level testbench.
 
 The tests run under pytest or as plain scripts::
