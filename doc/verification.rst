@@ -410,10 +410,16 @@ overflow_tile_edges      128x96                        eight layers of shared
                                                        140 granules
 overflow_tile_edges_4x   64x48, 4x                     the same layers on 16x16
                                                        tiles
-late_blend_4x_short      64x48, 4x                     short case of the 4x failure
-                                                       in the known issues: five
-                                                       triangles, the last three
-                                                       late
+late_blend_4x_short      64x48, 4x                     short case of the depth-port
+                                                       hold failure in the known
+                                                       issues: five triangles, the
+                                                       last three late
+late_partial_1x_short    128x80                        short case of the same
+                                                       failure at 1x, 26 triangles
+                                                       of late draws reduced from
+                                                       ``random_frames_1x`` seed 5,
+                                                       failing in the first partial
+                                                       render
 =======================  ==========  ================  ============================
 
 Errors, backpressure and resets. A reset scene names what must be in flight
@@ -476,6 +482,9 @@ random_frames         12, 40x24 to     random frames with ``+bp=1``, one for eve
                                        triangle first, discards in late draws, and
                                        a pool of 126 granules in every 4x frame and
                                        every third 1x frame, so those may split
+random_frames_1x      6, 72x64 to      the same at 1x for every color and depth
+                      128x96           format, with 10 to 16 draws a frame and a
+                                       pool of 142 granules in every other frame
 ====================  ===============  ==============================================
 
 Measurement scenes. Each is also checked bit for bit:
