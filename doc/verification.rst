@@ -193,6 +193,9 @@ framebuffer     every pixel of the target was written and holds the
 stray writes    no byte outside the parameter buffer, the target rows of the
                 framebuffer and (after a partial render or with ZSTORE) the
                 save area was written
+depth store     with ZSTORE, the depth words of every tile in the save area
+                hold the final depth and stencil of every sample inside the
+                target (bits 15:0 only in D16)
 stimulus        ``packets.hex`` equals the scene's packets
 draw split      (``overflow_draw_boundary``) see below
 scene purpose   testbench counts that show a scene did its job, such as late
@@ -460,7 +463,8 @@ scene                 frames           what it checks
 frame_formats         12 at 64x48      every combination of sample mode, color
                                        format and depth format, the sample mode
                                        flipping every frame, so the tile table
-                                       changes size and must be cleared each time
+                                       changes size and must be cleared each time.
+                                       Every other frame stores depth
 target_size_change    4, from 256x128  target sizes, sample modes and
                       to 96x64         parameter-buffer bases that put each table on
                                        valid entries that an earlier frame left.
@@ -471,8 +475,9 @@ register_write_busy   3 at 96x64,      ``TARGET``, ``FORMAT`` and ``PB_BASE``
                                        ``CLEAR_DEPTH`` and START in rendering. They
                                        are ignored, ``ERROR.REG_BUSY`` is set and the
                                        frame is unchanged. The next frame writes
-                                       only START and ``INT_ENABLE`` (allowed while
-                                       busy) and runs on the old values, the third
+                                       only START, then ``INT_ENABLE`` and ZSTORE
+                                       (allowed while busy, so no flag and no depth
+                                       store) and runs on the old values. The third
                                        writes the new values while idle
 random_frames         12, 40x24 to     random frames with ``+bp=1``, one for every
                       96x64            sample mode, color format and depth format:

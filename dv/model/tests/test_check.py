@@ -77,6 +77,26 @@ def encode_lists(scene, binned, memory, split_runs):
         memory.write(scene.pb_base + 8 * tile, entry.to_bytes(8, "little"))
 
 
+def write_depth_store(scene, rendered, memory):
+    """Depth words of every tile in the save area, as ZSTORE asks."""
+    size = scene.tile
+    for tile in range(scene.tiles_x * scene.tiles_y):
+        tx, ty = tile % scene.tiles_x, tile // scene.tiles_x
+        for sample in range(rendered.samples):
+            for qy in range(size // 2):
+                for qx in range(size // 2):
+                    word = 16 * qy + qx if rendered.samples == 1 else 64 * sample + 8 * qy + qx
+                    for lane in range(4):
+                        x = tx * size + 2 * qx + (lane & 1)
+                        y = ty * size + 2 * qy + (lane >> 1)
+                        if x >= scene.width or y >= scene.height:
+                            continue
+                        value = int(rendered.depth[sample, y, x])
+                        value |= int(rendered.stencil[sample, y, x]) << 24
+                        address = scene.save_base + 8192 * tile + 4096 + 16 * word + 4 * lane
+                        memory.write(address, value.to_bytes(4, "little"))
+
+
 def fake_run(name, outdir, corrupt=None, split_runs=False):
     """Stand-in writes of every frame of a scene, then the checker."""
     scene = cases.load(name, 0)
@@ -91,6 +111,8 @@ def fake_run(name, outdir, corrupt=None, split_runs=False):
         encode_lists(frame, binned, memory, split_runs)
         for address, data in render.framebuffer_rows(frame, rendered.pixels):
             memory.write(address, data)
+        if frame.zstore:
+            write_depth_store(frame, rendered, memory)
         if corrupt:
             corrupt(frame, binned, memory)
         with open(os.path.join(outdir, "writes.hex"), "a") as handle:
@@ -143,6 +165,11 @@ def flip_record(scene, binned, memory):
     memory.bytes[scene.pb_base + scene.table_bytes + 40] ^= 0x10
 
 
+def flip_stored_depth(scene, binned, memory):
+    if scene.zstore:
+        memory.bytes[scene.save_base + 4096 + 16 * 3 + 4] ^= 0x20
+
+
 def test_checker():
     with tempfile.TemporaryDirectory() as outdir:
         for name in ("one_triangle", "tile_edges", "blend_modes", "big_triangle", "cull_and_drop"):
@@ -152,6 +179,8 @@ def test_checker():
         assert not fake_run("tile_edges", outdir, stray_write)
         assert not fake_run("tile_edges", outdir, drop_last_entry)
         assert not fake_run("tile_edges", outdir, flip_record)
+        assert fake_run("frame_formats", outdir)
+        assert not fake_run("frame_formats", outdir, flip_stored_depth)
 
 
 if __name__ == "__main__":

@@ -413,6 +413,43 @@ READ_MASKS = {
     "CLEAR_DEPTH": 0xFFFFFFFF,
 }
 
+def check_depth_store(scene, memory, rendered, report):
+    """With ZSTORE, the depth words of every tile in the save area hold the final
+    depth and stencil of every sample inside the target. A D16 lane is compared
+    on its bits 15:0 only, the depth field the Interface specification gives it."""
+    d16 = scene.depth_format == arith.ZFMT_D16
+    size = scene.tile
+    for tile in range(scene.tiles_x * scene.tiles_y):
+        tx, ty = tile % scene.tiles_x, tile // scene.tiles_x
+        base = scene.save_base + 8192 * tile + 4096
+        for sample in range(rendered.samples):
+            for qy in range(size // 2):
+                for qx in range(size // 2):
+                    if rendered.samples == 1:
+                        word = 16 * qy + qx
+                    else:
+                        word = 64 * sample + 8 * qy + qx
+                    for lane in range(4):
+                        x = tx * size + 2 * qx + (lane & 1)
+                        y = ty * size + 2 * qy + (lane >> 1)
+                        if x >= scene.width or y >= scene.height:
+                            continue
+                        address = base + 16 * word + 4 * lane
+                        seen = memory.read_int(address, 4)
+                        depth = int(rendered.depth[sample, y, x])
+                        if d16:
+                            want, mask = depth, 0xFFFF
+                        else:
+                            want = depth | int(rendered.stencil[sample, y, x]) << 24
+                            mask = 0xFFFFFFFF
+                        if seen is None:
+                            report.fail("depth store", "tile (%d, %d) sample %d of pixel (%d, %d) "
+                                        "not written at %08X" % (tx, ty, sample, x, y, address))
+                        elif seen & mask != want:
+                            report.fail("depth store", "sample %d of pixel (%d, %d): expected "
+                                        "%08X, seen %08X" % (sample, x, y, want, seen & mask))
+
+
 ERROR_AXI_READ = 1 << 0
 ERROR_AXI_WRITE = 1 << 1
 ERROR_STRAY = 1 << 7
@@ -472,6 +509,8 @@ def check_frame(scene, frame, outdir, results, memory, packet_offset, report):
     # a write answered with an error may be lost, so then no pixel has to have landed
     if not results.get("ERROR", 0) & ERROR_AXI_WRITE:
         check_framebuffer(frame, memory, rendered, report, values=not injected)
+        if frame.zstore and not injected:
+            check_depth_store(frame, memory, rendered, report)
     if injected:
         report.note("%d AXI error responses injected, lists, records and pixel values not checked"
                     % injected)

@@ -1,4 +1,4 @@
-"""Twelve frames in one run, one for every sample mode, color format and depth format, the mode flipping every frame."""
+"""Twelve frames in one run, one for every sample mode, color format and depth format, the mode flipping every frame, depth stored in every other frame."""
 
 import random
 
@@ -30,7 +30,7 @@ def build(seed):
         settings = dict(msaa=msaa, color_format=color, depth_format=depth,
                         clear_color=CLEARS[number % len(CLEARS)],
                         clear_depth=0xFFFFFF - 0x111111 * (number % 3),
-                        clear_stencil=0x21 * number & 0xFF)
+                        clear_stencil=0x21 * number & 0xFF, zstore=1 - number % 2)
         if scene is None:
             frame = scene = Scene("frame_formats", 64, 48, **settings)
         else:

@@ -30,11 +30,13 @@ def build(seed):
     scene.write_register("CLEAR_DEPTH", 0x00000000)
     scene.write_register("CONTROL", 1)
 
-    # Only START: the ignored values must not have landed. INT_ENABLE may be
-    # written at any time, so this frame flags nothing.
+    # Only START: the ignored values must not have landed. INT_ENABLE and
+    # ZSTORE may be written at any time, so this frame flags nothing, and it
+    # stores no depth because ZSTORE is sampled at frame start.
     frame = scene.add_frame(program=())
     frame.wait_status(STATUS_BINNING, STATUS_BINNING)
     frame.write_register("INT_ENABLE", 0x3)
+    frame.write_register("CONTROL", 0x2)
     mixed_frame(frame, rng, 0x5200)
     frame.end()
 
