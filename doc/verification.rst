@@ -423,6 +423,12 @@ late_partial_1x_short    128x80                        short case of the same
                                                        ``random_frames_1x`` seed 5,
                                                        failing in the first partial
                                                        render
+release_stall_4x_short   96x64, 4x   ``+bp=1``         19 packets reduced from
+                                                       ``random_frames`` seed 2, where
+                                                       the oldest ordered-queue
+                                                       entry also waits more than
+                                                       4,096 clocks in a partial
+                                                       render
 =======================  ==========  ================  ============================
 
 Errors, backpressure and resets. A reset scene names what must be in flight
