@@ -97,9 +97,9 @@ def main():
 
     worst = Worst()
     for name in cases.names():
-        scene = cases.load(name, args.seed)
-        if uses_depth(scene):
-            measure(scene, binning.bin_scene(scene), worst)
+        for frame in cases.load(name, args.seed).frames:
+            if uses_depth(frame):
+                measure(frame, binning.bin_scene(frame), worst)
     scene_worst = worst.inside
     print("depth scenes: worst error %d LSB" % scene_worst)
 
