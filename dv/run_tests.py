@@ -153,6 +153,8 @@ FIGURES = {
                         "raster_clocks", 0),
     "tile_change": ("most idle rasterizer clocks at a 1x tile change", "tile_change_idle_max",
                     None, 0),
+    "overflow_tile_change": ("most idle rasterizer clocks at a 1x tile change, resumed renders",
+                             "resumed_tile_change_idle_max", None, 0),
 }
 
 

@@ -8,6 +8,7 @@ module tb_perf_monitor (
     input logic       rst_n,
     input logic       cfg_msaa,
     input logic       ax_render_start,
+    input logic [1:0] ax_render_mode,
     input logic       tl_render_done,
     input logic       rs_od_valid,
     input logic       od_rs_ready,
@@ -33,6 +34,8 @@ module tb_perf_monitor (
   wire tile_sent = rs_od_valid && od_rs_ready && rs_od_kind == TN_RO_TILE;
 
   logic rendering;
+  logic resumed;
+  logic held_open;
   logic seen_quad;
   int tiles_crossed;
   longint cycle;
@@ -50,12 +53,33 @@ module tb_perf_monitor (
   longint idle_sum;
   longint after_end_max;
   longint empty_runs;
+  longint held_idle;
+  longint resumed_changes;
+  longint resumed_max;
+  longint resumed_sum;
 
   // Tile changes
   // A change runs from the last quad of one tile to the first quad of the
   // next. Clocks in it where the rasterizer offers no quad count as idle,
   // while a quad held back by the order unit does not. A gap that crosses
   // empty tiles is paced by their writebacks, so we report it apart.
+  //
+  // In a resumed render a reload that lags stalls the ordered queue after
+  // the new tile's first quad rather than before it. There a change also
+  // counts every clock up to the tile's last quad in which the order unit
+  // holds back a quad, so the resumed figure is an upper bound.
+  function automatic void close_resumed();
+    if (held_open) begin
+      resumed_changes++;
+      resumed_sum += held_idle;
+      if (held_idle > resumed_max) resumed_max = held_idle;
+      if (held_idle > IDLE_BUDGET)
+        $display("perf cycle %0d: resumed tile change with %0d idle or held clocks", cycle,
+                 held_idle);
+    end
+    held_open = 1'b0;
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rendering = 1'b0;
@@ -76,11 +100,19 @@ module tb_perf_monitor (
       idle_sum = 0;
       after_end_max = 0;
       empty_runs = 0;
+      resumed = 1'b0;
+      held_open = 1'b0;
+      held_idle = 0;
+      resumed_changes = 0;
+      resumed_max = 0;
+      resumed_sum = 0;
     end else begin
       cycle++;
 
       if (ax_render_start) begin
+        close_resumed();
         rendering = 1'b1;
+        resumed = ax_render_mode[1];
         seen_quad = 1'b0;
         tiles_crossed = 0;
       end
@@ -91,7 +123,9 @@ module tb_perf_monitor (
       end
 
       if (seen_quad && !quad_offered) idle_run++;
+      if (held_open && quad_offered && !od_rs_ready) held_idle++;
       if (tile_sent) begin
+        close_resumed();
         if (tiles_crossed == 0) idle_at_end = idle_run;
         tiles_crossed++;
       end
@@ -108,6 +142,10 @@ module tb_perf_monitor (
             idle_sum += idle_run;
             if (idle_run > idle_max) idle_max = idle_run;
             if (idle_run - idle_at_end > after_end_max) after_end_max = idle_run - idle_at_end;
+            if (resumed) begin
+              held_open = 1'b1;
+              held_idle = idle_run;
+            end
             if (idle_run > IDLE_BUDGET)
               $display(
                   "perf cycle %0d: tile change with %0d idle clocks, %0d of them after the tile end",
@@ -127,6 +165,7 @@ module tb_perf_monitor (
 
       // Each render adds its own span from first to last quad.
       if (rendering && tl_render_done) begin
+        close_resumed();
         rendering = 1'b0;
         if (seen_quad) raster_clocks += last_quad - first_quad + 1;
       end
@@ -169,6 +208,10 @@ module tb_perf_monitor (
     $display("perf tile_change_idle_mean %0d", idle_mean());
     $display("perf tile_change_idle_after_end_max %0d", after_end_max);
     $display("perf gaps_across_empty_tiles %0d", empty_runs);
+    $display("perf resumed_tile_changes %0d at 1x", resumed_changes);
+    $display("perf resumed_tile_change_idle_max %0d", resumed_max);
+    $display("perf resumed_tile_change_idle_mean %0d",
+             (resumed_changes != 0) ? (resumed_sum + resumed_changes / 2) / resumed_changes : 0);
     $display("perf quads_issued %0d over %0d raster clocks, %.3f per clock", quads, raster_clocks,
              ratio(quads, raster_clocks));
     $display("perf quads_released %0d over %0d render clocks, %.3f per clock", released,
@@ -180,6 +223,11 @@ module tb_perf_monitor (
       $fdisplay(fd, "tile_change_count %0d", changes_1x);
       $fdisplay(fd, "tile_change_idle_max %0d", idle_max);
       $fdisplay(fd, "tile_change_idle_mean %0d", idle_mean());
+      // no resumed change, no figure
+      if (resumed_changes != 0) begin
+        $fdisplay(fd, "resumed_tile_change_count %0d", resumed_changes);
+        $fdisplay(fd, "resumed_tile_change_idle_max %0d", resumed_max);
+      end
       $fdisplay(fd, "raster_quads %0d", quads);
       $fdisplay(fd, "raster_clocks %0d", raster_clocks);
       $fdisplay(fd, "bin_triangles %0d", triangles);
@@ -195,6 +243,7 @@ bind tn_top tb_perf_monitor u_perf_monitor (
     .rst_n(rst_sync_n),
     .cfg_msaa(cfg_msaa),
     .ax_render_start(ax_render_start),
+    .ax_render_mode(ax_render_mode),
     .tl_render_done(tl_render_done),
     .rs_od_valid(rs_od_valid),
     .od_rs_ready(od_rs_ready),
