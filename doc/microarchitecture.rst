@@ -210,18 +210,30 @@ request, in request order, with no ready. A later request to the same word
 sees the earlier one's write (forwarding), so a requester may stream
 requests back to back.
 
+Each port has a one-entry holding register, and its ready is high exactly
+when that register is empty, so neither ready depends on a request. A request
+that cannot enter the pipeline at once waits there. Requests enter in the
+order the two ports took them. Of two taken in the same clock, tn_order's goes
+first unless tn_rast's is a ``TILE``. A waiting request holds back every
+later one from either port.
+
 A ``TILE`` request carries the descriptor of the next tile. Depth ownership
 passes to that tile when the request leaves the pipeline: the old tile's
 words are saved when it is a partial render or depth store, and every word is
-then cleared or reloaded. Per-word pending bits let the new tile's accesses
-go ahead and stall only on words not yet ready. A ``TILE`` request gets no
-response. One for the tile that already owns the buffer changes nothing, and
-one for a new tile waits while the previous save or reload is busy. A
-``TILE`` from tn_rast that waits also holds off tn_order's requests, because
-everything tn_order sends after it belongs to the new tile. ``TEST``
-responses come four clocks after acceptance. In D16 mode the requester sends
-``z >> 8`` in bits 15:0 of each lane depth, and tn_tile compares and stores
-those 16 bits.
+then cleared or reloaded. The buffer is handed over in sixteen blocks of
+16 words (an 8x8-pixel block of the tile, at 4x of one sample index), and a
+block stays pending until it has been saved and refilled, so the new tile's
+accesses go ahead and stall only on pending blocks (see Tile unit). A
+``TILE`` request gets no response. One for the tile that already owns the
+buffer changes nothing, and one for a new tile waits while the previous save
+or reload is busy. ``TEST`` responses come four clocks after the request
+enters the pipeline, which is the clock it is taken unless it waits. In D16
+mode the requester sends ``z >> 8`` in bits 15:0 of each lane depth, and
+tn_tile compares and stores those 16 bits.
+
+The first ``TILE`` of a render is not taken until tn_tile can hand the buffer
+over. Until then tn_tile reads the request's descriptor from the port, so a
+reloading render can load the tile's color first.
 
 Who hands depth over depends on the scoreboard when tn_rast begins the next
 tile:
@@ -260,10 +272,10 @@ the same word returns the old data; tn_order resolves its own hazards.
 
 When a ``TILE`` entry is released and every older write has left the blend
 pipeline, tn_order presents ``od_tok_*`` with the ended tile's descriptor.
-A late entry sends its depth handover first, so in a reloading render the
-next tile's reload has already started when tn_tile sees the token. tn_tile
-accepts it when the spare color buffer has finished its previous
-writeback or save and has been cleared or reloaded for the next tile. The
+A late entry sends its depth handover first. tn_tile accepts the token when
+the spare color buffer has finished its previous writeback or save and has
+been cleared or reloaded for the next tile. In a reloading render that
+color has usually been read while the ended tile still rasterized. The
 buffers then swap: the ended tile's buffer is written back (or saved raw) and
 tn_order's next color accesses go to the other buffer. When the token of the
 ``LAST`` tile has been written back and its write responses have arrived,
@@ -297,6 +309,63 @@ that tile, including those without a depth test, until its ``TILE`` request
 has been taken, and tn_tile holds a reloading render's token until a handover
 has happened in that render, because the token of an empty first tile can
 otherwise arrive first.
+
+Tile unit
+---------
+
+tn_tile holds the two color buffers in ping-pong and the depth buffer with
+its pipeline (``tn_tile_color``, ``tn_tile_depth``), writeback and raw color
+save (``tn_tile_wb``), the order of the depth save and refill
+(``tn_tile_pending``), and the save-area traffic and handover control
+(``tn_tile_move``). Its configuration inputs are copied into flops at every
+``ax_render_start`` and follow the register block between renders, so they
+must be stable from one clock before ``ax_render_start`` to the end of the
+render.
+
+At a handover we keep three sets of block bits: blocks still holding the old
+tile's words (save), blocks waiting for reload data (fill, one bit per bank),
+and blocks saved but not yet asked for (fetch). The save engine reads one
+block at a time, one word per clock on a bank the pipeline leaves free, and
+chooses the next block in the clock of its last read. tn_tile_move issues
+four 4-beat write bursts per block. Once a block is saved it is fetched with
+four 4-beat read bursts, and each beat lands in its word through a
+three-entry queue per bank. A test that waits on a pending block makes that
+block the next one to save and to fetch, and the others follow in index
+order. Writeback waits while any block is left to save, and block fetches go
+ahead of color reads, so the block a test waits on costs about 16 clocks of
+save, one memory latency and 16 beats.
+
+For example, take a resumed partial render at 1x whose next tile starts with
+a triangle in its bottom-right corner. Its first quads test words of block
+15 (words 204 to 207, 220 to 223, 236 to 239 and 252 to 255). The first test
+already waits in a holding register when the handover leaves the pipeline,
+so block 15 is saved first, and its reload lands about 16 + 100 + 16 clocks
+later at 100 clocks of memory latency. The remaining blocks follow every 16
+clocks, in the order the tile's tests ask for them.
+
+In that example the rasterizer waits for the first block, because its first
+quads test early. Running the new tile late would let the ordered queue
+absorb the wait, but tn_rast then keeps the rest of the tile late, and the
+late path releases about 0.80 quads per clock against 0.975 early (the
+``tile_change`` scene with early depth off). We measured that variant on
+``overflow_tile_change``: the wait before each new tile's first quad fell to
+at most 56 clocks, but the order unit then held back quads for about 550
+clocks per resumed tile, so the handover stays early.
+
+Color moves by tile. The first tile of a reloading render, always (0, 0),
+loads into the current buffer while its handover waits. After that,
+tn_tile_move reads the color of the owner's successor in raster order into
+the spare buffer as soon as writeback has read that buffer out, and the
+token of the owner's tile waits until the spare holds the next owner's
+color. A handover to a tile other than the successor reads that tile again,
+and the beats of the abandoned read still land in the spare but are not
+counted. The walker visits tiles in raster order, so at the top level this
+only happens in the unit testbench. The successor's save-area base is the
+owner's plus 8 KiB, and any other tile's base takes eight clocks of shift and
+add.
+
+A render ends when every write response and every read beat has arrived,
+and the last tile's depth store waits until its reload is complete.
 
 RAMs and reset
 --------------

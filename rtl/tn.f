@@ -37,6 +37,7 @@ rtl/tn_tile.v
 rtl/tn_tile_color.v
 rtl/tn_tile_depth.v
 rtl/tn_tile_move.v
+rtl/tn_tile_pending.v
 rtl/tn_tile_wb.v
 rtl/tn_walk.v
 rtl/tn_walk_fetch.v

@@ -76,6 +76,51 @@ module tn_tile (
     output wire         tl_render_done
 );
 
+  // Configuration is taken again at every render start, so the register
+  // block's outputs fan out to these flops only. They hold data, not
+  // control state, so they have no reset.
+  reg        msaa_q;
+  reg [ 1:0] color_fmt_q;
+  reg        depth_fmt_q;
+  reg [11:0] width_m1_q;
+  reg [11:0] height_m1_q;
+  reg [ 7:0] tiles_x_m1_q;
+  reg [31:0] fb_base_q;
+  reg [31:0] fb_pitch_q;
+  reg [31:0] save_base_q;
+  reg [31:0] clear_color_q;
+  reg [31:0] clear_depth_q;
+  reg        depth_store_q;
+
+  // Between renders, and in reset, the copies follow the register block.
+  reg        rendering_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rendering_q <= 1'b0;
+    end else if (ax_render_start) begin
+      rendering_q <= 1'b1;
+    end else if (tl_render_done) begin
+      rendering_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ax_render_start || !rendering_q) begin
+      msaa_q        <= cfg_msaa;
+      color_fmt_q   <= cfg_color_fmt;
+      depth_fmt_q   <= cfg_depth_fmt;
+      width_m1_q    <= cfg_width_m1;
+      height_m1_q   <= cfg_height_m1;
+      tiles_x_m1_q  <= cfg_tiles_x_m1;
+      fb_base_q     <= cfg_fb_base;
+      fb_pitch_q    <= cfg_fb_pitch;
+      save_base_q   <= cfg_save_base;
+      clear_color_q <= cfg_clear_color;
+      clear_depth_q <= cfg_clear_depth;
+      depth_store_q <= cfg_depth_store;
+    end
+  end
+
   // buffer handover between writeback and the color buffers
   wire         swap;
   wire         spare_clear;
@@ -106,14 +151,19 @@ module tn_tile (
   wire         commit_new;
   wire [ 19:0] commit_desc;
   wire         last_save;
-  wire         save_start;
-  wire         save_active;
-  wire [  8:0] save_ptr;
+  wire         save_busy;
+  wire         fill_busy;
+  wire         sa_valid;
+  wire         sa_ready;
+  wire [  3:0] sa_block;
+  wire         fz_valid;
+  wire         fz_ready;
+  wire [  3:0] fz_block;
   wire         sv_valid;
   wire         sv_ready;
   wire [127:0] sv_data;
-  wire         fill_busy;
   wire         rl_z_valid;
+  wire [  7:0] rl_z_word;
   wire         rl_c_valid;
   wire         rl_c_cur;
   wire [  7:0] rl_c_word;
@@ -122,9 +172,10 @@ module tn_tile (
   tn_tile_depth u_depth (
       .clk            (clk),
       .rst_n          (rst_n),
-      .cfg_depth_fmt  (cfg_depth_fmt),
-      .cfg_clear_depth(cfg_clear_depth),
-      .cfg_depth_store(cfg_depth_store),
+      .cfg_msaa       (msaa_q),
+      .cfg_depth_fmt  (depth_fmt_q),
+      .cfg_clear_depth(clear_depth_q),
+      .cfg_depth_store(depth_store_q),
       .ax_render_start(ax_render_start),
       .tile_allow     (tile_allow),
       .tile_wait      (tile_wait),
@@ -134,16 +185,21 @@ module tn_tile (
       .commit_new     (commit_new),
       .commit_desc    (commit_desc),
       .last_save      (last_save),
-      .save_start     (save_start),
-      .save_active    (save_active),
-      .save_ptr       (save_ptr),
+      .save_busy      (save_busy),
+      .fill_busy      (fill_busy),
+      .sa_valid       (sa_valid),
+      .sa_ready       (sa_ready),
+      .sa_block       (sa_block),
+      .fz_valid       (fz_valid),
+      .fz_ready       (fz_ready),
+      .fz_block       (fz_block),
       .sv_valid       (sv_valid),
       .sv_ready       (sv_ready),
       .sv_data        (sv_data),
       .rl_z_valid     (rl_z_valid),
+      .rl_z_word      (rl_z_word),
       .rl_z_data      (ax_tl_r_data),
       .rl_z_err       (rl_err),
-      .fill_busy      (fill_busy),
       .rs_zt_valid    (rs_zt_valid),
       .tl_zr_ready    (tl_zr_ready),
       .rs_zt_kind     (rs_zt_kind),
@@ -171,7 +227,7 @@ module tn_tile (
   tn_tile_color u_color (
       .clk            (clk),
       .rst_n          (rst_n),
-      .cfg_clear_color(cfg_clear_color),
+      .cfg_clear_color(clear_color_q),
       .ax_render_start(ax_render_start),
       .swap           (swap),
       .spare_clear    (spare_clear),
@@ -196,14 +252,14 @@ module tn_tile (
   tn_tile_wb u_wb (
       .clk           (clk),
       .rst_n         (rst_n),
-      .cfg_msaa      (cfg_msaa),
-      .cfg_color_fmt (cfg_color_fmt),
-      .cfg_width_m1  (cfg_width_m1),
-      .cfg_height_m1 (cfg_height_m1),
-      .cfg_tiles_x_m1(cfg_tiles_x_m1),
-      .cfg_fb_base   (cfg_fb_base),
-      .cfg_fb_pitch  (cfg_fb_pitch),
-      .cfg_save_base (cfg_save_base),
+      .cfg_msaa      (msaa_q),
+      .cfg_color_fmt (color_fmt_q),
+      .cfg_width_m1  (width_m1_q),
+      .cfg_height_m1 (height_m1_q),
+      .cfg_tiles_x_m1(tiles_x_m1_q),
+      .cfg_fb_base   (fb_base_q),
+      .cfg_fb_pitch  (fb_pitch_q),
+      .cfg_save_base (save_base_q),
       .od_tok_valid  (od_tok_valid),
       .tl_tok_ready  (tl_tok_ready),
       .tok_allow     (tok_allow),
@@ -229,9 +285,10 @@ module tn_tile (
   tn_tile_move u_move (
       .clk            (clk),
       .rst_n          (rst_n),
-      .cfg_tiles_x_m1 (cfg_tiles_x_m1),
-      .cfg_save_base  (cfg_save_base),
-      .cfg_depth_store(cfg_depth_store),
+      .cfg_msaa       (msaa_q),
+      .cfg_tiles_x_m1 (tiles_x_m1_q),
+      .cfg_save_base  (save_base_q),
+      .cfg_depth_store(depth_store_q),
       .ax_render_start(ax_render_start),
       .tile_allow     (tile_allow),
       .tile_wait      (tile_wait),
@@ -241,14 +298,19 @@ module tn_tile (
       .commit_new     (commit_new),
       .commit_desc    (commit_desc),
       .last_save      (last_save),
-      .save_start     (save_start),
-      .save_active    (save_active),
-      .save_ptr       (save_ptr),
+      .save_busy      (save_busy),
+      .fill_busy      (fill_busy),
+      .sa_valid       (sa_valid),
+      .sa_ready       (sa_ready),
+      .sa_block       (sa_block),
+      .fz_valid       (fz_valid),
+      .fz_ready       (fz_ready),
+      .fz_block       (fz_block),
       .sv_valid       (sv_valid),
       .sv_ready       (sv_ready),
       .sv_data        (sv_data),
-      .fill_busy      (fill_busy),
       .rl_z_valid     (rl_z_valid),
+      .rl_z_word      (rl_z_word),
       .rl_c_valid     (rl_c_valid),
       .rl_c_cur       (rl_c_cur),
       .rl_c_word      (rl_c_word),

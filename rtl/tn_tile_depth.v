@@ -2,15 +2,16 @@
 //
 // Requests from release (od_zt) and the rasterizer (rs_zt) are merged with
 // release first and run through read, select, test and write stages, with
-// forwarding so any request sees every older request's update. When depth
-// ownership passes to a new tile, the old words are read out for a save in
-// word order and the new tile's words are cleared or filled from reload data,
-// also in word order. A save pointer and a fill pointer per bank mark which
-// words are still pending, and a test of a pending word waits in stage 1.
+// forwarding so any request sees every older request's update. Each port has
+// a one-entry holding register, so both readies come straight from flops.
+// When depth ownership passes to a new tile, tn_tile_pending keeps each 8x8
+// block pending until it has been saved and refilled, and a test of a pending
+// word waits in stage 1.
 
 module tn_tile_depth (
     input  wire         clk,
     input  wire         rst_n,
+    input  wire         cfg_msaa,
     input  wire         cfg_depth_fmt,
     input  wire [ 31:0] cfg_clear_depth,
     input  wire         cfg_depth_store,
@@ -23,16 +24,21 @@ module tn_tile_depth (
     output wire         commit_new,
     output wire [ 19:0] commit_desc,
     input  wire         last_save,
-    output wire         save_start,
-    output wire         save_active,
-    output wire [  8:0] save_ptr,
+    output wire         save_busy,
+    output wire         fill_busy,
+    output wire         sa_valid,
+    input  wire         sa_ready,
+    output wire [  3:0] sa_block,
+    output wire         fz_valid,
+    input  wire         fz_ready,
+    output wire [  3:0] fz_block,
     output wire         sv_valid,
     input  wire         sv_ready,
     output wire [127:0] sv_data,
     input  wire         rl_z_valid,
+    input  wire [  7:0] rl_z_word,
     input  wire [127:0] rl_z_data,
     input  wire         rl_z_err,
-    output wire         fill_busy,
     input  wire         rs_zt_valid,
     output wire         tl_zr_ready,
     input  wire         rs_zt_kind,
@@ -67,10 +73,11 @@ module tn_tile_depth (
   localparam integer BANK_AW = TN_WADDR_W - 1;
   localparam integer BANK_WORDS = NWORD / 2;
   localparam integer CTL_W = 6;  // depth enable, write, function, stencil enable
+  localparam integer DEPTH_LSB = CTL_W + TN_DS_FACE_W;
   localparam integer REQ_W = TN_WADDR_W + 4 + 4 * TN_Z_W + CTL_W + TN_DS_FACE_W;
   localparam integer SAVE_FIFO = 2;
   localparam integer LAND_DEPTH = 3;
-  localparam integer LAND_W = TN_WORD_W + 1;
+  localparam integer LAND_W = TN_WORD_W + 1 + TN_WADDR_W;
   localparam [1:0] LAND_LAST = LAND_DEPTH[1:0] - 2'd1;
 
   // zs slice offsets
@@ -95,18 +102,15 @@ module tn_tile_depth (
   reg zt_valid_s1;
   reg zt_order_s1;
   reg zt_kind_s1;
-  reg [TN_TD_W-1:0] zt_tile_s1;
   reg [REQ_W-1:0] zt_req_s1;
   reg zt_valid_s2;
   reg zt_order_s2;
   reg zt_kind_s2;
-  reg [TN_TD_W-1:0] zt_tile_s2;
   reg [REQ_W-1:0] zt_req_s2;
   reg zt_clear_s2;
   reg zt_valid_s3;
   reg zt_order_s3;
   reg zt_kind_s3;
-  reg [TN_TD_W-1:0] zt_tile_s3;
   reg [REQ_W-1:0] zt_req_s3;
   reg [TN_WORD_W-1:0] zt_old_s3;
   reg zt_valid_s4;
@@ -120,14 +124,75 @@ module tn_tile_depth (
   reg [TN_WADDR_W-1:0] zt_word_s5;
   reg [TN_WORD_W-1:0] zt_new_s5;
 
-  // ownership, save and fill state
+  // ownership
   reg own_valid_q;
   reg [TN_TD_W-1:0] own_desc_q;
-  reg save_active_q;
-  reg [TN_WADDR_W:0] save_ptr_q;
-  reg fill_active_q;
-  reg [BANK_AW:0] fill_count_q[0:1];
   reg [1:0] land_count_q[0:1];
+
+  // compact request; a TILE request carries its descriptor in the depth field
+  function [REQ_W-1:0] pack_request;
+    input kind;
+    input [TN_WADDR_W-1:0] word;
+    input [3:0] mask;
+    input [4*TN_Z_W-1:0] depth;
+    input [TN_ZS_W-1:0] zs;
+    input facing;
+    input [TN_TD_W-1:0] tile;
+    begin
+      pack_request = {
+        word,
+        mask,
+        (kind == TN_ZT_TILE) ? {{(4 * TN_Z_W - TN_TD_W) {1'b0}}, tile} : depth,
+        zs[ZS_DEPTH_EN],
+        zs[ZS_DEPTH_WR],
+        zs[ZS_DEPTH_FN+:3],
+        zs[ZS_STEN_EN],
+        facing ? zs[ZS_FRONT+:TN_DS_FACE_W] : zs[ZS_BACK+:TN_DS_FACE_W]
+      };
+    end
+  endfunction
+
+  // Holding registers. A request taken while stage 1 cannot have it waits
+  // here, and a port is ready exactly when its holding register is empty.
+  reg               order_held_q;
+  reg               order_held_kind_q;
+  reg [  REQ_W-1:0] order_held_req_q;
+  reg               rast_held_q;
+  reg               rast_held_kind_q;
+  reg [  REQ_W-1:0] rast_held_req_q;
+  reg               rast_older_q;
+
+  // The first handover of a render is taken only once tn_tile_move allows
+  // it, because tn_rast lets the tile's quads go as soon as it is taken and
+  // a reloading render first loads that tile's color. Until then we look at
+  // the waiting request without taking it.
+  reg               first_open_q;
+  reg               peek_valid_q;
+  reg [TN_TD_W-1:0] peek_desc_q;
+
+  assign tl_zo_ready = run_q && !order_held_q;
+  assign tl_zr_ready = run_q && !rast_held_q && (own_valid_q || first_open_q);
+  wire order_in = od_zt_valid && tl_zo_ready;
+  wire rast_in = rs_zt_valid && tl_zr_ready;
+
+  // request at each port, held or arriving
+  wire order_cand = order_held_q || order_in;
+  wire order_kind = order_held_q ? order_held_kind_q : od_zt_kind;
+  wire [REQ_W-1:0] order_req = order_held_q ? order_held_req_q : pack_request(
+      od_zt_kind, od_zt_word, od_zt_mask, od_zt_depth, od_zt_zs, od_zt_facing, od_zt_tile
+  );
+  wire rast_cand = rast_held_q || rast_in;
+  wire rast_kind = rast_held_q ? rast_held_kind_q : rs_zt_kind;
+  wire [REQ_W-1:0] rast_req = rast_held_q ? rast_held_req_q : pack_request(
+      rs_zt_kind, rs_zt_word, rs_zt_mask, rs_zt_depth, rs_zt_zs, rs_zt_facing, rs_zt_tile
+  );
+
+  // A handover always passes through the holding register, so that the
+  // handover checks and tn_tile_move see flops only.
+  wire order_tile_held = order_held_q && (order_held_kind_q == TN_ZT_TILE);
+  wire rast_tile_held = rast_held_q && (rast_held_kind_q == TN_ZT_TILE);
+  wire [TN_TD_W-1:0] order_tile = order_held_req_q[DEPTH_LSB+:TN_TD_W];
+  wire [TN_TD_W-1:0] rast_tile = rast_held_req_q[DEPTH_LSB+:TN_TD_W];
 
   // request fields at stage 1
   wire [TN_WADDR_W-1:0] word_s1 = zt_req_s1[REQ_W-1-:TN_WADDR_W];
@@ -150,78 +215,93 @@ module tn_tile_depth (
   // in which two more beats of the bank arrive, hence three entries.
   wire land_stop = (land_count_q[0] != 2'd0) || (land_count_q[1] != 2'd0);
 
-  // pending words
-  function pending;
-    input [TN_WADDR_W-1:0] word;
-    input save_on;
-    input [TN_WADDR_W:0] save_at;
-    input fill_on;
-    input [BANK_AW:0] fill_even;
-    input [BANK_AW:0] fill_odd;
-    begin
-      pending = (save_on && ({1'b0, word} >= save_at)) ||
-          (fill_on && ({1'b0, word[TN_WADDR_W-1:1]} >= (word[0] ? fill_odd : fill_even)));
-    end
-  endfunction
-
-  // A test waits in stage 1 while its word is pending. The check is made
-  // there rather than at the port so that neither ready depends on a request
-  // word, and a test taken in the clock of a handover sees the new state.
-  wire pending_s1 = test_s1 && pending(
-      word_s1, save_active_q, save_ptr_q, fill_active_q, fill_count_q[0], fill_count_q[1]
-  );
+  // A test waits in stage 1 while its block is pending, and names that
+  // block as the next to save and fetch.
+  wire check_pending;
+  wire pending_s1 = test_s1 && check_pending;
   wire hold_s1 = hazard_s1 || pending_s1;
 
   // a handover to a new tile needs idle engines, a repeated one passes
-  wire engines_free = !save_active_q && !fill_active_q && !land_stop;
-  wire order_new = !own_valid_q || (own_desc_q[TN_TD_TX+:16] != od_zt_tile[TN_TD_TX+:16]);
-  wire rast_new = !own_valid_q || (own_desc_q[TN_TD_TX+:16] != rs_zt_tile[TN_TD_TX+:16]);
-  wire tile_gate_open = !tile_commit && (!order_new || (tile_allow && engines_free));
-  wire rast_tile_gate = !tile_commit && (!rast_new || (tile_allow && engines_free));
+  wire save_busy_int;
+  wire fill_busy_int;
+  wire engines_free = !save_busy_int && !fill_busy_int && !land_stop;
+  wire order_new = !own_valid_q || (own_desc_q[TN_TD_TX+:16] != order_tile[TN_TD_TX+:16]);
+  wire rast_new = !own_valid_q || (own_desc_q[TN_TD_TX+:16] != rast_tile[TN_TD_TX+:16]);
+  wire hand_open = tile_allow && engines_free;
+  wire order_gate = order_held_q ? (!order_tile_held || !order_new || hand_open) :
+      (od_zt_kind == TN_ZT_TEST);
+  wire rast_gate = rast_held_q ? (!rast_tile_held || !rast_new || hand_open) :
+      (rs_zt_kind == TN_ZT_TEST);
 
-  // A waiting rasterizer handover goes ahead of release, because every
-  // release test behind it belongs to the new tile.
-  wire rast_tile_wait = rs_zt_valid && (rs_zt_kind == TN_ZT_TILE);
-  wire order_tile_wait = od_zt_valid && (od_zt_kind == TN_ZT_TILE);
-  assign tile_wait = rast_tile_wait || order_tile_wait;
-  assign tile_wait_desc = rast_tile_wait ? rs_zt_tile : od_zt_tile;
+  assign tile_wait = rast_tile_held || order_tile_held || peek_valid_q;
+  assign tile_wait_desc = rast_tile_held ? rast_tile : order_tile_held ? order_tile : peek_desc_q;
 
-  // arbitration
-  wire accept_open = run_q && !hold_s1 && !tile_busy && !land_stop;
-  wire order_ok = (od_zt_kind == TN_ZT_TEST) || tile_gate_open;
-  wire rast_ok = (rs_zt_kind == TN_ZT_TEST) || rast_tile_gate;
-  assign tl_zo_ready = accept_open && !rast_tile_wait && order_ok;
-  wire take_order = od_zt_valid && tl_zo_ready;
-  assign tl_zr_ready = accept_open && !take_order && rast_ok;
-  wire take_rast = rs_zt_valid && tl_zr_ready;
-
-  // compact request
-  function [REQ_W-1:0] pack_request;
-    input [TN_WADDR_W-1:0] word;
-    input [3:0] mask;
-    input [4*TN_Z_W-1:0] depth;
-    input [TN_ZS_W-1:0] zs;
-    input facing;
-    begin
-      pack_request = {
-        word,
-        mask,
-        depth,
-        zs[ZS_DEPTH_EN],
-        zs[ZS_DEPTH_WR],
-        zs[ZS_DEPTH_FN+:3],
-        zs[ZS_STEN_EN],
-        facing ? zs[ZS_FRONT+:TN_DS_FACE_W] : zs[ZS_BACK+:TN_DS_FACE_W]
-      };
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_open_q <= 1'b0;
+      peek_valid_q <= 1'b0;
+      peek_desc_q  <= {TN_TD_W{1'b0}};
+    end else if (ax_render_start) begin
+      first_open_q <= 1'b0;
+      peek_valid_q <= 1'b0;
+    end else begin
+      peek_valid_q <= rs_zt_valid && (rs_zt_kind == TN_ZT_TILE) && !own_valid_q && !first_open_q;
+      peek_desc_q  <= rs_zt_tile;
+      if (!own_valid_q && !first_open_q && rs_zt_valid) begin
+        first_open_q <= (rs_zt_kind == TN_ZT_TEST) || (peek_valid_q && !rast_held_q && tile_allow);
+      end
     end
-  endfunction
+  end
 
-  wire [REQ_W-1:0] order_req = pack_request(
-      od_zt_word, od_zt_mask, od_zt_depth, od_zt_zs, od_zt_facing
-  );
-  wire [REQ_W-1:0] rast_req = pack_request(
-      rs_zt_word, rs_zt_mask, rs_zt_depth, rs_zt_zs, rs_zt_facing
-  );
+  // Requests enter stage 1 in the order the ports took them, and one that
+  // waits holds back the other port. Of two taken in one clock, release goes
+  // first unless the rasterizer's is a handover, because every release
+  // request from then on belongs to the new tile.
+  wire tie_rast = (rs_zt_kind == TN_ZT_TILE);
+  wire rast_first = rast_held_q ? (!order_held_q || rast_older_q) :
+      (!order_held_q && (!order_in || tie_rast));
+  wire enter_open = !hold_s1 && !tile_busy && !land_stop && !tile_commit;
+  wire take_order = enter_open && order_cand && !(rast_cand && rast_first) && order_gate;
+  wire take_rast = enter_open && rast_cand && (rast_first || !order_cand) && rast_gate;
+  wire order_hold_in = order_in && !take_order;
+  wire rast_hold_in = rast_in && !take_rast;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_held_q <= 1'b0;
+      rast_held_q  <= 1'b0;
+      rast_older_q <= 1'b0;
+    end else begin
+      if (order_hold_in && rast_hold_in) begin
+        rast_older_q <= tie_rast;
+      end else if (rast_hold_in) begin
+        rast_older_q <= !order_held_q;
+      end else if (order_hold_in) begin
+        rast_older_q <= rast_held_q;
+      end
+      if (order_hold_in) begin
+        order_held_q <= 1'b1;
+      end else if (take_order) begin
+        order_held_q <= 1'b0;
+      end
+      if (rast_hold_in) begin
+        rast_held_q <= 1'b1;
+      end else if (take_rast) begin
+        rast_held_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (order_hold_in) begin
+      order_held_kind_q <= od_zt_kind;
+      order_held_req_q  <= order_req;
+    end
+    if (rast_hold_in) begin
+      rast_held_kind_q <= rs_zt_kind;
+      rast_held_req_q  <= rast_req;
+    end
+  end
 
   // ownership
   always @(posedge clk or negedge rst_n) begin
@@ -241,56 +321,74 @@ module tn_tile_depth (
   assign commit_new  = commit_go;
   assign commit_desc = zt_tile_s4;
 
-  // Save reads take one word per clock on the bank the pipeline leaves free.
-  // A held test reads nothing, so a test waiting on the save never blocks it.
+  // save and refill order
   wire rd_en_s1 = test_s1 && !hold_s1;
   wire rd_bank_s1 = word_s1[0];
+  wire [1:0] land_write;
+  wire [TN_WADDR_W-1:0] land_word[0:1];
   reg [1:0] sv_count_q;
   reg sv_rd_s1;
-  reg sv_bank_s1;
-  reg sv_clear_s1;
-  wire [TN_WADDR_W-1:0] sv_word = save_ptr_q[TN_WADDR_W-1:0];
+  wire sv_rd;
+  wire [TN_WADDR_W-1:0] sv_word;
   wire sv_take = sv_valid && sv_ready;
 
   // Room counts the beat leaving in this clock, so two entries keep the save
   // at one word per clock behind the one-clock RAM read.
   wire [1:0] sv_level = sv_count_q + {1'b0, sv_rd_s1} - {1'b0, sv_take};
   wire sv_room = sv_level < SAVE_FIFO[1:0];
-  wire sv_rd = save_active_q && !save_ptr_q[TN_WADDR_W] && sv_room &&
-      !(rd_en_s1 && (rd_bank_s1 == sv_word[0]));
-  wire save_go = (commit_go && commit_save) || last_save;
+
+  // a test waiting in a holding register, the rasterizer's first
+  wire rast_test_held = rast_held_q && (rast_held_kind_q == TN_ZT_TEST);
+  wire hint_valid = rast_test_held || (order_held_q && (order_held_kind_q == TN_ZT_TEST));
+  wire [TN_WADDR_W-1:0] hint_word = rast_test_held ? rast_held_req_q[REQ_W-1-:TN_WADDR_W] :
+      order_held_req_q[REQ_W-1-:TN_WADDR_W];
+
+  tn_tile_pending u_pending (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .msaa          (cfg_msaa),
+      .commit        (commit_go),
+      .commit_save   (commit_save),
+      .commit_reload (zt_tile_s4[TN_TD_RELOAD]),
+      .last_save     (last_save),
+      .check_word    (word_s1),
+      .check_pending (check_pending),
+      .demand_valid  (pending_s1),
+      .hint_valid    (hint_valid),
+      .hint_word     (hint_word),
+      .bank_busy     ({rd_en_s1 && rd_bank_s1, rd_en_s1 && !rd_bank_s1}),
+      .save_room     (sv_room),
+      .save_read     (sv_rd),
+      .save_word     (sv_word),
+      .sa_valid      (sa_valid),
+      .sa_ready      (sa_ready),
+      .sa_block      (sa_block),
+      .fz_valid      (fz_valid),
+      .fz_ready      (fz_ready),
+      .fz_block      (fz_block),
+      .land_write    (land_write),
+      .land_word_even(land_word[0]),
+      .land_word_odd (land_word[1]),
+      .save_busy     (save_busy_int),
+      .fill_busy     (fill_busy_int)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      save_active_q <= 1'b0;
-      save_ptr_q    <= {(TN_WADDR_W + 1) {1'b0}};
-      sv_rd_s1      <= 1'b0;
+      sv_rd_s1 <= 1'b0;
     end else begin
       sv_rd_s1 <= sv_rd;
-      if (save_go) begin
-        save_active_q <= 1'b1;
-        save_ptr_q    <= {(TN_WADDR_W + 1) {1'b0}};
-      end else begin
-        if (sv_rd) begin
-          save_ptr_q <= save_ptr_q + 1'b1;
-        end
-        if (save_ptr_q[TN_WADDR_W] && !sv_rd_s1 && (sv_count_q == 2'd0)) begin
-          save_active_q <= 1'b0;
-        end
-      end
     end
   end
 
-  assign save_start  = save_go;
-  assign save_active = save_active_q;
-  assign save_ptr    = save_ptr_q;
+  assign save_busy = save_busy_int;
+  assign fill_busy = fill_busy_int;
 
   // fast-clear bits
   reg [NWORD-1:0] zt_clear_q;
   reg [LAND_W-1:0] land_q[0:1][0:LAND_DEPTH-1];
   reg [1:0] land_rd_q[0:1];
   reg [1:0] land_wr_q[0:1];
-  wire [1:0] land_write;
   wire [1:0] land_push;
   wire [1:0] land_pop;
   wire [LAND_W-1:0] land_data[0:1];
@@ -311,46 +409,35 @@ module tn_tile_depth (
         zt_clear_q[sv_word] <= 1'b1;
       end
       if (land_write[0]) begin
-        zt_clear_q[{fill_count_q[0][BANK_AW-1:0], 1'b0}] <= land_data[0][TN_WORD_W];
+        zt_clear_q[land_word[0]] <= land_data[0][TN_WORD_W];
       end
       if (land_write[1]) begin
-        zt_clear_q[{fill_count_q[1][BANK_AW-1:0], 1'b1}] <= land_data[1][TN_WORD_W];
+        zt_clear_q[land_word[1]] <= land_data[1][TN_WORD_W];
       end
     end
   end
 
-  // Reload landing, one queue per bank, filled in word order. A beat goes
-  // straight to its bank when the queue is empty and the pipeline leaves the
-  // write port free, and waits in the queue otherwise.
-  reg [TN_WADDR_W-1:0] land_word_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      land_word_q <= {TN_WADDR_W{1'b0}};
-    end else if (commit_go) begin
-      land_word_q <= {TN_WADDR_W{1'b0}};
-    end else if (rl_z_valid) begin
-      land_word_q <= land_word_q + 1'b1;
-    end
-  end
-
+  // Reload landing, one queue per bank. A beat goes straight to its bank
+  // when the queue is empty and the pipeline leaves the write port free, and
+  // waits in the queue otherwise.
   genvar bank;
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_land
-      wire beat = rl_z_valid && (land_word_q[0] == bank);
+      wire beat = rl_z_valid && (rl_z_word[0] == bank);
       wire queued = (land_count_q[bank] != 2'd0);
       wire port_free = !(s4_write && (zt_word_s4[0] == bank));
       assign land_write[bank] = port_free && (queued || beat);
-      assign land_pop[bank]   = port_free && queued;
-      assign land_push[bank]  = beat && !(port_free && !queued);
-      assign land_data[bank]  = queued ? land_q[bank][land_rd_q[bank]] : {rl_z_err, rl_z_data};
+      assign land_pop[bank] = port_free && queued;
+      assign land_push[bank] = beat && !(port_free && !queued);
+      assign land_data[bank]  = queued ? land_q[bank][land_rd_q[bank]] :
+          {rl_z_word, rl_z_err, rl_z_data};
+      assign land_word[bank] = land_data[bank][TN_WORD_W+1+:TN_WADDR_W];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           land_count_q[bank] <= 2'd0;
           land_rd_q[bank]    <= 2'd0;
           land_wr_q[bank]    <= 2'd0;
-          fill_count_q[bank] <= {(BANK_AW + 1) {1'b0}};
         end else begin
           land_count_q[bank] <= land_count_q[bank] + {1'b0, land_push[bank]} -
               {1'b0, land_pop[bank]};
@@ -360,35 +447,16 @@ module tn_tile_depth (
           if (land_pop[bank]) begin
             land_rd_q[bank] <= (land_rd_q[bank] == LAND_LAST) ? 2'd0 : land_rd_q[bank] + 2'd1;
           end
-          if (commit_go) begin
-            fill_count_q[bank] <= {(BANK_AW + 1) {1'b0}};
-          end else if (land_write[bank]) begin
-            fill_count_q[bank] <= fill_count_q[bank] + 1'b1;
-          end
         end
       end
 
       always @(posedge clk) begin
         if (land_push[bank]) begin
-          land_q[bank][land_wr_q[bank]] <= {rl_z_err, rl_z_data};
+          land_q[bank][land_wr_q[bank]] <= {rl_z_word, rl_z_err, rl_z_data};
         end
       end
     end
   endgenerate
-
-  wire fill_done = fill_count_q[0][BANK_AW] && fill_count_q[1][BANK_AW];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fill_active_q <= 1'b0;
-    end else if (commit_go) begin
-      fill_active_q <= zt_tile_s4[TN_TD_RELOAD];
-    end else if (fill_done) begin
-      fill_active_q <= 1'b0;
-    end
-  end
-
-  assign fill_busy = fill_active_q;
 
   // stage 1: request register and RAM read
   always @(posedge clk or negedge rst_n) begin
@@ -402,8 +470,7 @@ module tn_tile_depth (
   always @(posedge clk) begin
     if (!hold_s1 && (take_order || take_rast)) begin
       zt_order_s1 <= take_order;
-      zt_kind_s1  <= take_order ? od_zt_kind : rs_zt_kind;
-      zt_tile_s1  <= take_order ? od_zt_tile : rs_zt_tile;
+      zt_kind_s1  <= take_order ? order_kind : rast_kind;
       zt_req_s1   <= take_order ? order_req : rast_req;
     end
   end
@@ -422,7 +489,7 @@ module tn_tile_depth (
       ) u_ram (
           .clk    (clk),
           .wr_en  (pipe_write || land_write[bank]),
-          .wr_addr(pipe_write ? zt_word_s4[TN_WADDR_W-1:1] : fill_count_q[bank][BANK_AW-1:0]),
+          .wr_addr(pipe_write ? zt_word_s4[TN_WADDR_W-1:1] : land_word[bank][TN_WADDR_W-1:1]),
           .wr_data(pipe_write ? zt_new_s4 : land_data[bank][TN_WORD_W-1:0]),
           .wr_mask({TN_WORD_W{1'b1}}),
           .rd_en  (pipe_read || (sv_rd && (sv_word[0] == bank))),
@@ -439,6 +506,8 @@ module tn_tile_depth (
   reg [TN_WORD_W-1:0] sv_q[0:SAVE_FIFO-1];
   reg sv_wr_q;
   reg sv_rd_q;
+  reg sv_bank_s1;
+  reg sv_clear_s1;
 
   always @(posedge clk) begin
     if (sv_rd) begin
@@ -482,7 +551,6 @@ module tn_tile_depth (
     if (zt_valid_s1 && !hold_s1) begin
       zt_order_s2 <= zt_order_s1;
       zt_kind_s2  <= zt_kind_s1;
-      zt_tile_s2  <= zt_tile_s1;
       zt_req_s2   <= zt_req_s1;
       zt_clear_s2 <= zt_clear_q[word_s1];
       rd_bank_s2  <= rd_bank_s1;
@@ -507,7 +575,6 @@ module tn_tile_depth (
     if (zt_valid_s2) begin
       zt_order_s3 <= zt_order_s2;
       zt_kind_s3  <= zt_kind_s2;
-      zt_tile_s3  <= zt_tile_s2;
       zt_req_s3   <= zt_req_s2;
       zt_old_s3   <= old_word_s2;
     end
@@ -515,7 +582,7 @@ module tn_tile_depth (
 
   wire [TN_WADDR_W-1:0] word_s3 = zt_req_s3[REQ_W-1-:TN_WADDR_W];
   wire [3:0] mask_s3 = zt_req_s3[REQ_W-1-TN_WADDR_W-:4];
-  wire [4*TN_Z_W-1:0] depth_s3 = zt_req_s3[REQ_W-1-TN_WADDR_W-4-:4*TN_Z_W];
+  wire [4*TN_Z_W-1:0] depth_s3 = zt_req_s3[DEPTH_LSB+:4*TN_Z_W];
   wire [CTL_W-1:0] ctl_s3 = zt_req_s3[TN_DS_FACE_W+:CTL_W];
   wire [TN_DS_FACE_W-1:0] face_s3 = zt_req_s3[TN_DS_FACE_W-1:0];
   wire [TN_WORD_W-1:0] new_word_s3;
@@ -555,7 +622,7 @@ module tn_tile_depth (
     if (zt_valid_s3) begin
       zt_order_s4 <= zt_order_s3;
       zt_kind_s4  <= zt_kind_s3;
-      zt_tile_s4  <= zt_tile_s3;
+      zt_tile_s4  <= depth_s3[TN_TD_W-1:0];
       zt_word_s4  <= word_s3;
       zt_new_s4   <= new_word_s3;
       zt_pass_s4  <= pass_s3;

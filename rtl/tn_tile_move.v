@@ -1,16 +1,17 @@
 // Tile handover control, save-area traffic and write arbitration
 //
-// Each new depth owner gets its save-area base by shift and add. A RELOAD
-// tile then reads its 8 KiB back, depth words into the depth buffer behind the
-// save pointer and color words into the spare buffer once writeback has read
-// it out, so every read burst lands at full rate. The first tile of a render
-// loads its color into the current buffer before its handover is accepted.
-// Depth saves and color writeback share the write channel burst by burst,
-// and render done waits for every write response.
+// In a reloading render the color of the tile after the depth owner, in
+// raster order, is read into the spare buffer as soon as writeback has read
+// that buffer out, so the token finds it ready; a handover to another tile
+// reads the right one again. Depth moves block by block as tn_tile_pending
+// asks, saves ahead of writeback on the write channel and block fetches
+// ahead of color on the read channel. Render done waits for every write
+// response.
 
 module tn_tile_move (
     input  wire         clk,
     input  wire         rst_n,
+    input  wire         cfg_msaa,
     input  wire [  7:0] cfg_tiles_x_m1,
     input  wire [ 31:0] cfg_save_base,
     input  wire         cfg_depth_store,
@@ -23,14 +24,19 @@ module tn_tile_move (
     input  wire         commit_new,
     input  wire [ 19:0] commit_desc,
     output wire         last_save,
-    input  wire         save_start,
-    input  wire         save_active,
-    input  wire [  8:0] save_ptr,
+    input  wire         save_busy,
+    input  wire         fill_busy,
+    input  wire         sa_valid,
+    output wire         sa_ready,
+    input  wire [  3:0] sa_block,
+    input  wire         fz_valid,
+    output wire         fz_ready,
+    input  wire [  3:0] fz_block,
     input  wire         sv_valid,
     output wire         sv_ready,
     input  wire [127:0] sv_data,
-    input  wire         fill_busy,
     output wire         rl_z_valid,
+    output wire [  7:0] rl_z_word,
     output wire         rl_c_valid,
     output wire         rl_c_cur,
     output wire [  7:0] rl_c_word,
@@ -83,10 +89,27 @@ module tn_tile_move (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer SAVE_TILE_SHIFT = 13;  // 8 KiB of save area per tile
+  localparam [31:0] SAVE_TILE_BYTES = 32'd8192;
   localparam [31:0] DEPTH_OFFSET = 32'd4096;
   localparam integer OWN_DEPTH = 8;
   localparam integer OWN_AW = 3;
   localparam integer OUTST_W = 10;
+  localparam integer READ_DEPTH = 8;
+  localparam integer READ_AW = 3;
+  localparam integer READ_W = 15;  // depth, job, current buffer, length, first word
+  localparam [3:0] BLOCK_BEATS_M1 = 4'd15;
+  localparam [7:0] RUN_LEN = 8'd3;
+
+  // first word of run r of a block, as tn_tile_pending numbers them
+  function [7:0] run_word;
+    input mode;
+    input [3:0] block;
+    input [1:0] run;
+    begin
+      run_word = mode ? {block[3:2], block[1], run, block[0], 2'd0} :
+          {block[3:2], run, block[1:0], 2'd0};
+    end
+  endfunction
 
   // out of reset
   reg run_q;
@@ -111,206 +134,313 @@ module tn_tile_move (
     end
   end
 
-  // save-area base of the owner, by shift and add over ty
+  // owner and its successor in raster order
+  wire own_reload = own_valid && own_desc[TN_TD_RELOAD];
+  wire [7:0] own_tx = own_desc[TN_TD_TX+:8];
+  wire [7:0] own_ty = own_desc[TN_TD_TY+:8];
+  wire row_end = (own_tx == cfg_tiles_x_m1);
+  wire [15:0] next_tile = row_end ? {own_ty + 8'd1, 8'd0} : {own_ty, own_tx + 8'd1};
+  wire next_match = own_valid && (commit_desc[TN_TD_TX+:16] == next_tile);
+
+  // Save-area base by shift and add over ty, for a new owner that is not the
+  // successor and for the first tile's color.
   reg base_busy_q;
+  reg base_own_q;
   reg [2:0] base_bit_q;
   reg [7:0] base_ty_q;
+  reg [15:0] base_tile_q;
   reg [31:0] base_mult_q;
+  reg [31:0] base_sum_q;
   reg [31:0] own_base_q;
-  reg base_reload_q;
-  reg base_first_q;
-  reg preload_q;
-  reg rl_pending_q;
-  reg rl_active_q;
-  reg color_loaded_q;
+  reg [31:0] save_base_q;
 
-  wire peek_go = tile_wait && !own_valid && tile_wait_desc[TN_TD_RELOAD] && !preload_q &&
-      !base_busy_q && !rl_pending_q && !rl_active_q && !commit_new;
-  wire commit_base = commit_new && !preload_q;
-  wire base_go = peek_go || commit_base;
-  wire [19:0] base_desc = commit_base ? commit_desc : tile_wait_desc;
+  reg cj_valid_q;
+  reg cj_cur_q;
+  reg [15:0] cj_tile_q;
+  reg [31:0] cj_base_q;
+  reg [8:0] cj_word_q;
+  reg [8:0] cj_land_q;
+  reg cj_id_q;
+  reg cj_want_q;
+  wire cj_done = cj_valid_q && cj_land_q[8];
+
+  wire first_color = tile_wait && !own_valid && tile_wait_desc[TN_TD_RELOAD];
+  wire first_loaded = cj_valid_q && cj_cur_q && (cj_tile_q == tile_wait_desc[TN_TD_TX+:16]);
+  wire base_own = commit_new && !next_match;
+  wire base_first = first_color && !first_loaded && !base_busy_q && !commit_new;
+  wire base_go = base_own || base_first;
+  wire [15:0] base_desc = base_own ? commit_desc[15:0] : tile_wait_desc[15:0];
   wire base_done = base_busy_q && (base_bit_q == 3'd7);
+  wire own_base_ok = !(base_busy_q && base_own_q);
   wire [8:0] tiles_x = {1'b0, cfg_tiles_x_m1} + 9'd1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       base_busy_q <= 1'b0;
-      preload_q   <= 1'b0;
-    end else begin
-      if (base_go) begin
-        base_busy_q <= 1'b1;
-      end else if (base_done) begin
-        base_busy_q <= 1'b0;
-      end
-      if (ax_render_start || commit_new) begin
-        preload_q <= 1'b0;
-      end else if (peek_go) begin
-        preload_q <= 1'b1;
-      end
+    end else if (base_go) begin
+      base_busy_q <= 1'b1;
+    end else if (base_done) begin
+      base_busy_q <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (base_go) begin
-      own_base_q    <= cfg_save_base + ({24'd0, base_desc[TN_TD_TX+:8]} << SAVE_TILE_SHIFT);
-      base_mult_q   <= {23'd0, tiles_x} << SAVE_TILE_SHIFT;
-      base_ty_q     <= base_desc[TN_TD_TY+:8];
-      base_bit_q    <= 3'd0;
-      base_reload_q <= base_desc[TN_TD_RELOAD];
-      base_first_q  <= peek_go;
+      base_sum_q  <= cfg_save_base + ({24'd0, base_desc[TN_TD_TX+:8]} << SAVE_TILE_SHIFT);
+      base_mult_q <= {23'd0, tiles_x} << SAVE_TILE_SHIFT;
+      base_ty_q   <= base_desc[TN_TD_TY+:8];
+      base_tile_q <= base_desc[TN_TD_TX+:16];
+      base_bit_q  <= 3'd0;
+      base_own_q  <= base_own;
     end else if (base_busy_q) begin
       if (base_ty_q[base_bit_q]) begin
-        own_base_q <= own_base_q + base_mult_q;
+        base_sum_q <= base_sum_q + base_mult_q;
       end
       base_mult_q <= {base_mult_q[30:0], 1'b0};
       base_bit_q  <= base_bit_q + 3'd1;
     end
   end
 
-  // reload job of two 256-beat phases, color first only for a preload
-  reg rl_color_first_q;
-  reg rl_phase_q;
-  reg [8:0] rl_ar_word_q;
-  reg [31:0] rl_addr_q;
-  reg [9:0] rl_r_count_q;
+  // The old owner's base stays for its save, and the successor's base is
+  // the owner's plus one tile.
+  always @(posedge clk) begin
+    if (commit_new || last_save) begin
+      save_base_q <= own_base_q;
+    end
+    if (commit_new && next_match) begin
+      own_base_q <= own_base_q + SAVE_TILE_BYTES;
+    end else if (base_done && base_own_q) begin
+      own_base_q <= base_sum_q;
+    end
+  end
+
+  // Color job. The first tile loads into the current buffer, the successor
+  // into the spare once bal_q says the spare is no longer the owner's, and a
+  // handover to another tile corrects the spare. A new job leaves the beats
+  // of an old one to land in the spare uncounted.
+  wire cj_next = own_reload && !own_desc[TN_TD_LAST] && (bal_q == 2'd1) && own_base_ok &&
+      !cj_want_q && !commit_new && (!cj_valid_q || cj_done) &&
+      !(cj_valid_q && !cj_cur_q && (cj_tile_q == next_tile));
+  wire cj_fix = cj_want_q && own_base_ok && !commit_new;
+  wire cj_first = base_done && !base_own_q;
+  wire cj_start = cj_first || cj_fix || cj_next;
+  wire cj_miss = own_valid && commit_desc[TN_TD_RELOAD] &&
+      !(cj_valid_q && !cj_cur_q && (cj_tile_q == commit_desc[TN_TD_TX+:16]));
+
+  // read tracking, one entry per color burst or depth block, in issue order
+  reg [READ_W-1:0] rt_q[0:READ_DEPTH-1];
+  reg [READ_AW-1:0] rt_wr_q;
+  reg [READ_AW-1:0] rt_rd_q;
+  reg [READ_AW:0] rt_count_q;
+  reg [3:0] rt_beat_q;
+  wire rt_room = (rt_count_q != READ_DEPTH[READ_AW:0]);
+
+  // depth block fetch, four bursts of four beats
+  reg dg_active_q;
+  reg [3:0] dg_block_q;
+  reg [1:0] dg_run_q;
+  assign fz_ready = !dg_active_q && rt_room && own_base_ok && run_q;
+  wire fz_take = fz_valid && fz_ready;
+
+  // color bursts
   reg ar_valid_q;
   reg [31:0] ar_addr_q;
   reg [7:0] ar_len_q;
-
-  wire rl_start = rl_pending_q && !base_busy_q;
-  wire phase_depth = rl_phase_q ^ !rl_color_first_q;
-  wire [8:0] rl_to_4k = 9'd256 - {1'b0, rl_addr_q[11:4]};
-  wire [8:0] rl_left = 9'd256 - rl_ar_word_q;
-  wire [8:0] rl_cap = (rl_to_4k < rl_left) ? rl_to_4k : rl_left;
-  wire [4:0] rl_beats = (rl_cap > 9'd16) ? 5'd16 : rl_cap[4:0];
-  wire phase_open = rl_active_q && !rl_ar_word_q[8];
-  wire phase_next = rl_active_q && rl_ar_word_q[8] && !rl_phase_q;
-
-  // Depth bursts stay behind the save pointer and color bursts wait until
-  // writeback has read the spare buffer out, so no beat ever waits for room.
-  wire depth_gate = fill_busy && (!save_active || (save_ptr >= rl_ar_word_q + {4'd0, rl_beats}));
-  wire color_gate = rl_color_first_q || !wb_busy;
-  wire ar_load = phase_open && !ar_valid_q && (phase_depth ? depth_gate : color_gate);
+  wire [31:0] cj_addr = cj_base_q + {19'd0, cj_word_q, 4'd0};
+  wire [8:0] cj_to_4k = 9'd256 - {1'b0, cj_addr[11:4]};
+  wire [8:0] cj_left = 9'd256 - cj_word_q;
+  wire [8:0] cj_cap = (cj_to_4k < cj_left) ? cj_to_4k : cj_left;
+  wire [4:0] cj_beats = (cj_cap > 9'd16) ? 5'd16 : cj_cap[4:0];
+  wire color_ok = cj_valid_q && !cj_word_q[8] && (cj_cur_q || !wb_busy) && rt_room;
+  wire ar_depth = dg_active_q && !ar_valid_q;
+  wire ar_color = color_ok && !ar_valid_q && !dg_active_q && !fz_take;
   wire ar_take = tl_ar_valid && ax_tl_ar_ready;
-
-  wire r_take = ax_tl_r_valid && tl_r_ready;
-  wire r_depth = rl_r_count_q[8] ^ !rl_color_first_q;
-  wire r_final = r_take && (rl_r_count_q == 10'd511);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rl_pending_q   <= 1'b0;
-      rl_active_q    <= 1'b0;
-      ar_valid_q     <= 1'b0;
-      rl_r_count_q   <= 10'd0;
-      color_loaded_q <= 1'b0;
+      cj_valid_q  <= 1'b0;
+      cj_want_q   <= 1'b0;
+      cj_id_q     <= 1'b0;
+      dg_active_q <= 1'b0;
+      ar_valid_q  <= 1'b0;
     end else begin
-      if (base_done && base_reload_q) begin
-        rl_pending_q <= 1'b1;
-      end else if (rl_start) begin
-        rl_pending_q <= 1'b0;
+      if (ax_render_start) begin
+        cj_valid_q <= 1'b0;
+        cj_want_q  <= 1'b0;
+      end else begin
+        if (cj_start) begin
+          cj_valid_q <= 1'b1;
+          cj_id_q    <= ~cj_id_q;
+        end
+        if (commit_new) begin
+          cj_want_q <= cj_miss;
+        end else if (cj_fix) begin
+          cj_want_q <= 1'b0;
+        end
       end
 
-      if (rl_start) begin
-        rl_active_q <= 1'b1;
-      end else if (r_final) begin
-        rl_active_q <= 1'b0;
+      if (fz_take) begin
+        dg_active_q <= 1'b1;
+      end else if (ar_depth && (dg_run_q == 2'd3)) begin
+        dg_active_q <= 1'b0;
       end
 
-      if (ar_load) begin
+      if (ar_depth || ar_color) begin
         ar_valid_q <= 1'b1;
       end else if (ar_take) begin
         ar_valid_q <= 1'b0;
-      end
-
-      if (rl_start) begin
-        rl_r_count_q <= 10'd0;
-      end else if (r_take) begin
-        rl_r_count_q <= rl_r_count_q + 10'd1;
-      end
-
-      if (ax_render_start || commit_base) begin
-        color_loaded_q <= 1'b0;
-      end else if (r_take && !r_depth && (rl_r_count_q[7:0] == 8'd255)) begin
-        color_loaded_q <= 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (rl_start) begin
-      rl_color_first_q <= base_first_q;
-      rl_phase_q       <= 1'b0;
-      rl_ar_word_q     <= 9'd0;
-      rl_addr_q        <= base_first_q ? own_base_q : own_base_q + DEPTH_OFFSET;
-    end else if (phase_next) begin
-      rl_phase_q   <= 1'b1;
-      rl_ar_word_q <= 9'd0;
-      rl_addr_q    <= rl_color_first_q ? own_base_q + DEPTH_OFFSET : own_base_q;
-    end else if (ar_load) begin
-      rl_ar_word_q <= rl_ar_word_q + {4'd0, rl_beats};
-      rl_addr_q    <= rl_addr_q + {23'd0, rl_beats, 4'd0};
+    if (cj_start) begin
+      cj_cur_q  <= cj_first;
+      cj_tile_q <= cj_first ? base_tile_q : cj_fix ? own_desc[TN_TD_TX+:16] : next_tile;
+      cj_base_q <= cj_first ? base_sum_q : cj_fix ? own_base_q : own_base_q + SAVE_TILE_BYTES;
+      cj_word_q <= 9'd0;
+    end else if (ar_color) begin
+      cj_word_q <= cj_word_q + {4'd0, cj_beats};
     end
-    if (ar_load) begin
-      ar_addr_q <= rl_addr_q;
-      ar_len_q  <= {3'd0, rl_beats - 5'd1};
+    if (fz_take) begin
+      dg_block_q <= fz_block;
+      dg_run_q   <= 2'd0;
+    end else if (ar_depth) begin
+      dg_run_q <= dg_run_q + 2'd1;
+    end
+    if (ar_depth) begin
+      ar_addr_q <= own_base_q + DEPTH_OFFSET + {20'd0, run_word(
+          cfg_msaa, dg_block_q, dg_run_q
+      ), 4'd0};
+      ar_len_q <= RUN_LEN;
+    end else if (ar_color) begin
+      ar_addr_q <= cj_addr;
+      ar_len_q  <= {3'd0, cj_beats - 5'd1};
     end
   end
 
   assign tl_ar_valid = ar_valid_q;
   assign tl_ar_addr  = ar_addr_q;
   assign tl_ar_len   = ar_len_q;
-  assign tl_r_ready  = run_q;
-  assign rl_z_valid  = r_take && r_depth;
-  assign rl_c_valid  = r_take && !r_depth;
-  assign rl_c_cur    = rl_color_first_q;
-  assign rl_c_word   = rl_r_count_q[7:0];
-  assign rl_err      = (ax_tl_r_resp != TN_RESP_OKAY);
 
-  // depth save addresses
-  reg         sa_active_q;
-  reg  [31:0] sa_addr_q;
-  reg  [ 8:0] sa_left_q;
-  wire [ 8:0] sa_to_4k = 9'd256 - {1'b0, sa_addr_q[11:4]};
-  wire [ 8:0] sa_cap = (sa_to_4k < sa_left_q) ? sa_to_4k : sa_left_q;
-  wire [ 4:0] sa_beats = (sa_cap > 9'd16) ? 5'd16 : sa_cap[4:0];
-  wire        sa_take;
+  // read data, steered by the oldest entry
+  wire r_take = ax_tl_r_valid && tl_r_ready;
+  wire [READ_W-1:0] rt_head = rt_q[rt_rd_q];
+  wire head_depth = rt_head[14];
+  wire head_job = rt_head[13];
+  wire head_cur = rt_head[12];
+  wire [3:0] head_len = rt_head[11:8];
+  wire [7:0] head_word = rt_head[7:0];
+  wire r_end = r_take && (rt_beat_q == head_len);
+  wire rt_push = fz_take || ar_color;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sa_active_q <= 1'b0;
-    end else if (save_start) begin
-      sa_active_q <= 1'b1;
-    end else if (sa_take && (sa_left_q == {4'd0, sa_beats})) begin
-      sa_active_q <= 1'b0;
+      rt_wr_q    <= {READ_AW{1'b0}};
+      rt_rd_q    <= {READ_AW{1'b0}};
+      rt_count_q <= {(READ_AW + 1) {1'b0}};
+      rt_beat_q  <= 4'd0;
+    end else begin
+      rt_count_q <= rt_count_q + {{READ_AW{1'b0}}, rt_push} - {{READ_AW{1'b0}}, r_end};
+      if (rt_push) begin
+        rt_wr_q <= rt_wr_q + 1'b1;
+      end
+      if (r_end) begin
+        rt_rd_q   <= rt_rd_q + 1'b1;
+        rt_beat_q <= 4'd0;
+      end else if (r_take) begin
+        rt_beat_q <= rt_beat_q + 4'd1;
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (save_start) begin
-      sa_addr_q <= own_base_q + DEPTH_OFFSET;
-      sa_left_q <= 9'd256;
-    end else if (sa_take) begin
-      sa_addr_q <= sa_addr_q + {23'd0, sa_beats, 4'd0};
-      sa_left_q <= sa_left_q - {4'd0, sa_beats};
+    if (fz_take) begin
+      rt_q[rt_wr_q] <= {1'b1, cj_id_q, 1'b0, BLOCK_BEATS_M1, 4'd0, fz_block};
+    end else if (ar_color) begin
+      rt_q[rt_wr_q] <= {1'b0, cj_id_q, cj_cur_q, cj_beats[3:0] - 4'd1, cj_word_q[7:0]};
     end
   end
 
-  // Address arbitration, depth saves first. The choice is held while an
-  // address waits so that its payload stays stable.
-  reg  [       4:0] own_q                                           [0:OWN_DEPTH-1];
-  reg  [OWN_AW-1:0] own_wr_q;
-  reg  [OWN_AW-1:0] own_rd_q;
-  reg  [  OWN_AW:0] own_count_q;
-  reg               aw_lock_q;
-  reg               aw_sel_q;
-  wire              own_full = (own_count_q == OWN_DEPTH[OWN_AW:0]);
-  wire              aw_sel = aw_lock_q ? aw_sel_q : sa_active_q;
-  wire              aw_take = tl_aw_valid && ax_tl_aw_ready;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cj_land_q <= 9'd0;
+    end else if (cj_start) begin
+      cj_land_q <= 9'd0;
+    end else if (r_take && !head_depth && (head_job == cj_id_q)) begin
+      cj_land_q <= cj_land_q + 9'd1;
+    end
+  end
 
-  assign tl_aw_valid = (aw_sel ? sa_active_q : wb_aw_valid) && !own_full;
-  assign tl_aw_addr  = aw_sel ? sa_addr_q : wb_aw_addr;
-  assign tl_aw_len   = aw_sel ? {3'd0, sa_beats - 5'd1} : wb_aw_len;
+  assign tl_r_ready = run_q;
+  assign rl_z_valid = r_take && head_depth;
+  assign rl_z_word  = run_word(cfg_msaa, head_word[3:0], rt_beat_q[3:2]) | {6'd0, rt_beat_q[1:0]};
+  assign rl_c_valid = r_take && !head_depth;
+  assign rl_c_cur   = head_cur;
+  assign rl_c_word  = head_word + {4'd0, rt_beat_q};
+  assign rl_err     = (ax_tl_r_resp != TN_RESP_OKAY);
+
+  // depth save addresses, four bursts per block
+  reg  [3:0] sa_q                                   [0:1];
+  reg        sa_wr_q;
+  reg        sa_rd_q;
+  reg  [1:0] sa_count_q;
+  reg  [1:0] sa_run_q;
+  wire       sa_busy = (sa_count_q != 2'd0);
+  wire       sa_take;
+  wire       sa_end = sa_take && (sa_run_q == 2'd3);
+  wire [3:0] sa_head = sa_q[sa_rd_q];
+
+  assign sa_ready = (sa_count_q != 2'd2);
+  wire sa_push = sa_valid && sa_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sa_wr_q    <= 1'b0;
+      sa_rd_q    <= 1'b0;
+      sa_count_q <= 2'd0;
+      sa_run_q   <= 2'd0;
+    end else begin
+      sa_count_q <= sa_count_q + {1'b0, sa_push} - {1'b0, sa_end};
+      if (sa_push) begin
+        sa_wr_q <= ~sa_wr_q;
+      end
+      if (sa_end) begin
+        sa_rd_q <= ~sa_rd_q;
+      end
+      if (sa_take) begin
+        sa_run_q <= sa_run_q + 2'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sa_push) begin
+      sa_q[sa_wr_q] <= sa_block;
+    end
+  end
+
+  wire save_all = save_busy || sa_busy;
+  wire [31:0] sa_addr = save_base_q + DEPTH_OFFSET + {20'd0, run_word(
+      cfg_msaa, sa_head, sa_run_q
+  ), 4'd0};
+
+  // Address arbitration. Writeback waits while any depth block is left to
+  // save, so a test waiting on a block never waits behind color beats. The
+  // choice is held while an address waits so that its payload stays stable.
+  reg [4:0] own_q[0:OWN_DEPTH-1];
+  reg [OWN_AW-1:0] own_wr_q;
+  reg [OWN_AW-1:0] own_rd_q;
+  reg [OWN_AW:0] own_count_q;
+  reg aw_lock_q;
+  reg aw_sel_q;
+  wire own_full = (own_count_q == OWN_DEPTH[OWN_AW:0]);
+  wire aw_sel = aw_lock_q ? aw_sel_q : save_all;
+  wire aw_take = tl_aw_valid && ax_tl_aw_ready;
+
+  assign tl_aw_valid = (aw_sel ? sa_busy : wb_aw_valid) && !own_full;
+  assign tl_aw_addr  = aw_sel ? sa_addr : wb_aw_addr;
+  assign tl_aw_len   = aw_sel ? RUN_LEN : wb_aw_len;
   assign wb_aw_ready = ax_tl_aw_ready && !aw_sel && !own_full;
   assign sa_take     = aw_take && aw_sel;
 
@@ -365,11 +495,12 @@ module tn_tile_move (
     end
   end
 
-  // a token waits until the spare buffer is ready for the following tile
-  reg  last_pending_q;
-  wire save_busy = save_active || sa_active_q;
-  wire last_ok = !last_pending_q && !base_busy_q && !save_busy;
-  wire next_ok = !(own_valid && own_desc[TN_TD_RELOAD]) || ((bal_q == 2'd2) && color_loaded_q);
+  // a token waits until the spare buffer holds the next owner's color
+  reg last_pending_q;
+  // the last tile's depth store waits for its reload to finish
+  wire last_ok = !last_pending_q && !base_busy_q && !save_all && !fill_busy;
+  wire next_ok = !own_reload || ((bal_q == 2'd2) && !cj_want_q && cj_done && !cj_cur_q &&
+      (cj_tile_q == own_desc[TN_TD_TX+:16]));
   // In a reloading render the token of an empty first tile can reach us before
   // that tile's handover, so hold it until the handover has loaded the buffer.
   wire first_pending = od_tok_tile[TN_TD_RELOAD] && !own_valid;
@@ -377,18 +508,19 @@ module tn_tile_move (
   assign last_save = tok_take && od_tok_tile[TN_TD_LAST] && own_valid &&
       (own_desc[TN_TD_SAVE] || cfg_depth_store);
 
-  // a new tile's handover waits for idle engines and a free spare buffer
-  wire engines_idle = !base_busy_q && !rl_pending_q && !rl_active_q;
-  wire first_ok = tile_wait_desc[TN_TD_RELOAD] ? (preload_q && color_loaded_q) : engines_idle;
-  wire next_tile_ok = (!tile_wait_desc[TN_TD_RELOAD] || (bal_q <= 2'd1)) && engines_idle &&
-      !sa_active_q && !last_pending_q;
+  // a new tile's handover waits for the last one's base and saves
+  wire first_ok = tile_wait_desc[TN_TD_RELOAD] ? (first_loaded && cj_done) : !base_busy_q;
+  wire next_tile_ok = (!tile_wait_desc[TN_TD_RELOAD] || (bal_q <= 2'd1)) && !base_busy_q &&
+      !cj_want_q && !sa_busy && !dg_active_q && !last_pending_q;
   assign tile_allow = own_valid ? next_tile_ok : first_ok;
 
   // write responses and render done
   reg [OUTST_W-1:0] outstanding_q;
   reg done_q;
   wire b_take = ax_tl_b_valid && tl_b_ready;
-  wire drained = wb_idle && !save_busy && !own_any && (outstanding_q == {OUTST_W{1'b0}});
+  wire reads_idle = (rt_count_q == {(READ_AW + 1) {1'b0}}) && !ar_valid_q && !dg_active_q;
+  wire drained = wb_idle && !save_all && !own_any && reads_idle &&
+      (outstanding_q == {OUTST_W{1'b0}});
 
   assign tl_b_ready = run_q;
 

@@ -46,9 +46,7 @@ module tn_tile_sva (
     input logic         tl_w_last,
     input logic         ax_tl_b_valid,
     input logic         tl_b_ready,
-    input logic         tl_render_done,
-    input logic         save_active,
-    input logic         fill_busy
+    input logic         tl_render_done
 );
 
   default clocking @(posedge clk);
@@ -74,15 +72,7 @@ module tn_tile_sva (
   a_tok_hold :
   assert property (od_tok_valid && !tl_tok_ready |=> od_tok_valid && $stable(od_tok_tile));
 
-  // release has priority at the depth port
-  a_order_first :
-  assert property (od_zt_valid && tl_zo_ready |-> !tl_zr_ready);
-
-  // a waiting rasterizer handover is not passed by release
-  a_tile_first :
-  assert property (rs_zt_valid && rs_zt_kind |-> !tl_zo_ready);
-
-  // one response per test request, at most four in flight
+  // one response per test request, at most four in flight and one held per port
   logic [2:0] zo_pending;
   logic [2:0] zr_pending;
   wire        zo_take = od_zt_valid && tl_zo_ready && !od_zt_kind;
@@ -103,16 +93,9 @@ module tn_tile_sva (
   a_zr_response :
   assert property (tl_zr_valid |-> zr_pending != 0);
   a_zo_bound :
-  assert property (zo_pending + zr_pending <= 3'd4);
+  assert property (zo_pending + zr_pending <= 3'd6);
 
-  // A test answers within eight clocks unless it waits on a pending word of
-  // a save or fill, and always answers in the end.
-  a_zo_progress :
-  assert property (zo_pending != 0 && !tl_zo_valid |->
-      ##[1:8] (tl_zo_valid || save_active || fill_busy));
-  a_zr_progress :
-  assert property (zr_pending != 0 && !tl_zr_valid |->
-      ##[1:8] (tl_zr_valid || save_active || fill_busy));
+  // tests always answer in the end
   a_zo_live :
   assert property (zo_pending != 0 |-> s_eventually tl_zo_valid);
   a_zr_live :
@@ -152,7 +135,7 @@ module tn_tile_sva (
   a_r_expected :
   assert property (ax_tl_r_valid |-> read_beats != 0);
   a_reload_bound :
-  assert property (read_beats <= 512);
+  assert property (read_beats <= 8 * 16);
 
   // write channel handshakes and burst rules
   a_aw_hold :
@@ -223,40 +206,36 @@ module tn_tile_depth_sva (
     input logic         zt_kind_s2,
     input logic         zt_valid_s3,
     input logic         zt_kind_s3,
-    input logic [  7:0] word_s1,
     input logic [  7:0] word_s2,
     input logic [  7:0] word_s3,
+    input logic [  7:0] word_s1,
     input logic         hold_s1,
-    input logic         tl_zo_ready,
-    input logic         tl_zr_ready,
+    input logic         hazard_s1,
+    input logic         test_s1,
+    input logic         check_pending,
     input logic         take_order,
     input logic         take_rast,
-    input logic         od_zt_kind,
-    input logic         rs_zt_kind,
-    input logic         test_s1,
-    input logic [  7:0] fill_count_q [0:1],
+    input logic         order_cand,
+    input logic         rast_cand,
+    input logic         rast_first,
     input logic         commit_go,
     input logic         commit_save,
     input logic         s4_write,
     input logic         zt_wr_s5,
     input logic [  7:0] zt_word_s4,
     input logic [255:0] zt_clear_q,
-    input logic         save_active_q,
-    input logic [  8:0] save_ptr_q,
     input logic         sv_rd,
     input logic [  7:0] sv_word,
     input logic [  1:0] sv_count_q,
     input logic         sv_rd_s1,
-    input logic         sv_valid,
     input logic         sv_take,
-    input logic         fill_active_q,
+    input logic         fill_busy_int,
     input logic [  1:0] land_write,
     input logic [  1:0] land_push,
     input logic [  1:0] land_pop,
     input logic         rl_z_valid,
-    input logic [  7:0] land_word_q,
-    input logic [  1:0] land_count_q [0:1],
-    input logic         land_stop
+    input logic [  7:0] rl_z_word,
+    input logic [  1:0] land_count_q [0:1]
 );
 
   default clocking @(posedge clk);
@@ -267,31 +246,33 @@ module tn_tile_depth_sva (
   a_no_adjacent :
   assert property (zt_valid_s2 && zt_valid_s3 && !zt_kind_s2 && !zt_kind_s3 |-> word_s2 != word_s3);
 
-  // a held request keeps its place
+  // a held request keeps its place, and a same-word hold lasts one clock
   a_hold :
   assert property (hold_s1 |=> zt_valid_s1 && $stable(word_s1));
+  a_hazard_once :
+  assert property (hazard_s1 |=> !hazard_s1);
 
   // nothing passes a handover
   a_tile_drain :
   assert property ((zt_valid_s1 && zt_kind_s1) || (zt_valid_s2 && zt_kind_s2) ||
-      (zt_valid_s3 && zt_kind_s3) |-> !tl_zo_ready && !tl_zr_ready);
+      (zt_valid_s3 && zt_kind_s3) |-> !take_order && !take_rast);
+
+  // requests enter in the order the ports took them
+  a_one_entry :
+  assert property (!(take_order && take_rast));
+  a_order_waits :
+  assert property (take_order |-> !(rast_cand && rast_first));
+  a_rast_waits :
+  assert property (take_rast |-> rast_first || !order_cand);
 
   // a handover without a save clears every word at once
   a_tile_clear :
   assert property (commit_go && !commit_save |=> &zt_clear_q);
 
-  // a test leaves stage 1 only once its word has been saved and filled
-  a_pending_save :
-  assert property (test_s1 && !hold_s1 && save_active_q |-> {1'b0, word_s1} < save_ptr_q);
-  a_pending_fill :
-  assert property (test_s1 && !hold_s1 && fill_active_q |->
-      word_s1[7:1] < fill_count_q[word_s1[0]]);
+  // a test leaves stage 1 only once its block has been saved and filled
+  a_pending :
+  assert property (test_s1 && !hold_s1 |-> !check_pending);
 
-  // the save runs in word order and reads each word before it is reused
-  a_save_ptr :
-  assert property (save_active_q && !$rose(save_active_q) |-> save_ptr_q >= $past(save_ptr_q));
-  a_save_read_word :
-  assert property (sv_rd |-> {1'b0, sv_word} == save_ptr_q);
   // stage 5 forwards only a word that stage 4 wrote, also on the first clock out of reset
   a_forward_s5 :
   assert property (zt_wr_s5 |-> $past(s4_write));
@@ -302,8 +283,6 @@ module tn_tile_depth_sva (
   assert property (sv_count_q <= 2'd2);
   a_save_push :
   assert property (sv_rd_s1 |-> sv_count_q != 2'd2 || sv_take);
-  a_save_fill_order :
-  assert property (rl_z_valid && save_active_q |-> {1'b0, land_word_q} < save_ptr_q);
 
   // A full landing queue never takes a beat, because the stop leaves room
   // for what the pipeline still writes.
@@ -318,13 +297,60 @@ module tn_tile_depth_sva (
 
   // every reload beat is written or queued, one write per bank and clock
   a_land_beat :
-  assert property (rl_z_valid |-> land_write[land_word_q[0]] || land_push[land_word_q[0]]);
+  assert property (rl_z_valid |-> land_write[rl_z_word[0]] || land_push[rl_z_word[0]]);
   a_land_order :
   assert property (land_pop[0] |-> land_write[0]);
 
   // reload beats only while a fill is open
   a_fill_open :
-  assert property (rl_z_valid || land_write != 2'b00 |-> fill_active_q);
+  assert property (rl_z_valid || land_write != 2'b00 |-> fill_busy_int);
+
+endmodule
+
+module tn_tile_pending_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        commit,
+    input logic [15:0] save_pend_q,
+    input logic [15:0] fill_even_q,
+    input logic [15:0] fill_odd_q,
+    input logic [15:0] fetch_left_q,
+    input logic        save_on_q,
+    input logic [ 3:0] save_block_q,
+    input logic        save_read,
+    input logic        fz_valid,
+    input logic        fz_ready,
+    input logic [ 3:0] fz_block,
+    input logic [ 1:0] land_write,
+    input logic [ 3:0] land_block_even,
+    input logic [ 3:0] land_block_odd,
+    input logic        save_busy,
+    input logic        fill_busy
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // a handover finds every block settled
+  a_commit_idle :
+  assert property (commit |-> !save_busy && !fill_busy && !save_on_q && fetch_left_q == 16'd0);
+
+  // the save reads only a block still holding the old tile
+  a_save_block :
+  assert property (save_read |-> save_pend_q[save_block_q]);
+
+  // a block is fetched after its save, and lands only while it waits for data
+  a_fetch_saved :
+  assert property (fz_valid && fz_ready |-> !save_pend_q[fz_block]);
+  a_land_even :
+  assert property (land_write[0] |-> fill_even_q[land_block_even] && !save_pend_q[land_block_even]);
+  a_land_odd :
+  assert property (land_write[1] |-> fill_odd_q[land_block_odd] && !save_pend_q[land_block_odd]);
+
+  // every handover settles
+  a_settle :
+  assert property (save_busy || fill_busy |-> s_eventually (!save_busy && !fill_busy));
 
 endmodule
 
@@ -369,15 +395,18 @@ module tn_tile_move_sva (
     input logic [ 1:0] bal_q,
     input logic        own_valid,
     input logic [19:0] own_desc,
+    input logic        own_reload,
     input logic [ 3:0] own_count_q,
     input logic        tok_take,
+    input logic [19:0] od_tok_tile,
     input logic        commit_new,
-    input logic        rl_active_q,
-    input logic        rl_pending_q,
     input logic        base_busy_q,
     input logic        ax_tl_r_valid,
     input logic        ax_tl_r_last,
-    input logic [ 9:0] rl_r_count_q,
+    input logic        r_take,
+    input logic [ 3:0] rt_beat_q,
+    input logic [ 3:0] head_len,
+    input logic [ 3:0] rt_count_q,
     input logic        wb_w_valid,
     input logic        wb_w_ready,
     input logic        wb_w_last,
@@ -385,9 +414,10 @@ module tn_tile_move_sva (
     input logic        rl_c_valid,
     input logic        rl_c_cur,
     input logic        wb_busy,
-    input logic        save_start,
-    input logic        save_active,
-    input logic        sa_active_q
+    input logic        cj_done,
+    input logic        cj_cur_q,
+    input logic [15:0] cj_tile_q,
+    input logic [ 1:0] sa_count_q
 );
 
   `include "tn_defs.vh"
@@ -402,31 +432,36 @@ module tn_tile_move_sva (
   a_balance_token :
   assert property (tok_take && own_valid && own_desc[TN_TD_RELOAD] |-> bal_q != 2'd0);
 
-  // address order queue
+  // address order, save and read queues
   a_owner_bound :
   assert property (own_count_q <= 4'd8);
+  a_save_bound :
+  assert property (sa_count_q <= 2'd2);
+  a_read_bound :
+  assert property (rt_count_q <= 4'd8);
 
   // writeback beats close where the arbiter counts the burst end
   a_wb_last :
   assert property (wb_w_valid && wb_w_ready |-> wb_w_last == tl_w_last);
 
-  // read beats only for a running reload, and its last beat ends a burst
-  a_r_in_job :
-  assert property (ax_tl_r_valid |-> rl_active_q);
-  a_r_job_end :
-  assert property (ax_tl_r_valid && rl_r_count_q == 10'd511 |-> ax_tl_r_last);
+  // read beats only for a tracked burst, whose last beat closes it
+  a_r_tracked :
+  assert property (ax_tl_r_valid |-> rt_count_q != 4'd0);
+  a_r_last :
+  assert property (r_take && ax_tl_r_last |-> rt_beat_q[1:0] == 2'd3 || rt_beat_q == head_len);
 
   // color reload into the spare never meets a writeback read
   a_color_spare :
   assert property (rl_c_valid && !rl_c_cur |-> !wb_busy);
 
-  // one save at a time
-  a_save_single :
-  assert property (save_start |-> !save_active && !sa_active_q);
+  // a token of a reloading render leaves the next owner's color in the spare
+  a_token_color :
+  assert property (tok_take && own_reload && !od_tok_tile[TN_TD_LAST] |->
+      cj_done && !cj_cur_q && cj_tile_q == own_desc[15:0]);
 
-  // one base computation and one reload job at a time
-  a_job_single :
-  assert property (commit_new && own_valid |-> !rl_active_q && !rl_pending_q && !base_busy_q);
+  // one base computation at a time
+  a_commit_base :
+  assert property (commit_new && own_valid |-> !base_busy_q);
 
 endmodule
 
@@ -469,3 +504,4 @@ bind tn_tile_color tn_tile_color_sva u_color_sva (.*);
 bind tn_tile_depth tn_tile_depth_sva u_depth_sva (.*);
 bind tn_tile_wb tn_tile_wb_sva u_wb_sva (.*);
 bind tn_tile_move tn_tile_move_sva u_move_sva (.*);
+bind tn_tile_pending tn_tile_pending_sva u_pending_sva (.*);

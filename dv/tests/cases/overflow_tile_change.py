@@ -9,9 +9,9 @@ PLUSARGS = "+mem_lat=100"
 
 # 128x64 at 1x is 8 tiles and one table granule. A round costs 24 records
 # and one list entry per tile, so the pool of 210 granules holds about four
-# rounds above the reserve and the 14 rounds take four passes.
+# rounds above the reserve and the 16 rounds take four passes.
 PB_SIZE = (1 + 210) * 64
-ROUNDS = 14
+ROUNDS = 16
 STEP = 0x0C0000
 
 

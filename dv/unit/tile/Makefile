@@ -3,10 +3,11 @@
 ROOT      := $(abspath ../../..)
 BUILD     ?= $(ROOT)/build/unit_tile
 VERILATOR ?= verilator
+JOBS      ?= 2
 SEEDS     ?= 1 2 3 4 5
 
 RTL := $(addprefix $(ROOT)/rtl/,tn_tile.v tn_tile_depth.v tn_tile_color.v tn_tile_wb.v \
-       tn_tile_move.v tn_zs_test.v tn_ram_1r1w.v)
+       tn_tile_move.v tn_tile_pending.v tn_zs_test.v tn_ram_1r1w.v)
 SRC := tb_tile.sv $(ROOT)/dv/sva/tn_tile_sva.sv $(RTL)
 
 .PHONY: build run clean
@@ -15,7 +16,7 @@ build: $(BUILD)/Vtb_tile
 
 $(BUILD)/Vtb_tile: $(SRC)
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	  -I$(ROOT)/rtl/include --top-module tb_tile -Mdir $(BUILD) -j 4 $(SRC)
+	  -I$(ROOT)/rtl/include --top-module tb_tile -Mdir $(BUILD) -j $(JOBS) $(SRC)
 
 run: build
 	@set -e; for seed in $(SEEDS); do \

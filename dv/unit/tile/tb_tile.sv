@@ -237,27 +237,38 @@ module tb_tile;
     end
   endtask
 
-  // accepted requests update the model in acceptance order
-  always @(posedge clk) begin
+  task automatic model_order();
     logic [3:0] pass;
+    model_depth(od_zt_kind, od_zt_word, od_zt_mask, od_zt_depth, od_zt_zs, od_zt_facing,
+                od_zt_tile, pass);
+    if (!od_zt_kind) begin
+      exp_zo.push_back(pass);
+      word_zo.push_back(od_zt_word);
+    end
+  endtask
+
+  task automatic model_rast();
+    logic [3:0] pass;
+    model_depth(rs_zt_kind, rs_zt_word, rs_zt_mask, rs_zt_depth, rs_zt_zs, rs_zt_facing,
+                rs_zt_tile, pass);
+    if (!rs_zt_kind) begin
+      exp_zr.push_back(pass);
+      word_zr.push_back(rs_zt_word);
+    end
+  endtask
+
+  // Accepted requests update the model in acceptance order. Of two taken in
+  // one clock, release goes first unless the rasterizer's is a handover.
+  always @(posedge clk) begin
     logic [3:0] e;
     logic [7:0] w;
+    bit order_take, rast_take;
     if (rst_n) begin
-      if (od_zt_valid && tl_zo_ready) begin
-        model_depth(od_zt_kind, od_zt_word, od_zt_mask, od_zt_depth, od_zt_zs, od_zt_facing,
-                    od_zt_tile, pass);
-        if (!od_zt_kind) begin
-          exp_zo.push_back(pass);
-          word_zo.push_back(od_zt_word);
-        end
-      end else if (rs_zt_valid && tl_zr_ready) begin
-        model_depth(rs_zt_kind, rs_zt_word, rs_zt_mask, rs_zt_depth, rs_zt_zs, rs_zt_facing,
-                    rs_zt_tile, pass);
-        if (!rs_zt_kind) begin
-          exp_zr.push_back(pass);
-          word_zr.push_back(rs_zt_word);
-        end
-      end
+      order_take = od_zt_valid && tl_zo_ready;
+      rast_take  = rs_zt_valid && tl_zr_ready;
+      if (rast_take && rs_zt_kind) model_rast();
+      if (order_take) model_order();
+      if (rast_take && !rs_zt_kind) model_rast();
       if (tl_zo_valid) begin
         checks++;
         if (exp_zo.size() == 0) fail("release response with nothing pending");
@@ -694,7 +705,16 @@ module tb_tile;
     checks++;
     if (tl_zr_ready || tl_zo_ready || tl_tok_ready || tl_ar_valid || tl_aw_valid || tl_w_valid)
       fail("port open during reset");
+    reset_release();
+  endtask
+
+  // Configuration is taken at a render start, so reset ends with one, in the
+  // first clock out of reset.
+  task automatic reset_release();
     rst_n = 1;
+    ax_render_start = 1;
+    @(negedge clk);
+    ax_render_start = 0;
   endtask
 
   task automatic render_start();
@@ -783,7 +803,7 @@ module tb_tile;
     fork
       begin
         foreach (descs[i]) begin
-          rast_tile(descs[i]);
+          rast_tile(descs[i] | ((i == descs.size() - 1) ? TD_LAST : 20'd0));
           run_depth(tests, span, 0, 0);
           tested++;
         end
@@ -817,7 +837,7 @@ module tb_tile;
         foreach (descs[i]) begin
           longint t0, t1, t2, t3;
           t0 = cycle;
-          rast_tile(descs[i]);
+          rast_tile(descs[i] | ((i == descs.size() - 1) ? TD_LAST : 20'd0));
           t1 = cycle;
           rast_test(8'd0);
           wait (exp_zr.size() == 0);
@@ -857,7 +877,7 @@ module tb_tile;
     if (tl_zr_ready || tl_zo_ready || tl_tok_ready || tl_aw_valid || tl_w_valid || tl_b_ready)
       fail("port open during reset");
     @(negedge clk);
-    rst_n = 1;
+    reset_release();
     repeat (2) @(posedge clk);
 
     // depth port
@@ -912,7 +932,7 @@ module tb_tile;
         checks++;
         if (tl_zr_ready || tl_zo_ready || tl_tok_ready || tl_ct_rd_valid || tl_zo_valid)
           fail("port open during reset");
-        rst_n = 1;
+        reset_release();
       end
     join
     $display("reset under traffic: done");
