@@ -317,10 +317,9 @@ tn_tile holds the two color buffers in ping-pong and the depth buffer with
 its pipeline (``tn_tile_color``, ``tn_tile_depth``), writeback and raw color
 save (``tn_tile_wb``), the order of the depth save and refill
 (``tn_tile_pending``), and the save-area traffic and handover control
-(``tn_tile_move``). Its configuration inputs are copied into flops at every
-``ax_render_start`` and follow the register block between renders, so they
-must be stable from one clock before ``ax_render_start`` to the end of the
-render.
+(``tn_tile_move``). Its configuration inputs are copied into flops in the
+clock of ``ax_render_start`` and follow the register block between renders,
+so a change during a render takes effect at the next one.
 
 At a handover we keep three sets of block bits: blocks still holding the old
 tile's words (save), blocks waiting for reload data (fill, one bit per bank),
