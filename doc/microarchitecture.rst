@@ -345,11 +345,12 @@ clocks, in the order the tile's tests ask for them.
 In that example the rasterizer waits for the first block, because its first
 quads test early. Running the new tile late would let the ordered queue
 absorb the wait, but tn_rast then keeps the rest of the tile late, and the
-late path releases about 0.80 quads per clock against 0.975 early (the
-``tile_change`` scene with early depth off). We measured that variant on
-``overflow_tile_change``: the wait before each new tile's first quad fell to
-at most 56 clocks, but the order unit then held back quads for about 550
-clocks per resumed tile, so the handover stays early.
+late path is slower: a run of ``tile_change`` with early depth switched off
+in its draw state sent 0.80 quads per clock against 0.975. We also ran a
+variant that made tn_rast hand every tile of a reloading render over late,
+on a 14-round version of ``overflow_tile_change``. The wait before each new
+tile's first quad fell to at most 56 clocks, but tn_order then held back
+quads for about 550 clocks per resumed tile, so the handover stays early.
 
 Color moves by tile. The first tile of a reloading render, always (0, 0),
 loads into the current buffer while its handover waits. After that,
