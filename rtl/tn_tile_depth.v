@@ -210,8 +210,8 @@ module tn_tile_depth (
   wire commit_save = own_valid_q && (own_desc_q[TN_TD_SAVE] || cfg_depth_store);
   wire commit_go = tile_commit && tile_new;
 
-  // Stop taking requests while a reload beat waits for its bank. The four
-  // requests still in flight can then block that bank for four more clocks,
+  // Stop entering the pipeline while a reload beat waits for its bank. The
+  // four requests still in flight can then block that bank for four more clocks,
   // in which two more beats of the bank arrive, hence three entries.
   wire land_stop = (land_count_q[0] != 2'd0) || (land_count_q[1] != 2'd0);
 
