@@ -25,6 +25,7 @@ module tb_perf_monitor (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam longint IDLE_BUDGET = 64;
+  localparam int RESUMED_QUADS = 256;
 
   string out_dir;
   initial if (!$value$plusargs("out_dir=%s", out_dir)) out_dir = ".";
@@ -36,6 +37,7 @@ module tb_perf_monitor (
   logic rendering;
   logic resumed;
   logic held_open;
+  int held_quads;
   logic seen_quad;
   int tiles_crossed;
   longint cycle;
@@ -64,10 +66,11 @@ module tb_perf_monitor (
   // while a quad held back by the order unit does not. A gap that crosses
   // empty tiles is paced by their writebacks, so we report it apart.
   //
-  // In a resumed render a reload that lags stalls the ordered queue after
-  // the new tile's first quad rather than before it. There a change also
-  // counts every clock up to the tile's last quad in which the order unit
-  // holds back a quad, so the resumed figure is an upper bound.
+  // In a resumed render a reload that lags can also stall the new tile
+  // after its first quad, at the depth port or in the ordered queue. There a
+  // change also counts, up to the tile's 256th quad, every clock in which
+  // the rasterizer offers no quad or the order unit holds one back, so the
+  // resumed figure is an upper bound that includes the tile's own gaps.
   function automatic void close_resumed();
     if (held_open) begin
       resumed_changes++;
@@ -102,6 +105,7 @@ module tb_perf_monitor (
       empty_runs = 0;
       resumed = 1'b0;
       held_open = 1'b0;
+      held_quads = 0;
       held_idle = 0;
       resumed_changes = 0;
       resumed_max = 0;
@@ -123,7 +127,7 @@ module tb_perf_monitor (
       end
 
       if (seen_quad && !quad_offered) idle_run++;
-      if (held_open && quad_offered && !od_rs_ready) held_idle++;
+      if (held_open && (!quad_offered || !od_rs_ready)) held_idle++;
       if (tile_sent) begin
         close_resumed();
         if (tiles_crossed == 0) idle_at_end = idle_run;
@@ -143,8 +147,9 @@ module tb_perf_monitor (
             if (idle_run > idle_max) idle_max = idle_run;
             if (idle_run - idle_at_end > after_end_max) after_end_max = idle_run - idle_at_end;
             if (resumed) begin
-              held_open = 1'b1;
-              held_idle = idle_run;
+              held_open  = 1'b1;
+              held_quads = 0;
+              held_idle  = idle_run;
             end
             if (idle_run > IDLE_BUDGET)
               $display(
@@ -161,6 +166,7 @@ module tb_perf_monitor (
         idle_run = 0;
         last_quad = cycle;
         quads++;
+        if (held_open && ++held_quads == RESUMED_QUADS) close_resumed();
       end
 
       // Each render adds its own span from first to last quad.
