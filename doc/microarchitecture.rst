@@ -123,14 +123,36 @@ the 512-bit record), and ``TILE_END`` with the same descriptor. Empty tiles
 get the two markers, because they still have to be cleared and written.
 
 The walker runs a fetcher ahead of its decoder. The fetcher reads tile-table
-entries and chunks into two chunk slots, follows a link as soon as the chunk's
-last beat brings it, and reads the next tile's table entry and first chunk
-while the current tile is still being decoded. Records of a run are fetched in
-bursts into a 32-record buffer of whole 512-bit records (``REC_SLOTS``), built
-as four 32x128 lane RAMs, one per beat, each written with its own enable and no
-mask, so a buffered record leaves in one clock. Draw-state records are fetched in order with the records on the same
-port. A render start in the first clocks after reset waits until the pass
-geometry has settled.
+entries (two tiles to a beat, in bursts of two beats) and chunks into two chunk
+slots, follows a link as soon as the chunk's last beat brings it, and reads the
+next tile's table entry and first chunk while the current tile is still being
+decoded.
+
+Records of a run are fetched in bursts of up to four into a ring of 60 whole
+512-bit records (``REC_SLOTS``). The ring lives in four 64x128 lane RAMs, one
+per beat, each written with its own enable and no mask, so a buffered record
+leaves in one read. The top four rows of the same RAMs hold the four lines of
+the draw-state cache in lanes 0 and 1. Draw states are therefore fetched in
+order with the records on the same port and have no flop copy. The ring is not
+a power of two because of those rows, so its pointers carry a slot index and a
+wrap bit. We gave the ring every row the RAMs have left, because at 100-cycle
+memory latency the records in flight are what limit the rate on very small
+triangles.
+
+The RAM read register is the output stage for records and states. When
+tn_rast takes the item on show, the next record or state is read in the same
+clock, so items leave at one per clock. A marker waits in a small register of
+its own, and while it is on show the RAM can read the next item. A flag says
+which of the two held items is older. On ``wk_rs_data`` the bits a marker or a
+state does not use are zero. ``rs_wk_ready`` enters each of these decisions at
+its last gate, and from there it reaches only the eight RAM macros, the
+marker register and a few control flops.
+
+At a render start tn_walk copies what it needs from the registers and the list
+unit (parameter-buffer base and size, tile counts, render mode,
+``ls_rec_count`` and ``ls_top_granule``) into its own registers. It works out
+the pass geometry from the copies in the next three clocks and then starts the
+front end, so no register-block net reaches the walk logic.
 
 The tile descriptor (``TN_TD_*``) holds the tile position, ``LAST`` for the
 last tile of the render, ``RELOAD``, ``SAVE`` and ``EMPTY``.

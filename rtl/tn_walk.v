@@ -1,8 +1,8 @@
 // Tile walker: raster-order tile scheduler feeding tn_rast
 
 module tn_walk #(
-    parameter integer REC_SLOTS  = 32,
-    parameter integer REC_SLOT_W = 5
+    parameter integer REC_SLOTS  = 60,
+    parameter integer REC_SLOT_W = 6
 ) (
     input wire clk,
     input wire rst_n,
@@ -54,51 +54,57 @@ module tn_walk #(
     output wire wk_err_entry
 );
 
-  // pass geometry, recomputed every clock from stable configuration
+  // Render configuration and pass bounds are captured at the render start,
+  // and the pass geometry is worked out over the next three clocks before the
+  // front end starts, so no register-block net reaches the walk logic.
+  reg  [ 3:0] wk_start_pipe_q;
+  reg  [31:0] wk_pb_base_q;
+  reg  [25:0] wk_pb_gran_q;
+  reg  [ 7:0] wk_tiles_x_m1_q;
+  reg  [ 7:0] wk_tiles_y_m1_q;
+  reg  [ 1:0] wk_mode_q;
+  reg  [23:0] wk_rec_count_q;
+  reg  [23:0] wk_top_gran_q;
   reg  [16:0] wk_tile_count_s1;
   reg  [13:0] wk_table_gran_s2;
   reg  [31:0] wk_pool_base_s3;
   reg  [23:0] wk_pool_gran_s3;
 
-  wire [25:0] wk_pool_rest = cfg_pb_size[31:6] - {12'd0, wk_table_gran_s2};
-  wire        wk_pool_neg = cfg_pb_size[31:6] < {12'd0, wk_table_gran_s2};
+  wire        wk_start = wk_start_pipe_q[3];
+  wire [25:0] wk_pool_rest = wk_pb_gran_q - {12'd0, wk_table_gran_s2};
+  wire        wk_pool_neg = wk_pb_gran_q < {12'd0, wk_table_gran_s2};
   wire        wk_pool_huge = |wk_pool_rest[25:24];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wk_tile_count_s1 <= 17'd0;
-      wk_table_gran_s2 <= 14'd0;
-      wk_pool_base_s3  <= 32'd0;
-      wk_pool_gran_s3  <= 24'd0;
+      wk_start_pipe_q <= 4'd0;
+      wk_pb_base_q    <= 32'd0;
+      wk_pb_gran_q    <= 26'd0;
+      wk_tiles_x_m1_q <= 8'd0;
+      wk_tiles_y_m1_q <= 8'd0;
+      wk_mode_q       <= 2'd0;
+      wk_rec_count_q  <= 24'd0;
+      wk_top_gran_q   <= 24'd0;
     end else begin
-      wk_tile_count_s1 <= ({9'd0, cfg_tiles_x_m1} + 17'd1) * ({9'd0, cfg_tiles_y_m1} + 17'd1);
-      wk_table_gran_s2 <= wk_tile_count_s1[16:3] + {13'd0, |wk_tile_count_s1[2:0]};
-      wk_pool_base_s3  <= cfg_pb_base + {12'd0, wk_table_gran_s2, 6'd0};
-      wk_pool_gran_s3  <= wk_pool_neg ? 24'd0 : wk_pool_huge ? 24'hFF_FFFF : wk_pool_rest[23:0];
+      wk_start_pipe_q <= {wk_start_pipe_q[2:0], ax_render_start};
+      if (ax_render_start) begin
+        wk_pb_base_q    <= cfg_pb_base;
+        wk_pb_gran_q    <= cfg_pb_size[31:6];
+        wk_tiles_x_m1_q <= cfg_tiles_x_m1;
+        wk_tiles_y_m1_q <= cfg_tiles_y_m1;
+        wk_mode_q       <= ax_render_mode;
+        wk_rec_count_q  <= ls_rec_count;
+        wk_top_gran_q   <= ls_top_granule;
+      end
     end
   end
 
-  // A render start in the first clocks after reset is held until the
-  // geometry registers above have settled.
-  reg  [1:0] wk_settle_q;
-  reg        wk_start_pend_q;
-  wire       wk_settled = (wk_settle_q == 2'd3);
-  wire       wk_start = wk_settled && (ax_render_start || wk_start_pend_q);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wk_settle_q     <= 2'd0;
-      wk_start_pend_q <= 1'b0;
-    end else begin
-      if (!wk_settled) begin
-        wk_settle_q <= wk_settle_q + 2'd1;
-      end
-      if (ax_render_start && !wk_settled) begin
-        wk_start_pend_q <= 1'b1;
-      end else if (wk_start) begin
-        wk_start_pend_q <= 1'b0;
-      end
-    end
+  // pass geometry
+  always @(posedge clk) begin
+    wk_tile_count_s1 <= ({9'd0, wk_tiles_x_m1_q} + 17'd1) * ({9'd0, wk_tiles_y_m1_q} + 17'd1);
+    wk_table_gran_s2 <= wk_tile_count_s1[16:3] + {13'd0, |wk_tile_count_s1[2:0]};
+    wk_pool_base_s3  <= wk_pb_base_q + {12'd0, wk_table_gran_s2, 6'd0};
+    wk_pool_gran_s3  <= wk_pool_neg ? 24'd0 : wk_pool_huge ? 24'hFF_FFFF : wk_pool_rest[23:0];
   end
 
   wire        wk_cmd_valid;
@@ -110,14 +116,14 @@ module tn_walk #(
       .clk            (clk),
       .rst_n          (rst_n),
       .wk_start       (wk_start),
-      .wk_mode        (ax_render_mode),
-      .wk_tiles_x_m1  (cfg_tiles_x_m1),
+      .wk_mode        (wk_mode_q),
+      .wk_tiles_x_m1  (wk_tiles_x_m1_q),
       .wk_tile_count  (wk_tile_count_s1),
-      .wk_table_base  (cfg_pb_base),
+      .wk_table_base  (wk_pb_base_q),
       .wk_pool_base   (wk_pool_base_s3),
       .wk_pool_gran   (wk_pool_gran_s3),
-      .ls_rec_count   (ls_rec_count),
-      .ls_top_granule (ls_top_granule),
+      .wk_rec_count   (wk_rec_count_q),
+      .wk_top_gran    (wk_top_gran_q),
       .wk_lst_ar_valid(wk_lst_ar_valid),
       .ax_wkl_ar_ready(ax_wkl_ar_ready),
       .wk_lst_ar_addr (wk_lst_ar_addr),

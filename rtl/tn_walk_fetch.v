@@ -1,16 +1,16 @@
 // Walker back end: record and draw-state fetch, ordered output to tn_rast
 //
 // Commands from the front end are issued in order on the record port. A run
-// is fetched in bursts of up to four records into a ring of 512-bit record
-// slots, kept as four 128-bit lane RAMs with one beat each, and a draw state
-// is looked up in a four-line cache keyed by granule and fetched on a miss.
-// Responses on one ID come back in issue order, so the ring needs no tags. An
-// output queue keeps the items in list order, and the output stage sends one
-// item per clock once its data is in.
+// is fetched in bursts of up to four records into a ring of record slots, and
+// a draw state is looked up in a four-line cache keyed by granule and fetched
+// on a miss. Both live in four 128-bit lane RAMs, one beat per lane, and
+// responses on one ID come back in issue order, so the ring needs no tags. An
+// output queue keeps the items in list order, and the RAM read register is
+// the output stage for records and states, so one item leaves per clock.
 
 module tn_walk_fetch #(
-    parameter integer NSLOT  = 16,
-    parameter integer SLOT_W = 4
+    parameter integer NSLOT  = 60,
+    parameter integer SLOT_W = 6
 ) (
     input wire        clk,
     input wire        rst_n,
@@ -58,12 +58,24 @@ module tn_walk_fetch #(
   localparam integer BURST_RECS = 4;
   localparam integer BEAT_W = TN_AXI_DATA_W;
   localparam integer REC_BEATS = TN_RECORD_W / BEAT_W;
-  localparam integer LINE_W = 2 * BEAT_W;
 
   localparam [1:0] IS_CMD = 2'd0;
   localparam [1:0] IS_LOOKUP = 2'd1;
   localparam [1:0] IS_STATE = 2'd2;
   localparam [1:0] IS_RUN = 2'd3;
+
+  // Ring pointers hold a slot index and a wrap bit. The ring need not be a
+  // power of two, because the top NLINE rows of the RAMs hold the state lines.
+  function automatic [SLOT_W:0] ring_next;
+    input [SLOT_W:0] pointer;
+    begin
+      if (pointer[SLOT_W-1:0] == NSLOT[SLOT_W-1:0] - 1'b1) begin
+        ring_next = {!pointer[SLOT_W], {SLOT_W{1'b0}}};
+      end else begin
+        ring_next = pointer + 1'b1;
+      end
+    end
+  endfunction
 
   integer             line;
   integer             step;
@@ -123,7 +135,6 @@ module tn_walk_fetch #(
   reg  [NLINE-1:0] wk_line_err_q;
   reg  [     23:0] wk_line_tag_q                          [0:NLINE-1];
   reg  [REF_W-1:0] wk_line_ref_q                          [0:NLINE-1];
-  reg  [    255:0] wk_line_data_q                         [0:NLINE-1];
   reg  [      1:0] wk_victim_last_q;
 
   // lookup
@@ -333,7 +344,7 @@ module tn_walk_fetch #(
         end
         if (wk_rc_done) begin
           wk_slot_err_q[wk_wr_q[SLOT_W-1:0]] <= wk_rec_err_q || wk_r_err;
-          wk_wr_q                            <= wk_wr_q + 1'b1;
+          wk_wr_q                            <= ring_next(wk_wr_q);
         end
       end
     end
@@ -341,41 +352,42 @@ module tn_walk_fetch #(
 
   assign wk_rec_r_ready = wk_r_ready_q;
 
-  // state lines take their two beats straight from the read channel
-  always @(posedge clk) begin
-    if (wk_st_beat) begin
-      wk_line_data_q[wk_r_line][wk_st_beat_q*BEAT_W+:BEAT_W] <= ax_wkr_r_data;
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // record buffer
 
-  // Each beat is written whole into its own lane RAM, so no write mask fans
-  // out from logic, and a full record still comes out in one read.
-  reg  [       SLOT_W:0] wk_rd_q;
-  reg                    wk_rv_q;
-  reg                    wk_rv_err_q;
+  // The low half of each lane RAM is the record ring and the high half holds
+  // the draw-state cache lines, so states need no flop copy. Each beat is
+  // written whole into its own lane, so no write mask fans out from logic,
+  // and a record or a state still leaves in one read.
+  localparam integer RAM_DEPTH = 1 << SLOT_W;
+  localparam integer RAM_AW = SLOT_W;
+
+  reg [SLOT_W:0] wk_rd_q;
+  reg [6:0] wk_run_q;
   wire [TN_RECORD_W-1:0] wk_ram_rd_data;
-  wire [  REC_BEATS-1:0] wk_lane_wr = {REC_BEATS{wk_rc_beat}} & wk_wr_lane_q;
-  wire                   wk_rec_rd;
-  wire                   wk_rv_take;
+  wire [RAM_AW-1:0] wk_ram_rd_addr;
+  wire wk_ram_rd;
+
+  wire [   RAM_AW-1:0] wk_ram_wr_addr = wk_r_state ? {{(SLOT_W - 2) {1'b1}}, wk_r_line} : wk_wr_q[SLOT_W-1:0];
+  wire [REC_BEATS-1:0] wk_lane_wr = ({REC_BEATS{wk_rc_beat}} & wk_wr_lane_q) |
+                                    {{(REC_BEATS - 2) {1'b0}}, wk_st_beat && wk_st_beat_q,
+                                     wk_st_beat && !wk_st_beat_q};
 
   genvar lane;
   generate
     for (lane = 0; lane < REC_BEATS; lane = lane + 1) begin : g_lane
       tn_ram_1r1w #(
-          .DEPTH (NSLOT),
+          .DEPTH (RAM_DEPTH),
           .WIDTH (BEAT_W),
-          .ADDR_W(SLOT_W)
+          .ADDR_W(RAM_AW)
       ) u_records (
           .clk    (clk),
           .wr_en  (wk_lane_wr[lane]),
-          .wr_addr(wk_wr_q[SLOT_W-1:0]),
+          .wr_addr(wk_ram_wr_addr),
           .wr_data(ax_wkr_r_data),
           .wr_mask({BEAT_W{1'b1}}),
-          .rd_en  (wk_rec_rd),
-          .rd_addr(wk_rd_q[SLOT_W-1:0]),
+          .rd_en  (wk_ram_rd),
+          .rd_addr(wk_ram_rd_addr),
           .rd_data(wk_ram_rd_data[lane*BEAT_W+:BEAT_W])
       );
     end
@@ -408,11 +420,6 @@ module tn_walk_fetch #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  reg wk_out_valid_q;
-  reg [1:0] wk_out_kind_q;
-  reg [TN_RECORD_W-1:0] wk_out_data_q;
-  reg [6:0] wk_out_run_q;
-
   wire [1:0] wk_oq_kind = wk_oq_head[OQ_W-1-:2];
   wire [1:0] wk_oq_line = wk_oq_head[1:0];
   wire [6:0] wk_oq_len = wk_oq_head[6:0];
@@ -422,120 +429,123 @@ module tn_walk_fetch #(
   wire wk_is_state = !wk_oq_empty && (wk_oq_kind == TN_WK_STATE);
   wire wk_is_prim = !wk_oq_empty && (wk_oq_kind == TN_WK_PRIM);
 
-  // head item ready to leave, or to be dropped
-  wire wk_cand_state = wk_is_state && wk_line_filled_q[wk_oq_line];
-  wire wk_cand_prim = wk_is_prim && wk_rv_q && !wk_rv_err_q;
-  wire wk_cand_any = wk_is_mark || wk_cand_state || wk_cand_prim;
-  wire wk_drop_state = wk_is_state && wk_line_err_q[wk_oq_line];
-  wire wk_drop_prim = wk_is_prim && wk_rv_q && wk_rv_err_q;
-  wire wk_run_last = (wk_out_run_q + 7'd1 == wk_oq_len);
+  // head item: read into the RAM register, staged as a marker, or dropped
   wire wk_slot_avail = (wk_wr_q != wk_rd_q);
+  wire wk_slot_err = wk_slot_err_q[wk_rd_q[SLOT_W-1:0]];
+  wire wk_run_last = (wk_run_q + 7'd1 == wk_oq_len);
+  wire wk_read_state = wk_is_state && wk_line_filled_q[wk_oq_line];
+  wire wk_read_prim = wk_is_prim && wk_slot_avail && !wk_slot_err;
+  wire wk_drop_state = wk_is_state && wk_line_err_q[wk_oq_line];
+  wire wk_drop_prim = wk_is_prim && wk_slot_avail && wk_slot_err;
+
+  assign wk_ram_rd_addr = wk_is_state ? {{(SLOT_W - 2) {1'b1}}, wk_oq_line} : wk_rd_q[SLOT_W-1:0];
+
+  // ---------------------------------------------------------------------------
+  // output stage
+
+  // Two items wait for tn_rast: a marker in its own register and a record or
+  // state in the RAM read register, which keeps its data while rd_en is low.
+  // wk_m_first_q says which of the two is older when both are held.
+  reg wk_mv_q;
+  reg [1:0] wk_m_kind_q;
+  reg [TN_TD_W-1:0] wk_m_desc_q;
+  reg wk_rv_q;
+  reg wk_r_prim_q;
+  reg wk_m_first_q;
+
+  wire wk_show_m = wk_mv_q && (wk_m_first_q || !wk_rv_q);
+  wire wk_show_r = wk_rv_q && !wk_show_m;
 
   // rs_wk_ready comes late from tn_rast, so each decision below is split
   // into a part known from our own registers (_now) and a part that also
   // needs the ready, and the ready enters at the last gate.
-  wire wk_out_free = !wk_out_valid_q || rs_wk_ready;
+  wire wk_m_load_now = wk_is_mark && !wk_mv_q;
+  wire wk_m_load_rdy = wk_is_mark && wk_show_m;
+  wire wk_ram_rd_now = (wk_read_state || wk_read_prim) && !wk_rv_q;
+  wire wk_ram_rd_rdy = (wk_read_state || wk_read_prim) && wk_show_r;
+  wire wk_slot_take_now = wk_drop_prim || (wk_read_prim && !wk_rv_q);
+  wire wk_slot_take_rdy = wk_read_prim && wk_show_r;
+  wire wk_st_done_now = wk_drop_state || (wk_read_state && !wk_rv_q);
+  wire wk_st_done_rdy = wk_read_state && wk_show_r;
+  wire wk_pop_now = wk_m_load_now || wk_st_done_now || (wk_slot_take_now && wk_run_last);
+  wire wk_pop_rdy = wk_m_load_rdy || wk_st_done_rdy || (wk_slot_take_rdy && wk_run_last);
 
-  wire wk_rv_take_now = wk_drop_prim || (wk_cand_prim && !wk_out_valid_q);
-  wire wk_rv_take_rdy = wk_cand_prim;
-  wire wk_st_done_now = wk_drop_state || (wk_cand_state && !wk_out_valid_q);
-  wire wk_st_done_rdy = wk_cand_state;
-  wire wk_rec_rd_now = wk_slot_avail && (!wk_rv_q || wk_rv_take_now);
-  wire wk_rec_rd_rdy = wk_slot_avail && wk_cand_prim;
-  wire wk_pop_now = (wk_is_mark && !wk_out_valid_q) || wk_st_done_now ||
-                    (wk_rv_take_now && wk_run_last);
-  wire wk_pop_rdy = wk_is_mark || wk_cand_state || (wk_cand_prim && wk_run_last);
-
-  assign wk_rv_take = wk_rv_take_now || (wk_rv_take_rdy && rs_wk_ready);
+  wire wk_m_load = wk_m_load_now || (wk_m_load_rdy && rs_wk_ready);
+  assign wk_ram_rd = wk_ram_rd_now || (wk_ram_rd_rdy && rs_wk_ready);
+  wire wk_slot_take = wk_slot_take_now || (wk_slot_take_rdy && rs_wk_ready);
   wire wk_st_done = wk_st_done_now || (wk_st_done_rdy && rs_wk_ready);
-  assign wk_rec_rd = wk_rec_rd_now || (wk_rec_rd_rdy && rs_wk_ready);
   assign wk_oq_pop = wk_pop_now || (wk_pop_rdy && rs_wk_ready);
-
-  // ---------------------------------------------------------------------------
-  // record stage
-
-  // The RAM read register is the record stage. It keeps its record while
-  // rd_en is low, so a record waiting for tn_rast needs no extra copy.
-  wire [SLOT_W:0] wk_rd_next = wk_rd_q + 1'b1;
-  wire            wk_rd_err = wk_slot_err_q[wk_rd_q[SLOT_W-1:0]];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wk_rd_q     <= {(SLOT_W + 1) {1'b0}};
-      wk_rv_q     <= 1'b0;
-      wk_rv_err_q <= 1'b0;
+      wk_rd_q      <= {(SLOT_W + 1) {1'b0}};
+      wk_run_q     <= 7'd0;
+      wk_mv_q      <= 1'b0;
+      wk_m_kind_q  <= TN_WK_TILE_BEGIN;
+      wk_rv_q      <= 1'b0;
+      wk_r_prim_q  <= 1'b0;
+      wk_m_first_q <= 1'b0;
     end else if (wk_start) begin
-      wk_rd_q <= {(SLOT_W + 1) {1'b0}};
-      wk_rv_q <= 1'b0;
-    end else if (wk_rec_rd) begin
-      wk_rd_q     <= wk_rd_next;
-      wk_rv_q     <= 1'b1;
-      wk_rv_err_q <= wk_rd_err;
-    end else if (wk_rv_take) begin
-      wk_rv_q <= 1'b0;
+      wk_rd_q  <= {(SLOT_W + 1) {1'b0}};
+      wk_run_q <= 7'd0;
+      wk_mv_q  <= 1'b0;
+      wk_rv_q  <= 1'b0;
+    end else begin
+      wk_mv_q <= wk_m_load || (wk_mv_q && !(wk_show_m && rs_wk_ready));
+      wk_rv_q <= wk_ram_rd || (wk_rv_q && !(wk_show_r && rs_wk_ready));
+      if (wk_m_load) begin
+        wk_m_kind_q  <= wk_oq_kind;
+        wk_m_first_q <= 1'b0;
+      end
+      if (wk_ram_rd) begin
+        wk_r_prim_q  <= wk_is_prim;
+        wk_m_first_q <= 1'b1;
+      end
+      if (wk_slot_take) begin
+        wk_rd_q  <= ring_next(wk_rd_q);
+        wk_run_q <= wk_run_last ? 7'd0 : wk_run_q + 7'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wk_m_load) begin
+      wk_m_desc_q <= wk_oq_head[TN_TD_W-1:0];
     end
   end
 
   // Slot reservations are taken at issue and given back one clock after the
   // slot is read out. The late return keeps rs_wk_ready out of the count and
   // only ever holds back an issue by one clock.
-  reg wk_rec_rd_q;
+  reg wk_slot_take_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wk_rec_rd_q <= 1'b0;
-      wk_resv_q   <= {(SLOT_W + 1) {1'b0}};
+      wk_slot_take_q <= 1'b0;
+      wk_resv_q      <= {(SLOT_W + 1) {1'b0}};
     end else if (wk_start) begin
-      wk_rec_rd_q <= 1'b0;
-      wk_resv_q   <= {(SLOT_W + 1) {1'b0}};
+      wk_slot_take_q <= 1'b0;
+      wk_resv_q      <= {(SLOT_W + 1) {1'b0}};
     end else begin
-      wk_rec_rd_q <= wk_rec_rd;
+      wk_slot_take_q <= wk_slot_take;
       wk_resv_q <= wk_resv_q + (wk_run_issue ? {{(SLOT_W - 2) {1'b0}}, wk_nrec} : {(SLOT_W + 1) {1'b0}}) -
-                   {{SLOT_W{1'b0}}, wk_rec_rd_q};
+                   {{SLOT_W{1'b0}}, wk_slot_take_q};
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // output stage
+  // A marker shows its descriptor in the low bits. A state shows only the
+  // two lanes its line was written to, so the output never carries stale RAM
+  // contents and holds still while a marker waits.
+  wire wk_show_prim = !wk_show_m && wk_r_prim_q;
+  wire [TN_RECORD_W-1:0] wk_show_mask = {
+    {(TN_RECORD_W / 2) {wk_show_prim}}, {(TN_RECORD_W / 2 - TN_TD_W) {!wk_show_m}}, {TN_TD_W{1'b0}}
+  };
 
-  wire [6:0] wk_run_next = wk_run_last ? 7'd0 : wk_out_run_q + 7'd1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wk_out_valid_q <= 1'b0;
-      wk_out_kind_q  <= TN_WK_TILE_BEGIN;
-      wk_out_run_q   <= 7'd0;
-    end else if (wk_start) begin
-      wk_out_valid_q <= 1'b0;
-      wk_out_run_q   <= 7'd0;
-    end else begin
-      wk_out_valid_q <= wk_cand_any || (wk_out_valid_q && !rs_wk_ready);
-      if (wk_out_free) begin
-        wk_out_kind_q <= wk_oq_kind;
-      end
-      if (wk_rv_take) begin
-        wk_out_run_q <= wk_run_next;
-      end
-    end
-  end
-
-  // The data register loads whenever the stage is free, whatever the head
-  // holds, so its 512-bit enable is only the free term and the source
-  // select comes from the queue head alone.
-  wire [TN_RECORD_W-1:0] wk_out_next = (wk_oq_kind == TN_WK_PRIM) ? wk_ram_rd_data :
-                                       (wk_oq_kind == TN_WK_STATE) ?
-                                       {{(TN_RECORD_W - LINE_W) {1'b0}}, wk_line_data_q[wk_oq_line]} :
-                                       {{(TN_RECORD_W - TN_TD_W) {1'b0}}, wk_oq_head[TN_TD_W-1:0]};
-
-  always @(posedge clk) begin
-    if (wk_out_free) begin
-      wk_out_data_q <= wk_out_next;
-    end
-  end
-
-  assign wk_rs_valid = wk_out_valid_q;
-  assign wk_rs_kind  = wk_out_kind_q;
-  assign wk_rs_data  = wk_out_data_q;
+  assign wk_rs_valid = wk_mv_q || wk_rv_q;
+  assign wk_rs_kind = wk_show_m ? wk_m_kind_q : wk_r_prim_q ? TN_WK_PRIM : TN_WK_STATE;
+  assign wk_rs_data = (wk_ram_rd_data & wk_show_mask) |
+                      {{(TN_RECORD_W - TN_TD_W) {1'b0}},
+                       wk_show_m ? wk_m_desc_q : wk_ram_rd_data[TN_TD_W-1:0]};
 
   // ---------------------------------------------------------------------------
   // cache line bookkeeping

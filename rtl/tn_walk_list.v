@@ -19,8 +19,8 @@ module tn_walk_list (
     input wire [31:0] wk_table_base,
     input wire [31:0] wk_pool_base,
     input wire [23:0] wk_pool_gran,
-    input wire [23:0] ls_rec_count,
-    input wire [23:0] ls_top_granule,
+    input wire [23:0] wk_rec_count,
+    input wire [23:0] wk_top_gran,
 
     // list memory port
     output wire         wk_lst_ar_valid,
@@ -53,8 +53,9 @@ module tn_walk_list (
   `include "tn_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer TBL_DEPTH = 8;
-  localparam integer TBL_ADDR_W = 3;
+  localparam integer TBL_DEPTH = 4;
+  localparam integer TBL_ADDR_W = 2;
+  localparam integer TBL_BURST = 2;
   localparam integer ENTRY_W = 53;
   localparam integer TBL_W = 2 * ENTRY_W + 1;
   localparam integer CHUNK_BEATS = 4;
@@ -156,7 +157,7 @@ module tn_walk_list (
   // ---------------------------------------------------------------------------
   // table prefetch and the shared address register
 
-  wire [2:0] wk_tb_len = (wk_tb_left_q > 16'd4) ? 3'd4 : wk_tb_left_q[2:0];
+  wire [2:0] wk_tb_len = (wk_tb_left_q > TBL_BURST[15:0]) ? TBL_BURST[2:0] : wk_tb_left_q[2:0];
   wire [3:0] wk_tb_free = TBL_DEPTH[3:0] - wk_tb_resv_q;
   wire wk_tb_want = (wk_tb_left_q != 16'd0) && (wk_tb_free >= {1'b0, wk_tb_len});
 
@@ -272,7 +273,7 @@ module tn_walk_list (
                                                       wk_tbl_head[0+:ENTRY_W];
   wire wk_entry_err = wk_tbl_head[TBL_W-1];
   wire wk_entry_ok = wk_entry[TE_VALID] && !wk_entry_err;
-  wire wk_head_ok = in_pool(wk_entry[TE_HEAD+:24], ls_top_granule, wk_pool_gran);
+  wire wk_head_ok = in_pool(wk_entry[TE_HEAD+:24], wk_top_gran, wk_pool_gran);
 
   // ---------------------------------------------------------------------------
   // tile markers for the decoder
@@ -317,9 +318,7 @@ module tn_walk_list (
 
   wire wk_fill_beat = wk_r_beat && wk_ord_chunk;
   wire wk_fill_last = wk_fill_beat && ax_wkl_r_last;
-  wire wk_link_ok = wk_link_q[TN_LINK_VALID] && in_pool(
-      wk_link_q[23:0], ls_top_granule, wk_pool_gran
-  );
+  wire wk_link_ok = wk_link_q[TN_LINK_VALID] && in_pool(wk_link_q[23:0], wk_top_gran, wk_pool_gran);
   wire wk_fill_err = wk_ck_err_q[wk_fill_slot_q];
 
   reg [1:0] wk_cf_code;
@@ -367,7 +366,7 @@ module tn_walk_list (
       wk_tx_q          <= 8'd0;
       wk_ty_q          <= 8'd0;
       wk_cf_abort_q    <= 1'b0;
-      wk_chain_limit_q <= (wk_pool_gran > ls_top_granule) ? wk_pool_gran - ls_top_granule : 24'd0;
+      wk_chain_limit_q <= (wk_pool_gran > wk_top_gran) ? wk_pool_gran - wk_top_gran : 24'd0;
     end else begin
       if (wk_cf_tile_done) begin
         wk_cf_tile_q  <= wk_cf_tile_q + 17'd1;
@@ -508,10 +507,10 @@ module tn_walk_list (
   wire [1:0] wk_word_type = wk_word[31:30];
   wire [23:0] wk_word_gran = wk_word[23:0];
   wire [6:0] wk_run_len = {1'b0, wk_word[29:24]} + 7'd1;
-  wire [24:0] wk_run_avail = {1'b0, ls_rec_count} - {1'b0, wk_word_gran};
+  wire [24:0] wk_run_avail = {1'b0, wk_rec_count} - {1'b0, wk_word_gran};
   wire wk_run_none = wk_run_avail[24] || (wk_run_avail == 25'd0);
   wire wk_run_clip = !wk_run_none && (wk_run_avail < {18'd0, wk_run_len});
-  wire wk_state_ok = in_pool(wk_word_gran, ls_top_granule, wk_pool_gran);
+  wire wk_state_ok = in_pool(wk_word_gran, wk_top_gran, wk_pool_gran);
 
   wire wk_dec_run = (wk_dc_q == DC_DECODE) && (wk_word_type == TN_ENT_RUN);
   wire wk_dec_state = (wk_dc_q == DC_DECODE) && (wk_word_type == TN_ENT_STATE);

@@ -167,7 +167,7 @@ module tn_walk_list_sva (
     input logic        rst_n,
     input logic        wk_start,
     input logic [23:0] wk_pool_gran,
-    input logic [23:0] ls_top_granule,
+    input logic [23:0] wk_top_gran,
     input logic [ 2:0] wk_cf_q,
     input logic [ 2:0] wk_dc_q,
     input logic [16:0] wk_cf_tile_q,
@@ -214,7 +214,7 @@ module tn_walk_list_sva (
   // bounds and chain limit on every chunk read
   a_chunk_in_pool :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wk_load_ck |-> wk_cf_gran_q >= ls_top_granule && wk_cf_gran_q < wk_pool_gran);
+    wk_load_ck |-> wk_cf_gran_q >= wk_top_gran && wk_cf_gran_q < wk_pool_gran);
   a_chain_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     wk_cf_q == CF_REQ |-> wk_chain_q <= wk_chain_limit_q);
@@ -243,10 +243,10 @@ module tn_walk_list_sva (
 
 endmodule
 
-// Bound checker for the walker back end: record ring and read stage
+// Bound checker for the walker back end: record ring, state lines and output stage
 module tn_walk_fetch_sva #(
-    parameter int NSLOT  = 16,
-    parameter int SLOT_W = 4
+    parameter int NSLOT  = 60,
+    parameter int SLOT_W = 6
 ) (
     input logic            clk,
     input logic            rst_n,
@@ -255,31 +255,47 @@ module tn_walk_fetch_sva #(
     input logic [SLOT_W:0] wk_wr_q,
     input logic [SLOT_W:0] wk_rd_q,
     input logic            wk_rc_beat,
-    input logic            wk_rec_rd,
-    input logic            wk_rv_q,
-    input logic            wk_rv_take,
+    input logic            wk_st_beat,
+    input logic            wk_st_beat_q,
+    input logic            wk_rc_done,
+    input logic [     3:0] wk_wr_lane_q,
+    input logic [     3:0] wk_lane_wr,
+    input logic [SLOT_W-1:0] wk_ram_wr_addr,
+    input logic [SLOT_W-1:0] wk_ram_rd_addr,
+    input logic            wk_ram_rd,
     input logic [   511:0] wk_ram_rd_data,
     input logic            wk_st_miss,
     input logic            wk_victim_any,
-    input logic            wk_rs_valid,
-    input logic            rs_wk_ready,
-    input logic [     1:0] wk_rs_kind,
-    input logic [     3:0] wk_wr_lane_q,
-    input logic [     3:0] wk_lane_wr,
-    input logic            wk_rc_done,
     input logic            wk_slot_avail,
-    input logic            wk_out_free,
     input logic            wk_is_mark,
-    input logic            wk_cand_state,
-    input logic            wk_cand_prim,
+    input logic [     1:0] wk_oq_kind,
+    input logic            wk_read_state,
+    input logic            wk_read_prim,
     input logic            wk_drop_state,
     input logic            wk_drop_prim,
     input logic            wk_run_last,
+    input logic            wk_m_load,
+    input logic            wk_slot_take,
     input logic            wk_st_done,
-    input logic            wk_oq_pop
+    input logic            wk_oq_pop,
+    input logic            wk_mv_q,
+    input logic            wk_rv_q,
+    input logic            wk_show_m,
+    input logic            wk_show_r,
+    input logic            wk_rs_valid,
+    input logic            rs_wk_ready,
+    input logic [     1:0] wk_rs_kind,
+    input logic [   511:0] wk_rs_data
 );
 
-  wire [SLOT_W:0] filled = wk_wr_q - wk_rd_q;
+  localparam logic [1:0] STATE = 2'd1;
+  localparam logic [1:0] PRIM = 2'd2;
+
+  wire [SLOT_W:0] filled = (wk_wr_q[SLOT_W] == wk_rd_q[SLOT_W]) ?
+      wk_wr_q[SLOT_W-1:0] - wk_rd_q[SLOT_W-1:0] :
+      NSLOT[SLOT_W:0] + wk_wr_q[SLOT_W-1:0] - wk_rd_q[SLOT_W-1:0];
+  wire            fire = wk_rs_valid && rs_wk_ready;
+  wire            r_free = !wk_rv_q || (wk_show_r && rs_wk_ready);
 
   // reservations cover every slot in flight or filled
   a_resv_bound :
@@ -289,49 +305,120 @@ module tn_walk_fetch_sva #(
   a_beat_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) wk_rc_beat |-> filled < wk_resv_q);
 
-  // a slot is never read in the clock it is written
+  // a RAM row is never read in the clock it is written
   a_no_read_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wk_rc_beat && wk_rec_rd |-> wk_wr_q[SLOT_W-1:0] != wk_rd_q[SLOT_W-1:0]);
+    wk_ram_rd && (wk_lane_wr != 4'd0) |-> wk_ram_rd_addr != wk_ram_wr_addr);
 
-  // the RAM read register keeps a record that is not taken
+  // the RAM read register keeps an item that is not taken
   a_read_hold :
   assert property (@(posedge clk) disable iff (!rst_n || wk_start)
-    wk_rv_q && !wk_rec_rd |=> $stable(
+    wk_rv_q && !wk_ram_rd |=> $stable(
       wk_ram_rd_data
   ));
-  a_take_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) wk_rv_take |-> wk_rv_q);
   a_miss_victim :
   assert property (@(posedge clk) disable iff (!rst_n) wk_st_miss |-> wk_victim_any);
 
-  // one lane RAM per beat, in beat order
+  // one lane RAM per beat: records in beat order, states in lanes 0 and 1
   a_lane_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot(wk_wr_lane_q));
   a_lane_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wk_lane_wr == (wk_rc_beat ? wk_wr_lane_q : 4'd0));
+    wk_lane_wr == (wk_rc_beat ? wk_wr_lane_q : !wk_st_beat ? 4'd0 : wk_st_beat_q ? 4'd2 : 4'd1));
   a_slot_done :
   assert property (@(posedge clk) disable iff (!rst_n) wk_rc_done |-> wk_lane_wr[3]);
+  a_state_row :
+  assert property (@(posedge clk) disable iff (!rst_n) wk_st_beat |-> wk_ram_wr_addr >= NSLOT);
+  a_record_row :
+  assert property (@(posedge clk) disable iff (!rst_n) wk_rc_beat |-> wk_ram_wr_addr < NSLOT);
 
   // the decisions split around rs_wk_ready equal their plain forms
-  a_split_take :
+  a_split_marker :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wk_rv_take == (wk_drop_prim || (wk_cand_prim && wk_out_free)));
+    wk_m_load == (wk_is_mark && (!wk_mv_q || (wk_show_m && rs_wk_ready))));
   a_split_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wk_rec_rd == (wk_slot_avail && (!wk_rv_q || wk_rv_take)));
+    wk_ram_rd == ((wk_read_state || wk_read_prim) && r_free));
+  a_split_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wk_slot_take == (wk_drop_prim || (wk_read_prim && r_free)));
   a_split_state :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wk_st_done == (wk_drop_state || (wk_cand_state && wk_out_free)));
+    wk_st_done == (wk_drop_state || (wk_read_state && r_free)));
   a_split_pop :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wk_oq_pop == ((wk_is_mark && wk_out_free) || wk_st_done || (wk_rv_take && wk_run_last)));
+    wk_oq_pop == (wk_m_load || wk_st_done || (wk_slot_take && wk_run_last)));
+  a_slot_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) wk_slot_take |-> wk_slot_avail);
+
+  // Items leave in the order they were staged, whichever register holds them.
+  logic [1:0] staged_kind[2];
+  logic [1:0] staged_count;
+  logic       stage_push;
+  logic [1:0] stage_kind;
+
+  always_comb begin
+    stage_push = wk_m_load || wk_ram_rd;
+    stage_kind = wk_m_load ? wk_oq_kind : wk_read_prim ? PRIM : STATE;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      staged_count <= '0;
+    end else if (wk_start) begin
+      staged_count <= '0;
+    end else begin
+      case ({
+        fire, stage_push
+      })
+        2'b01: begin
+          staged_kind[staged_count[0]] <= stage_kind;
+          staged_count <= staged_count + 2'd1;
+        end
+        2'b10: begin
+          staged_kind[0] <= staged_kind[1];
+          staged_count   <= staged_count - 2'd1;
+        end
+        2'b11: begin
+          if (staged_count == 2'd1) staged_kind[0] <= stage_kind;
+          else begin
+            staged_kind[0] <= staged_kind[1];
+            staged_kind[1] <= stage_kind;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  a_stage_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !(wk_m_load && wk_ram_rd));
+  a_stage_count :
+  assert property (@(posedge clk) disable iff (!rst_n || wk_start)
+    staged_count == {1'b0, wk_mv_q} + {1'b0, wk_rv_q});
+  a_stage_order :
+  assert property (@(posedge clk) disable iff (!rst_n || wk_start)
+    wk_rs_valid |-> staged_count != 2'd0 && wk_rs_kind == staged_kind[0]);
+  a_show_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wk_rs_valid == (wk_show_m || wk_show_r) && !(wk_show_m && wk_show_r));
+
+  // unused bits of markers and states are zero
+  a_marker_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wk_rs_valid && wk_show_m |-> wk_rs_data[511:20] == '0);
+  a_state_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wk_rs_valid && wk_rs_kind == STATE |-> wk_rs_data[511:256] == '0);
 
   c_prim_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n)
-    wk_rs_valid && rs_wk_ready && wk_rs_kind == 2'd2 ##1
-    wk_rs_valid && rs_wk_ready && wk_rs_kind == 2'd2);
+    fire && wk_rs_kind == PRIM ##1 fire && wk_rs_kind == PRIM);
+  c_state_then_prim :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    fire && wk_rs_kind == STATE ##1 fire && wk_rs_kind == PRIM);
+  c_both_held :
+  cover property (@(posedge clk) disable iff (!rst_n) wk_mv_q && wk_rv_q);
   c_buffer_full :
   cover property (@(posedge clk) disable iff (!rst_n) filled == NSLOT);
 
