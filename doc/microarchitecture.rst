@@ -82,6 +82,10 @@ box), then one ``APPEND`` item per overlapped tile in raster order
 (``bn_lst_tile``), then one ``TRI_END`` item. ``EOF`` closes binning. tn_list
 gives every ``REC`` the next record index, even when no ``APPEND`` follows.
 
+tn_bin keeps its own copy of the sample mode and the number of tiles per row,
+loaded while it holds no triangle. The register block thus drives one flop per
+bit, and the copy cannot change while a triangle is being binned.
+
 tn_list admits each triangle at its ``REC`` against the reserve, as the
 Interface specification states under Reserve and overflow. It keeps a second
 count, the room, equal to the free count less 98, and registers three flags
@@ -146,7 +150,7 @@ its own, and while it is on show the RAM can read the next item. A flag says
 which of the two held items is older. On ``wk_rs_data`` the bits a marker or a
 state does not use are zero. ``rs_wk_ready`` enters each of these decisions at
 its last gate, and from there it reaches only the eight RAM macros, the
-marker register and a few control flops.
+marker register and the read-side control flops.
 
 At a render start tn_walk copies what it needs from the registers and the list
 unit (parameter-buffer base and size, tile counts, render mode,

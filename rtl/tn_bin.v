@@ -95,7 +95,6 @@ module tn_bin (
   reg [3*COEF_W-1:0] bn_coef_b_s0;
   reg [3*TEST_W-1:0] bn_edge_s0;
   reg [3*ADJ_W-1:0] bn_tile_adj_s0;
-  reg [3*ADJ_W-1:0] bn_block_adj_s0;
   reg [3*STEP_W-1:0] bn_col_s0;
   reg [3*STEP_W-1:0] bn_row_s0;
   reg [3*STEP_W-1:0] bn_col_start_s0;
@@ -242,22 +241,37 @@ module tn_bin (
     end
   end
 
+  // Sample mode and row length are copied while the binner is idle, so the
+  // register block drives one flop each and the copy holds through a frame.
+  reg       bn_msaa_q;
+  reg [8:0] bn_tiles_x_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bn_msaa_q    <= 1'b0;
+      bn_tiles_x_q <= 9'd1;
+    end else if ((bn_state_s0 == WK_IDLE) && !bn_pend_valid) begin
+      bn_msaa_q    <= cfg_msaa;
+      bn_tiles_x_q <= {1'b0, cfg_tiles_x_m1} + 9'd1;
+    end
+  end
+
   // box in tiles
   wire [7:0] bn_xmin = bn_pend_record[TN_REC_XMIN+4+:8];
   wire [7:0] bn_ymin = bn_pend_record[TN_REC_YMIN+4+:8];
   wire [7:0] bn_xmax = bn_pend_record[TN_REC_XMAX+4+:8];
   wire [7:0] bn_ymax = bn_pend_record[TN_REC_YMAX+4+:8];
-  wire [7:0] bn_txmin = cfg_msaa ? bn_xmin : {1'b0, bn_xmin[7:1]};
-  wire [7:0] bn_tymin = cfg_msaa ? bn_ymin : {1'b0, bn_ymin[7:1]};
-  wire [7:0] bn_txmax = cfg_msaa ? bn_xmax : {1'b0, bn_xmax[7:1]};
-  wire [7:0] bn_tymax = cfg_msaa ? bn_ymax : {1'b0, bn_ymax[7:1]};
+  wire [7:0] bn_txmin = bn_msaa_q ? bn_xmin : {1'b0, bn_xmin[7:1]};
+  wire [7:0] bn_tymin = bn_msaa_q ? bn_ymin : {1'b0, bn_ymin[7:1]};
+  wire [7:0] bn_txmax = bn_msaa_q ? bn_xmax : {1'b0, bn_xmax[7:1]};
+  wire [7:0] bn_tymax = bn_msaa_q ? bn_ymax : {1'b0, bn_ymax[7:1]};
 
   // per-edge terms
   genvar k;
   generate
     for (k = 0; k < 3; k = k + 1) begin : g_edge
       wire [TN_EDGE_W-1:0] edge_at_anchor = bn_pend_record[TN_REC_E0+k*TN_EDGE_W+:TN_EDGE_W];
-      wire [TEST_W-1:0] edge_floor = cfg_msaa
+      wire [TEST_W-1:0] edge_floor = bn_msaa_q
           ? {{(TEST_W - TN_EDGE_W + SHIFT_4X) {edge_at_anchor[TN_EDGE_W-1]}},
              edge_at_anchor[TN_EDGE_W-1:SHIFT_4X]}
           : {{(TEST_W - TN_EDGE_W + SHIFT_1X) {edge_at_anchor[TN_EDGE_W-1]}},
@@ -283,7 +297,6 @@ module tn_bin (
         end
         if (bn_state_s0 == WK_PREP) begin
           bn_tile_adj_s0[k*ADJ_W+:ADJ_W] <= tile_adj;
-          bn_block_adj_s0[k*ADJ_W+:ADJ_W] <= {tile_adj[ADJ_W-3:0], 2'b00};
           bn_col_s0[k*STEP_W+:STEP_W] <= {STEP_W{1'b0}};
           bn_row_s0[k*STEP_W+:STEP_W] <= {STEP_W{1'b0}};
           bn_col_start_s0[k*STEP_W+:STEP_W] <= {STEP_W{1'b0}};
@@ -316,7 +329,7 @@ module tn_bin (
 
       // stage 1: 4:2 compression and low half of the add
       wire [TEST_W-1:0] term_edge = bn_edge_s0[k*TEST_W+:TEST_W];
-      wire [ADJ_W-1:0] adj = (bn_state_s0 == WK_BLOCK) ? bn_block_adj_s0[k*ADJ_W+:ADJ_W]
+      wire [ADJ_W-1:0] adj = (bn_state_s0 == WK_BLOCK) ? {bn_tile_adj_s0[k*ADJ_W+:ADJ_W-2], 2'b00}
                                                        : bn_tile_adj_s0[k*ADJ_W+:ADJ_W];
       wire [TEST_W-1:0] term_adj = {{(TEST_W - ADJ_W) {1'b0}}, adj};
       wire [TEST_W-1:0] term_col = {{(TEST_W - STEP_W) {col[STEP_W-1]}}, col};
@@ -387,7 +400,7 @@ module tn_bin (
 
         WK_PREP: begin
           bn_ntiles <= ({9'd0, bn_ntx_m1_s0} + 17'd1) * ({9'd0, bn_nty_m1_s0} + 17'd1);
-          bn_row_idx_s0 <= bn_ty_min_s0 * ({8'd0, cfg_tiles_x_m1} + 16'd1) + {8'd0, bn_tx_min_s0};
+          bn_row_idx_s0 <= bn_ty_min_s0 * {7'd0, bn_tiles_x_q} + {8'd0, bn_tx_min_s0};
           bn_nbx_m1_s0 <= bn_ntx_m1_s0[7:2];
           bn_dtx_s0 <= 9'd0;
           bn_dty_s0 <= 8'd0;
@@ -428,7 +441,7 @@ module tn_bin (
             end else begin
               bn_state_s0   <= WK_BLOCK;
               bn_dty_s0     <= bn_dty_s0 + 8'd4;
-              bn_row_idx_s0 <= bn_row_idx_s0 + {6'd0, cfg_tiles_x_m1, 2'b00} + 16'd4;
+              bn_row_idx_s0 <= bn_row_idx_s0 + {5'd0, bn_tiles_x_q, 2'b00};
               bn_bx_s0      <= {BX_W{1'b0}};
             end
           end
@@ -440,7 +453,7 @@ module tn_bin (
               bn_state_s0 <= WK_END;
             end else begin
               bn_dty_s0     <= bn_dty_s0 + 8'd1;
-              bn_row_idx_s0 <= bn_row_idx_s0 + {8'd0, cfg_tiles_x_m1} + 16'd1;
+              bn_row_idx_s0 <= bn_row_idx_s0 + {7'd0, bn_tiles_x_q};
               bn_sub_s0     <= 2'd0;
               if (bn_last_row_in_block && !bn_box_one_block) begin
                 bn_state_s0 <= WK_BLOCK;
