@@ -148,6 +148,7 @@ module tn_walk_list (
   reg [15:0] wk_tb_left_q;
   reg [31:0] wk_tb_addr_q;
   reg [3:0] wk_tb_resv_q;
+  reg wk_tb_step_q;
   reg wk_ar_valid_q;
   reg [31:0] wk_ar_addr_q;
   reg [7:0] wk_ar_len_q;
@@ -168,7 +169,8 @@ module tn_walk_list (
   wire wk_slot_free = !wk_ck_valid_q[wk_ck_wr_q];
   wire wk_load_ck = (wk_cf_q == CF_REQ) && !wk_cf_abort_q && wk_slot_free && wk_ar_free &&
                     !wk_ord_full;
-  wire wk_load_tb = !wk_load_ck && (wk_cf_q != CF_IDLE) && wk_tb_want && wk_ar_free && !wk_ord_full;
+  wire wk_load_tb = !wk_load_ck && (wk_cf_q != CF_IDLE) && wk_tb_want && !wk_tb_step_q && wk_ar_free &&
+                    !wk_ord_full;
 
   wire wk_tbl_pop;
 
@@ -180,11 +182,13 @@ module tn_walk_list (
       wk_tb_left_q  <= 16'd0;
       wk_tb_addr_q  <= 32'd0;
       wk_tb_resv_q  <= 4'd0;
+      wk_tb_step_q  <= 1'b0;
     end else if (wk_start) begin
       wk_ar_valid_q <= 1'b0;
       wk_tb_left_q  <= wk_tile_count[16:1] + {15'd0, wk_tile_count[0]};
       wk_tb_addr_q  <= wk_table_base;
       wk_tb_resv_q  <= 4'd0;
+      wk_tb_step_q  <= 1'b0;
     end else begin
       if (wk_load_ck) begin
         wk_ar_valid_q <= 1'b1;
@@ -197,7 +201,11 @@ module tn_walk_list (
       end else if (ax_wkl_ar_ready) begin
         wk_ar_valid_q <= 1'b0;
       end
-      if (wk_load_tb) begin
+      // The table count and address step one clock after a table burst, so
+      // ax_wkl_ar_ready stays off their adders. The burst length is still the
+      // same then, and no table burst follows right after another.
+      wk_tb_step_q <= wk_load_tb;
+      if (wk_tb_step_q) begin
         wk_tb_left_q <= wk_tb_left_q - {13'd0, wk_tb_len};
         wk_tb_addr_q <= wk_tb_addr_q + {25'd0, wk_tb_len, 4'd0};
       end
