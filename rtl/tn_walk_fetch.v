@@ -355,9 +355,9 @@ module tn_walk_fetch #(
   // ---------------------------------------------------------------------------
   // record buffer
 
-  // The low half of each lane RAM is the record ring and the high half holds
-  // the draw-state cache lines, so states need no flop copy. Each beat is
-  // written whole into its own lane, so no write mask fans out from logic,
+  // The lane RAMs hold the record ring in their low rows and the draw-state
+  // cache lines in the top NLINE rows, so states need no flop copy. Each beat
+  // is written whole into its own lane, so no write mask fans out from logic,
   // and a record or a state still leaves in one read.
   localparam integer RAM_DEPTH = 1 << SLOT_W;
   localparam integer RAM_AW = SLOT_W;

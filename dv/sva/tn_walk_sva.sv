@@ -297,6 +297,9 @@ module tn_walk_fetch_sva #(
   wire            fire = wk_rs_valid && rs_wk_ready;
   wire            r_free = !wk_rv_q || (wk_show_r && rs_wk_ready);
 
+  // the ring and the four state lines share the RAM rows
+  initial assert (NSLOT + 4 <= (1 << SLOT_W));
+
   // reservations cover every slot in flight or filled
   a_resv_bound :
   assert property (@(posedge clk) disable iff (!rst_n) wk_resv_q <= NSLOT);
