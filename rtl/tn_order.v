@@ -133,7 +133,6 @@ module tn_order (
 
   wire [QIDX_W-1:0] alloc_idx = alloc_ptr_q[QIDX_W-1:0];
   wire [QIDX_W-1:0] head_idx = head_ptr_q[QIDX_W-1:0];
-  wire queue_full = (alloc_ptr_q[QIDX_W] != head_ptr_q[QIDX_W]) && (alloc_idx == head_idx);
   wire queue_empty = (alloc_ptr_q == head_ptr_q);
 
   wire in_quad = (rs_od_kind == TN_RO_QUAD);
@@ -141,23 +140,58 @@ module tn_order (
   wire in_grad = (rs_od_kind == TN_RO_GRAD);
   wire in_tile = (rs_od_kind == TN_RO_TILE);
 
-  wire tag_avail;
+  wire tag_avail_unused;
+  wire tag_avail_next;
   wire [TN_TAG_W-1:0] take_tag;
-  wire req_space;
+  wire req_space_next;
+  wire r0_fire;
 
-  assign od_rs_ready = rst_n && (in_state || in_grad || (in_tile && !queue_full)
-                             || (in_quad && !queue_full && tag_avail && req_space));
+  // The ready to tn_rast comes from a flop. It is set when a quad could be
+  // taken in the next clock, counting this clock's allocation, release, tag
+  // traffic and shader request, so every kind waits for the room a quad needs.
+  reg rs_ready_q;
 
-  wire in_fire = rs_od_valid && od_rs_ready;
+  assign od_rs_ready = rs_ready_q;
+
+  wire in_fire = rs_od_valid && rs_ready_q;
   wire alloc_quad = in_fire && in_quad;
   wire alloc_tile = in_fire && in_tile;
   wire alloc = alloc_quad || alloc_tile;
 
+  wire [SEQ_W-1:0] alloc_ptr_next = alloc_ptr_q + {{(SEQ_W - 1) {1'b0}}, alloc};
+  wire [SEQ_W-1:0] head_ptr_next = head_ptr_q + {{(SEQ_W - 1) {1'b0}}, r0_fire};
+  wire queue_full_next = (alloc_ptr_next[QIDX_W] != head_ptr_next[QIDX_W])
+                       && (alloc_ptr_next[QIDX_W-1:0] == head_ptr_next[QIDX_W-1:0]);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_ptr_q <= {SEQ_W{1'b0}};
-    end else if (alloc) begin
-      alloc_ptr_q <= alloc_ptr_q + 1'b1;
+      rs_ready_q  <= 1'b0;
+    end else begin
+      alloc_ptr_q <= alloc_ptr_next;
+      rs_ready_q  <= !queue_full_next && tag_avail_next && req_space_next;
+    end
+  end
+
+  // Configuration copies, loaded while the unit is empty. The registers only
+  // change between frames, and the copies keep their fanout local.
+  reg msaa_q;
+  reg [1:0] color_fmt_q;
+  reg depth_fmt_q;
+  wire release_idle;
+  reg r1_valid_q;
+  reg r2_valid_q;
+  wire unit_idle = queue_empty && !r1_valid_q && !r2_valid_q && release_idle;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msaa_q      <= TN_MSAA_1X;
+      color_fmt_q <= TN_CFMT_RGBA8;
+      depth_fmt_q <= TN_ZFMT_D24S8;
+    end else if (unit_idle) begin
+      msaa_q      <= cfg_msaa;
+      color_fmt_q <= cfg_color_fmt;
+      depth_fmt_q <= cfg_depth_fmt;
     end
   end
 
@@ -196,6 +230,7 @@ module tn_order (
   wire [TN_STATE_IDX_W-1:0] blend_idx;
   wire [BLEND_W-1:0] blend;
   wire [TN_NSTATE-1:0] blend_en;
+  wire [TN_NSTATE-1:0] state_early;
 
   tn_order_tables #(
       .REF_W(REF_W)
@@ -224,6 +259,7 @@ module tn_order (
       .blend_idx      (blend_idx),
       .blend          (blend),
       .blend_en       (blend_en),
+      .state_early    (state_early),
       .state_free     (od_state_free),
       .grad_free      (od_grad_free)
   );
@@ -239,17 +275,16 @@ module tn_order (
   reg [1:0] sq_count_q;
 
   wire sq_pop = sh_req_valid && sh_req_ready;
+  wire [1:0] sq_count_next = sq_count_q + {1'b0, alloc_quad} - {1'b0, sq_pop};
 
-  assign req_space    = (sq_count_q != 2'd2);
-  assign sh_req_valid = (sq_count_q != 2'd0);
+  assign req_space_next = (sq_count_next != 2'd2);
+  assign sh_req_valid   = (sq_count_q != 2'd0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sq_count_q <= 2'd0;
-    end else if (alloc_quad && !sq_pop) begin
-      sq_count_q <= sq_count_q + 1'b1;
-    end else if (sq_pop && !alloc_quad) begin
-      sq_count_q <= sq_count_q - 1'b1;
+    end else begin
+      sq_count_q <= sq_count_next;
     end
   end
 
@@ -311,7 +346,8 @@ module tn_order (
       .take          (alloc_quad),
       .take_seq      (alloc_idx),
       .take_late     (rs_od_late),
-      .tag_avail     (tag_avail),
+      .tag_avail     (tag_avail_unused),
+      .tag_avail_next(tag_avail_next),
       .take_tag      (take_tag),
       .ret_valid     (ret_valid_q),
       .ret_tag       (ret_tag_q),
@@ -327,7 +363,6 @@ module tn_order (
   // Queue: ready bits in flops, entries in two RAMs
 
   wire [NSEQ-1:0] ready_q;
-  wire            r0_fire;
   wire [RQ_W-1:0] rq_read;
   wire [RT_W-1:0] rt_read;
 
@@ -356,7 +391,6 @@ module tn_order (
   // ---------------------------------------------------------------------------
   // Release r0: the head leaves when ready; r1 has the RAM data
 
-  reg  r1_valid_q;
   wire r2_accept;
 
   assign r1_advance = r1_valid_q && r2_accept;
@@ -388,7 +422,14 @@ module tn_order (
   wire [TN_MASK_W-1:0] r1_mask = rq_read[RQ_MASK+:TN_MASK_W];
   wire [NPIX-1:0] r1_discard = rt_read[RT_DISCARD+:NPIX];
 
-  // live samples, sample-major: bit 4*s + p, discarded pixels removed
+  // A late quad of a draw that allows early depth still tests its discarded
+  // pixels and keeps their depth and stencil updates. Only the color write
+  // leaves them out, through the paint lanes.
+  wire r1_keep_discard = r1_late && state_early[r1_state_idx];
+  wire [NPIX-1:0] r1_paint = ~r1_discard;
+  wire [NPIX-1:0] r1_cover = r1_keep_discard ? {NPIX{1'b1}} : r1_paint;
+
+  // live samples, sample-major: bit 4*s + p
   reg [TN_MASK_W-1:0] r1_live;
   integer sample;
   integer pixel;
@@ -397,10 +438,10 @@ module tn_order (
     r1_live = {TN_MASK_W{1'b0}};
     for (sample = 0; sample < NPIX; sample = sample + 1) begin
       for (pixel = 0; pixel < NPIX; pixel = pixel + 1) begin
-        if (cfg_msaa == TN_MSAA_4X) begin
-          r1_live[NPIX*sample+pixel] = r1_mask[NPIX*pixel+sample] && !r1_discard[pixel];
+        if (msaa_q == TN_MSAA_4X) begin
+          r1_live[NPIX*sample+pixel] = r1_mask[NPIX*pixel+sample] && r1_cover[pixel];
         end else if (sample == 0) begin
-          r1_live[pixel] = r1_mask[pixel] && !r1_discard[pixel];
+          r1_live[pixel] = r1_mask[pixel] && r1_cover[pixel];
         end
       end
     end
@@ -409,13 +450,13 @@ module tn_order (
   // ---------------------------------------------------------------------------
   // Splitter r2: one word per sample index with live samples
 
-  reg r2_valid_q;
   reg r2_tile_q;
   reg r2_late_q;
   reg r2_facing_q;
   reg [3:0] r2_qx_q;
   reg [3:0] r2_qy_q;
   reg [TN_MASK_W-1:0] r2_live_q;
+  reg [NPIX-1:0] r2_paint_q;
   reg [NPIX-1:0] r2_left_q;
   reg [TN_COLOR_W-1:0] r2_color_q;
   reg [TN_STATE_IDX_W-1:0] r2_state_q;
@@ -456,6 +497,7 @@ module tn_order (
       r2_qx_q <= rq_read[RQ_QX+:4];
       r2_qy_q <= rq_read[RQ_QY+:4];
       r2_live_q <= r1_live;
+      r2_paint_q <= r1_paint;
       r2_left_q <= r1_tile ? {NPIX{1'b0}} : r1_left;
       r2_color_q  <= r1_tile ? {{(TN_COLOR_W - 2 * TN_TD_W) {1'b0}}, rq_read[RQ_ZQ+:2*TN_TD_W]}
                              : rt_read[RT_COLOR+:TN_COLOR_W];
@@ -469,7 +511,7 @@ module tn_order (
   end
 
   // word address and scoreboard position
-  wire [TN_WADDR_W-1:0] r2_word = (cfg_msaa == TN_MSAA_4X) ? {r2_sample, r2_qy_q[2:0], r2_qx_q[2:0]}
+  wire [TN_WADDR_W-1:0] r2_word = (msaa_q == TN_MSAA_4X) ? {r2_sample, r2_qy_q[2:0], r2_qx_q[2:0]}
                                                            : {r2_qy_q, r2_qx_q};
 
   // sample offset in eighths of a pixel
@@ -477,7 +519,7 @@ module tn_order (
   reg [2:0] r2_oy;
 
   always @(*) begin
-    if (cfg_msaa == TN_MSAA_1X) begin
+    if (msaa_q == TN_MSAA_1X) begin
       r2_ox = 3'd4;
       r2_oy = 3'd4;
     end else begin
@@ -514,7 +556,7 @@ module tn_order (
   tn_order_zcalc u_zcalc (
       .clk          (clk),
       .rst_n        (rst_n),
-      .cfg_depth_fmt(cfg_depth_fmt),
+      .cfg_depth_fmt(depth_fmt_q),
       .in_valid     (r2_emit && r2_word_item && r2_late_q),
       .in_slot      (wf_slot),
       .in_zq        (r2_zq_q),
@@ -535,8 +577,8 @@ module tn_order (
   tn_order_release u_release (
       .clk            (clk),
       .rst_n          (rst_n),
-      .cfg_msaa       (cfg_msaa),
-      .cfg_color_fmt  (cfg_color_fmt),
+      .cfg_msaa       (msaa_q),
+      .cfg_color_fmt  (color_fmt_q),
       .wf_space       (wf_space),
       .wf_slot        (wf_slot),
       .emit_valid     (r2_emit),
@@ -546,6 +588,7 @@ module tn_order (
       .emit_last      (r2_last),
       .emit_word      (r2_word),
       .emit_lanes     (r2_live_q[NPIX*r2_sample+:NPIX]),
+      .emit_paint     (r2_paint_q),
       .emit_facing    (r2_facing_q),
       .emit_color     (r2_color_q),
       .emit_state     (r2_state_q),
@@ -584,7 +627,8 @@ module tn_order (
       .sb_dec_test    (sb_dec_test),
       .sb_dec_test_pos(sb_dec_test_pos),
       .sb_dec_drop    (sb_dec_drop),
-      .sb_dec_drop_pos(sb_dec_drop_pos)
+      .sb_dec_drop_pos(sb_dec_drop_pos),
+      .idle           (release_idle)
   );
 
   tn_order_sb #(

@@ -24,6 +24,7 @@ module tn_order_release (
     input  wire         emit_last,
     input  wire [  7:0] emit_word,
     input  wire [  3:0] emit_lanes,
+    input  wire [  3:0] emit_paint,
     input  wire         emit_facing,
     input  wire [159:0] emit_color,
     input  wire [  1:0] emit_state,
@@ -72,7 +73,9 @@ module tn_order_release (
     output wire         sb_dec_test,
     output wire [  7:0] sb_dec_test_pos,
     output wire         sb_dec_drop,
-    output wire [  7:0] sb_dec_drop_pos
+    output wire [  7:0] sb_dec_drop_pos,
+    // nothing buffered or in the color pipeline
+    output wire         idle
 );
 
   // The shared include holds every unit's constants, so most are unused here.
@@ -136,6 +139,7 @@ module tn_order_release (
   reg  [     NSLOT-1:0] slot_passed_q;
   reg  [           7:0] slot_word_q                        [0:NSLOT-1];
   reg  [     NLANE-1:0] slot_lanes_q                       [0:NSLOT-1];
+  reg  [     NLANE-1:0] slot_paint_q                       [0:NSLOT-1];
   reg  [     NLANE-1:0] slot_pass_q                        [0:NSLOT-1];
   reg  [     NSLOT-1:0] slot_facing_q;
   reg  [TN_COLOR_W-1:0] slot_color_q                       [0:NSLOT-1];
@@ -159,13 +163,20 @@ module tn_order_release (
   wire test_sent = test_pending && test_needed && !test_token && tl_zo_ready;
   wire hand_sent = test_pending && test_needed && test_token && tl_zo_ready;
 
+  // The draw-state table is read a clock ahead for the slot that the test
+  // pointer moves to. A word written into that slot in this clock is not in
+  // the slot yet, so its state index is taken from the splitter.
+  wire [SLOT_W-1:0] test_next_slot = test_slot + {{(SLOT_W - 1) {1'b0}}, test_advance};
+  wire test_next_fresh = emit_valid && (wr_slot == test_next_slot);
+
+  assign zs_idx = test_next_fresh ? emit_state : slot_state_q[test_next_slot];
+
   // a token slot holds the ended tile in color bits 19:0 and the next in 39:20
   assign od_zt_valid = test_pending && test_needed;
   assign od_zt_kind = test_token ? TN_ZT_TILE : TN_ZT_TEST;
   assign od_zt_word = slot_word_q[test_slot];
   assign od_zt_mask = test_token ? {NLANE{1'b0}} : slot_lanes_q[test_slot];
   assign od_zt_depth = slot_depth_q[test_slot];
-  assign zs_idx = slot_state_q[test_slot];
   assign od_zt_zs = zs;
   assign od_zt_facing = slot_facing_q[test_slot];
   assign od_zt_tile = slot_color_q[test_slot][TN_TD_W+:TN_TD_W];
@@ -258,6 +269,7 @@ module tn_order_release (
       slot_last_q[wr_slot]   <= emit_last;
       slot_word_q[wr_slot]   <= emit_word;
       slot_lanes_q[wr_slot]  <= emit_lanes;
+      slot_paint_q[wr_slot]  <= emit_paint;
       slot_facing_q[wr_slot] <= emit_facing;
       slot_color_q[wr_slot]  <= emit_color;
       slot_state_q[wr_slot]  <= emit_state;
@@ -300,7 +312,6 @@ module tn_order_release (
   reg [TN_COLOR_W-1:0] c2_color_q;
   reg [1:0] c0_state_q;
   reg [1:0] c1_state_q;
-  reg [1:0] c2_state_q;
   reg [TN_WORD_W-1:0] b1_dst_q;
   reg [TN_WORD_W-1:0] b2_dst_q;
   reg [TN_WORD_W-1:0] h1_data_q;
@@ -313,8 +324,8 @@ module tn_order_release (
   wire head_is_word = !slot_token_q[head_slot] && !slot_empty_q[head_slot];
   wire head_late = slot_late_q[head_slot];
   wire head_wait_pass = head_is_word && head_late && !slot_passed_q[head_slot];
-  wire [NLANE-1:0] head_lanes = head_late ? (slot_lanes_q[head_slot] & slot_pass_q[head_slot])
-                                          : slot_lanes_q[head_slot];
+  wire [NLANE-1:0] head_tested = head_late ? slot_pass_q[head_slot] : {NLANE{1'b1}};
+  wire [NLANE-1:0] head_lanes = slot_lanes_q[head_slot] & head_tested & slot_paint_q[head_slot];
   wire [7:0] head_word = slot_word_q[head_slot];
   wire head_blends = blend_en[slot_state_q[head_slot]];
   wire head_hazard = head_blends && ((c0_valid_q && (c0_word_q == head_word))
@@ -397,7 +408,6 @@ module tn_order_release (
     c2_word_q  <= c1_word_q;
     c2_lanes_q <= c1_lanes_q;
     c2_color_q <= c1_color_q;
-    c2_state_q <= c1_state_q;
     b1_word_q  <= c2_word_q;
     b1_lanes_q <= c2_lanes_q;
     b1_dst_q   <= dst_c2;
@@ -414,21 +424,9 @@ module tn_order_release (
     h2_data_q  <= h1_data_q;
   end
 
-  // The color format is stable while a frame runs. A local copy keeps the
-  // register file's wiring out of the blend's last stage.
-  reg [1:0] color_fmt_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      color_fmt_q <= TN_CFMT_RGBA8;
-    end else begin
-      color_fmt_q <= cfg_color_fmt;
-    end
-  end
-
   tn_blend u_blend (
       .clk          (clk),
-      .cfg_color_fmt(color_fmt_q),
+      .cfg_color_fmt(cfg_color_fmt),
       .src_color    (c2_color_q),
       .dst_word     (dst_c2),
       .blend_en     (blend[BL_EN]),
@@ -444,7 +442,8 @@ module tn_order_release (
       .result_word  (write_data)
   );
 
-  assign blend_idx = c2_state_q;
+  // The blend fields are read at c1 and registered by the table for c2.
+  assign blend_idx = c1_state_q;
 
   // A quad lets go of its draw state when its last word has passed c2, where
   // the blend reads the table. Skipped words wait the same two clocks, because
@@ -470,6 +469,8 @@ module tn_order_release (
 
   assign state_drop     = drop_valid_q[2];
   assign state_drop_idx = drop_idx2_q;
+
+  assign idle           = (used_q == {LEVEL_W{1'b0}}) && pipe_empty && !tok_valid_q;
 
   assign od_ct_rd_valid = c0_valid_q;
   assign od_ct_rd_word  = c0_word_q;

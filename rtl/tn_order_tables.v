@@ -23,7 +23,8 @@ module tn_order_tables #(
     input  wire [  2:0] grad_idx,
     output wire [ 38:0] grad_x,
     output wire [ 38:0] grad_y,
-    // draw state is read by the word buffer until the quad's last word
+    // draw state is read by the word buffer until the quad's last word, with
+    // zs and blend registered one clock after their index
     input  wire         state_drop,
     input  wire [  1:0] state_drop_idx,
     input  wire [  1:0] zs_idx,
@@ -31,6 +32,7 @@ module tn_order_tables #(
     input  wire [  1:0] blend_idx,
     output wire [ 66:0] blend,
     output wire [  3:0] blend_en,
+    output wire [  3:0] state_early,
     output wire [  3:0] state_free,
     output wire [  7:0] grad_free
 );
@@ -74,8 +76,18 @@ module tn_order_tables #(
     end
   end
 
-  assign zs     = zs_table_q[zs_idx];
-  assign blend  = blend_table_q[blend_idx];
+  // Loads only go to entries that no queued quad holds, and every read is for
+  // a held entry, so a registered read never needs the load data.
+  reg [TN_ZS_W-1:0] zs_q;
+  reg [BLEND_W-1:0] blend_q;
+
+  always @(posedge clk) begin
+    zs_q    <= zs_table_q[zs_idx];
+    blend_q <= blend_table_q[blend_idx];
+  end
+
+  assign zs     = zs_q;
+  assign blend  = blend_q;
   assign grad_x = grad_x_q[grad_idx];
   assign grad_y = grad_y_q[grad_idx];
 
@@ -99,7 +111,8 @@ module tn_order_tables #(
       end
 
       assign state_free[entry] = (state_refs_q[entry] == {REF_W{1'b0}});
-      assign blend_en[entry]   = blend_table_q[entry][0];
+      assign blend_en[entry] = blend_table_q[entry][0];
+      assign state_early[entry] = zs_table_q[entry][TN_DS_EARLY_OK-TN_ZS_LSB];
     end
 
     for (entry = 0; entry < TN_NGRAD; entry = entry + 1) begin : g_grad_ref

@@ -11,6 +11,7 @@ module tn_order_tags #(
     input  wire [QIDX_W-1:0] take_seq,
     input  wire              take_late,
     output wire              tag_avail,
+    output wire              tag_avail_next,
     output wire [       5:0] take_tag,
     // registered shader return
     input  wire              ret_valid,
@@ -59,7 +60,11 @@ module tn_order_tags #(
 
   wire give_back;
 
+  wire [LEVEL_W-1:0] free_level_next = free_level_q - {{(LEVEL_W - 1) {1'b0}}, take}
+                                     + {{(LEVEL_W - 1) {1'b0}}, give_back};
+
   assign tag_avail = (free_level_q != {LEVEL_W{1'b0}});
+  assign tag_avail_next = (free_level_next != {LEVEL_W{1'b0}});
   assign take_tag = free_tag_q[free_head_q];
 
   assign ret_hit = ret_valid && in_flight_tags[ret_tag];
@@ -82,11 +87,7 @@ module tn_order_tags #(
       if (give_back) begin
         free_tail_q <= free_tail_q + 1'b1;
       end
-      if (take && !give_back) begin
-        free_level_q <= free_level_q - 1'b1;
-      end else if (give_back && !take) begin
-        free_level_q <= free_level_q + 1'b1;
-      end
+      free_level_q <= free_level_next;
     end
   end
 

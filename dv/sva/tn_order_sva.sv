@@ -6,6 +6,8 @@ module tn_order_sva (
     input logic         rs_od_valid,
     input logic         od_rs_ready,
     input logic [  1:0] rs_od_kind,
+    input logic [  1:0] rs_od_state_idx,
+    input logic [255:0] rs_od_state,
     input logic [ 31:0] rs_od_handle,
     input logic         rs_od_late,
     input logic         sh_req_valid,
@@ -200,8 +202,20 @@ module tn_order_sva (
     logic [6:0]  seq;
     logic        returned;
     logic [3:0]  discard;
+    logic        early;
     longint      born;
   } shadow_t;
+
+  // early-depth flag of every draw-state entry, as loaded
+  logic [3:0] early_of;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_of <= '0;
+    end else if (rs_od_valid && od_rs_ready && rs_od_kind == 2'd1) begin
+      early_of[rs_od_state_idx] <= rs_od_state[10];
+    end
+  end
 
   shadow_t shadow           [$];
   longint  cycle;
@@ -290,8 +304,8 @@ module tn_order_sva (
         if (!gone.tile && gone.late) begin
           for (int p = 0; p < 4; p++) begin
             for (int smp = 0; smp < 4; smp++) begin
-              if (cfg_msaa ? (gone.mask[4*p+smp] && !gone.discard[p])
-                           : (smp == 0 && gone.mask[p] && !gone.discard[p]))
+              if (cfg_msaa ? (gone.mask[4*p+smp] && (gone.early || !gone.discard[p]))
+                           : (smp == 0 && gone.mask[p] && (gone.early || !gone.discard[p])))
                 live[smp] = 1'b1;
             end
           end
@@ -316,7 +330,7 @@ module tn_order_sva (
       if (alloc) begin
         shadow.push_back('{tile: in_tile, late: rs_od_late, qx: rs_od_x[4:1], qy: rs_od_y[4:1],
                          mask: rs_od_mask, tag: take_tag, seq: alloc_idx, returned: 1'b0,
-                         discard: 4'd0, born: cycle});
+                         discard: 4'd0, early: early_of[rs_od_state_idx], born: cycle});
       end
     end
   end
@@ -539,16 +553,37 @@ module tn_order_state_life_sva (
     input logic [3:0] od_state_free
 );
 
+  wire [1:0] test_state = u_release.slot_state_q[u_release.test_slot];
+
   a_state_held_at_test :
   assert property (@(posedge clk) disable iff (!rst_n)
                    u_release.od_zt_valid && u_release.od_zt_kind == 1'b0
-                   |-> !od_state_free[u_release.zs_idx])
+                   |-> !od_state_free[test_state])
   else $error("late depth test reads a free draw state");
 
   a_state_held_at_blend :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   u_release.c2_valid_q |-> !od_state_free[u_release.blend_idx])
+                   u_release.c1_valid_q |-> !od_state_free[u_release.blend_idx])
   else $error("blend reads a free draw state");
+
+  // registered table reads hand over the entry of the word that uses them
+  a_zs_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_release.od_zt_valid && u_release.od_zt_kind == 1'b0
+                   |-> u_release.od_zt_zs == u_tables.zs_table_q[test_state])
+  else $error("depth test carries another entry's depth and stencil state");
+
+  a_blend_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_release.c2_valid_q |-> u_release.blend == u_tables.blend_table_q[$past(
+                       u_release.blend_idx
+                   )])
+  else $error("blend reads another entry's fields");
+
+  // the state of a word written into the slot the test pointer moves to
+  c_zs_bypass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  u_release.test_next_fresh && u_release.emit_late && !u_release.emit_empty);
 
 endmodule
 

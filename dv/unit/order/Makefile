@@ -3,6 +3,7 @@
 ROOT  := $(abspath ../../..)
 BUILD ?= $(ROOT)/build/unit_order
 SEED  ?= 1
+JOBS  ?= 2
 SVA   ?= $(ROOT)/dv/sva/tn_order_sva.sv
 
 RTL := $(ROOT)/rtl/tn_order.v \
@@ -26,7 +27,7 @@ run: build
 
 build:
 	@mkdir -p $(BUILD)
-	verilator --binary --timing --assert --timescale 1ns/1ps -j 0 -Wno-fatal -Wno-lint -Wno-style \
+	verilator --binary --timing --assert --timescale 1ns/1ps -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	  -I$(ROOT)/rtl/include --top-module tb_order -Mdir $(BUILD) \
 	  -CFLAGS -O1 $(RTL) $(TB) >$(BUILD)/build.log 2>&1 || { cat $(BUILD)/build.log; exit 1; }
 

@@ -31,6 +31,8 @@ module tb_order;
     int    reset_at;
     real   min_rate;
     int    hand_pct;
+    int    early_pct;
+    int    discard_all_pct;
   } scenario_t;
 
   // ---------------------------------------------------------------------------
@@ -241,6 +243,9 @@ module tb_order;
   logic      [127:0] snapshot    [int];
   int                quad_count;
   int                tile_count;
+  int                late_discard_all;
+  int                late_discard_some;
+  int                late_discard_plain;
   int                errors;
   int                run_seed;
 
@@ -256,6 +261,7 @@ module tb_order;
     logic [255:0] state;
     for (int i = 0; i < 8; i++) state[32*i+:32] = $urandom;
     state[13] = ($urandom % 100) < sc.blend_pct;
+    if (sc.early_pct >= 0) state[10] = ($urandom % 100) < sc.early_pct;
     state[17:14] = (($urandom % 4) == 0) ? 4'($urandom) : 4'hF;
     return state;
   endfunction
@@ -282,6 +288,9 @@ module tb_order;
     quad_count = 0;
     tile_count = 0;
     hand_count = 0;
+    late_discard_all = 0;
+    late_discard_some = 0;
+    late_discard_plain = 0;
     state_cur = 0;
     grad_cur = 0;
     until_state = 0;
@@ -298,6 +307,7 @@ module tb_order;
       int qx;
       int qy;
       logic [15:0] live;
+      bit keep_discard;
 
       // new draw state or gradient entry now and then
       if (until_state == 0) begin
@@ -343,6 +353,10 @@ module tb_order;
       end while (it.mask == 16'd0);
       it.handle = $urandom;
       it.handle[31] = ($urandom % 100) < sc.discard_pct;
+      if (($urandom % 100) < sc.discard_all_pct) begin
+        do it.handle = $urandom | 32'h8000_0000;
+        while (shade_discard(it.handle, int'(it.x), int'(it.y)) != 4'hF);
+      end
       it.facing = 1'($urandom);
       it.late = is_late;
       it.state_idx = 2'(state_cur);
@@ -356,15 +370,22 @@ module tb_order;
       it.pos = sc.msaa4 ? 8'(qy * 8 + qx) : 8'(qy * 16 + qx);
       exp_requests.push_back('{it.x, it.y, it.mask, it.handle, it.facing, it.late});
 
-      // serial reference for this quad
+      // Serial reference for this quad. A late quad of a draw that allows
+      // early depth tests its discarded pixels too and only skips their color.
       discard = shade_discard(it.handle, int'(it.x), int'(it.y));
       color = shade_color(it.handle, int'(it.x), int'(it.y));
+      keep_discard = it.late && it.state[10];
       live = '0;
       for (int s = 0; s < 4; s++) begin
         for (int p = 0; p < 4; p++) begin
-          if (sc.msaa4) live[4*s+p] = it.mask[4*p+s] && !discard[p];
-          else if (s == 0) live[p] = it.mask[p] && !discard[p];
+          if (sc.msaa4) live[4*s+p] = it.mask[4*p+s] && (keep_discard || !discard[p]);
+          else if (s == 0) live[p] = it.mask[p] && (keep_discard || !discard[p]);
         end
+      end
+      if (it.late && discard != 4'd0) begin
+        if (!it.state[10]) late_discard_plain++;
+        else if (discard == 4'hF) late_discard_all++;
+        else late_discard_some++;
       end
       for (int s = 0; s < 4; s++) begin
         logic [3:0] lanes;
@@ -387,6 +408,7 @@ module tb_order;
           lanes = depth_pass(word, lanes, t.depth);
           it.tests++;
         end
+        lanes = lanes & ~discard;
         if (lanes != 4'd0) begin
           write_t wr;
           wr.word  = word;
@@ -891,9 +913,19 @@ module tb_order;
     end
   endtask
 
+  int zs_bypass_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_release.test_next_fresh && dut.u_release.emit_late
+        && !dut.u_release.emit_empty) begin
+      zs_bypass_seen++;
+    end
+  end
+
   initial begin
     scenario_t s;
     int seed;
+    bit discard_msaa[2] = '{1'b0, 1'b1};
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     rst_n = 1'b0;
@@ -928,6 +960,8 @@ module tb_order;
         400,
         0,
         0.9,
+        0,
+        -1,
         0
     };
     run_scenario(s);
@@ -954,7 +988,9 @@ module tb_order;
         12,
         0,
         0.0,
-        40
+        40,
+        -1,
+        0
     };
     run_scenario(s);
     s = '{
@@ -980,7 +1016,9 @@ module tb_order;
         2000,
         0,
         0.0,
-        30
+        30,
+        -1,
+        0
     };
     run_scenario(s);
     if (full_drains < 8) begin
@@ -1011,7 +1049,9 @@ module tb_order;
         12,
         0,
         0.0,
-        30
+        30,
+        -1,
+        0
     };
     run_scenario(s);
     s = '{
@@ -1037,7 +1077,9 @@ module tb_order;
         12,
         0,
         0.0,
-        50
+        50,
+        -1,
+        0
     };
     run_scenario(s);
     s = '{
@@ -1063,7 +1105,9 @@ module tb_order;
         12,
         0,
         0.0,
-        50
+        50,
+        -1,
+        0
     };
     run_scenario(s);
     s = '{
@@ -1089,7 +1133,9 @@ module tb_order;
         12,
         0,
         0.0,
-        40
+        40,
+        -1,
+        0
     };
     run_scenario(s);
     s = '{
@@ -1115,7 +1161,9 @@ module tb_order;
         12,
         0,
         0.0,
-        100
+        100,
+        -1,
+        0
     };
     run_scenario(s);
     s = '{
@@ -1141,9 +1189,56 @@ module tb_order;
         12,
         700,
         0.0,
-        50
+        50,
+        -1,
+        0
     };
     run_scenario(s);
+
+    // Late quads with discarded pixels: draws that allow early depth still
+    // test every covered sample and write color only for kept pixels.
+    foreach (discard_msaa[i]) begin
+      s = '{
+          i ? "late_discard_4x" : "late_discard_1x",
+          800,
+          discard_msaa[i],
+          i,
+          0,
+          100,
+          50,
+          60,
+          1,
+          39,
+          0,
+          0,
+          0,
+          90,
+          70,
+          80,
+          5,
+          2,
+          200,
+          3,
+          0,
+          0.0,
+          0,
+          50,
+          30
+      };
+      run_scenario(s);
+      if (late_discard_all == 0 || late_discard_some == 0 || late_discard_plain == 0) begin
+        $display("ERROR %s: %0d wholly and %0d partly discarded early-draw quads, %0d others",
+                 s.name, late_discard_all, late_discard_some, late_discard_plain);
+        failed++;
+        passed--;
+      end
+    end
+
+    // the registered depth-state read took a word written in the same clock
+    if (zs_bypass_seen == 0) begin
+      $display("ERROR depth-state read never took the state of a word written in its clock");
+      failed++;
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tn_order unit test failed");
