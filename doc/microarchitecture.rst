@@ -175,6 +175,13 @@ state still in flight inside tn_rast. A ``GRAD`` entry is picked at the
 output stage, other than the one in use, so every older quad has already been
 accepted.
 
+``od_rs_ready`` is a flop. tn_order sets it when a quad could be taken in the
+next clock, that is when a queue entry, a tag and a place in its two-entry
+shader request buffer will be free after this clock's allocation, release,
+return and request. Every kind waits for that room, although only ``QUAD``
+and ``TILE`` use it, so that the ready never depends on ``rs_od_kind``.
+``STATE`` and ``GRAD`` write their table entry in the clock they are taken.
+
 Scoreboard
 ^^^^^^^^^^
 
@@ -270,6 +277,75 @@ tn_order's next color accesses go to the other buffer. When the token of the
 ``tl_render_done`` pulses. Color accesses in the clock of the token handshake
 still reach the ended tile's buffer; the swap takes effect from the next
 clock.
+
+Ordered release
+^^^^^^^^^^^^^^^
+
+Inside tn_order a taken ``QUAD`` gets a tag and the next queue entry in one
+clock. Its request fields go to a 128-entry request RAM and its tag to the
+shader request buffer. A return frees its tag at once, writes its colors to
+the return RAM and its discard bits to a flop array, and marks the entry
+ready. The head entry leaves when it is ready, at most one per clock, and the
+table below follows it.
+
+=======  ===============================================================
+stage    work
+=======  ===============================================================
+r0       read the request RAM and the discard bits at the head index
+r1       live samples from the mask and the discard bits
+r2       one word per sample index with live samples, into the word buffer,
+         late words read their gradients and start the depth calculation
+test     late words get their lane depths and go to the depth port in
+         buffer order, a late ``TILE`` sends its handover
+c0       the buffer head reads its tile word once its pass mask is back
+c1       the quad's colors are read from the return RAM
+c2       both reads return, older writes to the word are merged in
+b1-b3    three blend stages, b3 writes the word
+=======  ===============================================================
+
+Words carry their queue index rather than their colors, so an entry stays
+taken until its quad's last word has left the word buffer. The colors are
+read two clocks after that. This is safe because a new quad in the entry must
+first be taken, sent to the shaders and returned, so its colors reach the RAM
+no earlier than four clocks after the entry was freed. The 128 entries
+therefore count a quad from its allocation until its last word leaves the
+word buffer.
+
+The word buffer has eight slots. A late word holds its slot from r2 until its
+depth answer, about ten clocks, so late words alone run at up to 0.8 words per
+clock, while an early word holds its slot for about three. A blending word
+waits at c0 while an older write to the same word is still in c0 or c1, which
+gives the two-clock gap of consecutive blends on one word.
+
+A late quad of a draw that allows early depth keeps its discarded pixels in
+the live mask, so they are tested and keep their depth and stencil updates.
+The discard bits travel with every word as paint lanes and only remove the
+color write. For example, a late 1x quad of such a draw with pixels 1 and 3
+discarded and all four covered sends one ``TEST`` with lanes ``1111``, and if
+every lane passes it writes color to lanes 0 and 2 only. A wholly discarded
+quad of that draw still tests and writes nothing. In a draw without early
+depth, discarded pixels are removed before the test, and a quad left empty
+releases its scoreboard count without a test.
+
+The draw-state table is read one clock ahead of its use and registered. The
+depth-and-stencil fields are read for the slot that the test pointer moves
+to. When the splitter writes that slot in the same clock, the index is taken
+from the splitter rather than from the slot. The blend fields are read at c1
+for c2. A table load never needs a bypass, because tn_rast loads only entries
+that no queued quad holds, and every read is for a held entry.
+
+The blend works in the target format's precision, one channel at a time, on
+four lanes. Because the rounded product of ``x`` and one is ``x``, MIN and MAX
+multiply both operands by one and pick a term in the last stage with the
+comparator that SUB and REV_SUB use, and a disabled blend adds the source
+times one to the destination times zero. No raw operand is carried past the
+multipliers. The alpha channel uses 8x8 multipliers, since its stored width
+is at most eight bits.
+
+tn_order keeps its own copies of ``cfg_msaa``, ``cfg_color_fmt`` and
+``cfg_depth_fmt``. They are loaded in every clock in which the queue, r1, r2,
+the word buffer and the color pipeline are empty, which includes the clocks
+before a render's first quad.
 
 Frame sequencer
 ---------------

@@ -36,7 +36,7 @@ module tn_blend (
   localparam integer NCHAN = 4;
   localparam integer ALPHA = 3;
   localparam integer CH_W = TN_CHAN_W;
-  localparam integer PROD_W = 2 * CH_W + 1;
+  localparam integer PROD_W = 2 * CH_W;
   localparam integer ALPHA_MUL_W = 8;
   localparam integer SLOT_W = 32;
   localparam integer WIDTH_W = 4;
@@ -137,6 +137,7 @@ module tn_blend (
     end
   endfunction
 
+  // Every operand is at most the channel's one, so one - x is one ^ x.
   function automatic [CH_W-1:0] factor;
     input [3:0] code;
     input is_alpha;
@@ -147,23 +148,22 @@ module tn_blend (
     input [CH_W-1:0] dst_a;
     input [CH_W-1:0] cst;
     input [CH_W-1:0] cst_a;
-    reg [CH_W-1:0] saturate;
+    input [CH_W-1:0] saturate;
     begin
-      saturate = (src_a < one - dst_a) ? src_a : one - dst_a;
       case (code)
         TN_BF_ONE:             factor = one;
         TN_BF_SRC_COLOR:       factor = src;
-        TN_BF_INV_SRC_COLOR:   factor = one - src;
+        TN_BF_INV_SRC_COLOR:   factor = one ^ src;
         TN_BF_DST_COLOR:       factor = dst;
-        TN_BF_INV_DST_COLOR:   factor = one - dst;
+        TN_BF_INV_DST_COLOR:   factor = one ^ dst;
         TN_BF_SRC_ALPHA:       factor = src_a;
-        TN_BF_INV_SRC_ALPHA:   factor = one - src_a;
+        TN_BF_INV_SRC_ALPHA:   factor = one ^ src_a;
         TN_BF_DST_ALPHA:       factor = dst_a;
-        TN_BF_INV_DST_ALPHA:   factor = one - dst_a;
+        TN_BF_INV_DST_ALPHA:   factor = one ^ dst_a;
         TN_BF_CONST_COLOR:     factor = cst;
-        TN_BF_INV_CONST_COLOR: factor = one - cst;
+        TN_BF_INV_CONST_COLOR: factor = one ^ cst;
         TN_BF_CONST_ALPHA:     factor = cst_a;
-        TN_BF_INV_CONST_ALPHA: factor = one - cst_a;
+        TN_BF_INV_CONST_ALPHA: factor = one ^ cst_a;
         TN_BF_SRC_ALPHA_SAT:   factor = is_alpha ? one : saturate;
         default:               factor = {CH_W{1'b0}};
       endcase
@@ -200,22 +200,21 @@ module tn_blend (
     end
   endfunction
 
-  // control through the stages
-  reg       b1_blend_en_q;
-  reg [3:0] b1_write_mask_q;
-  reg [2:0] b1_rgb_op_q;
-  reg [2:0] b1_alpha_op_q;
-  reg       b2_blend_en_q;
-  reg [3:0] b2_write_mask_q;
-  reg [2:0] b2_rgb_op_q;
-  reg [2:0] b2_alpha_op_q;
+  // Control through the stages. A disabled blend goes on as an add.
+  wire [2:0] rgb_op_used = blend_en ? rgb_op : TN_BOP_ADD;
+  wire [2:0] alpha_op_used = blend_en ? alpha_op : TN_BOP_ADD;
+
+  reg  [3:0] b1_write_mask_q;
+  reg  [2:0] b1_rgb_op_q;
+  reg  [2:0] b1_alpha_op_q;
+  reg  [3:0] b2_write_mask_q;
+  reg  [2:0] b2_rgb_op_q;
+  reg  [2:0] b2_alpha_op_q;
 
   always @(posedge clk) begin
-    b1_blend_en_q   <= blend_en;
     b1_write_mask_q <= write_mask;
-    b1_rgb_op_q     <= rgb_op;
-    b1_alpha_op_q   <= alpha_op;
-    b2_blend_en_q   <= b1_blend_en_q;
+    b1_rgb_op_q     <= rgb_op_used;
+    b1_alpha_op_q   <= alpha_op_used;
     b2_write_mask_q <= b1_write_mask_q;
     b2_rgb_op_q     <= b1_rgb_op_q;
     b2_alpha_op_q   <= b1_alpha_op_q;
@@ -243,82 +242,84 @@ module tn_blend (
         wire [CH_W-1:0] dst = unpack(cfg_color_fmt, dst_slot, chan);
         wire [CH_W-1:0] dst_a = dst_alpha(cfg_color_fmt, dst_slot[31:24], bits);
         wire [3:0] src_code = IS_ALPHA ? alpha_src : rgb_src;
-        wire [3:0] dst_code = IS_ALPHA ? alpha_dst : rgb_dst;        // The alpha channel is at most eight bits wide wherever its result is
+        wire [3:0] dst_code = IS_ALPHA ? alpha_dst : rgb_dst;
+        wire [2:0] op = IS_ALPHA ? alpha_op : rgb_op;
+        wire [CH_W-1:0] saturate = (src_a < (one ^ dst_a)) ? src_a : (one ^ dst_a);
+        // The alpha channel is at most eight bits wide wherever its result is
         // stored (RGB565 drops it), so its multipliers are 8x8.
         localparam integer MUL_W = IS_ALPHA ? ALPHA_MUL_W : CH_W;
 
-        /* verilator lint_off UNUSEDSIGNAL */
         wire [CH_W-1:0] src_factor = factor(
-            src_code, IS_ALPHA, one, src, src_a, dst, dst_a, cst, cst_a
+            src_code, IS_ALPHA, one, src, src_a, dst, dst_a, cst, cst_a, saturate
         );
         wire [CH_W-1:0] dst_factor = factor(
-            dst_code, IS_ALPHA, one, src, src_a, dst, dst_a, cst, cst_a
+            dst_code, IS_ALPHA, one, src, src_a, dst, dst_a, cst, cst_a, saturate
         );
+
+        // MIN and MAX take both operands with a factor of one, and a disabled
+        // blend takes the source alone. A rounded product with one passes its
+        // operand through unchanged, so the last stage compares the terms.
+        wire minmax = (op == TN_BOP_MIN) || (op == TN_BOP_MAX);
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [CH_W-1:0] src_weight = (!blend_en || minmax) ? one : src_factor;
+        wire [CH_W-1:0] dst_weight = !blend_en ? {CH_W{1'b0}} : minmax ? one : dst_factor;
         /* verilator lint_on UNUSEDSIGNAL */
 
         // stage 1: operands and factors
-        reg [CH_W-1:0] b1_src_q;
-        reg [CH_W-1:0] b1_dst_q;
+        reg [MUL_W-1:0] b1_src_q;
+        reg [MUL_W-1:0] b1_dst_q;
         reg [MUL_W-1:0] b1_src_factor_q;
         reg [MUL_W-1:0] b1_dst_factor_q;
 
         always @(posedge clk) begin
-          b1_src_q        <= src;
-          b1_dst_q        <= dst;
-          b1_src_factor_q <= src_factor[MUL_W-1:0];
-          b1_dst_factor_q <= dst_factor[MUL_W-1:0];
+          b1_src_q        <= src[MUL_W-1:0];
+          b1_dst_q        <= dst[MUL_W-1:0];
+          b1_src_factor_q <= src_weight[MUL_W-1:0];
+          b1_dst_factor_q <= dst_weight[MUL_W-1:0];
         end
 
         // stage 2: products plus half an LSB
         wire [PROD_W-1:0] half = {{(PROD_W - 1) {1'b0}}, 1'b1} << (bits - 4'd1);
         reg  [PROD_W-1:0] b2_src_prod_q;
         reg  [PROD_W-1:0] b2_dst_prod_q;
-        reg  [  CH_W-1:0] b2_src_q;
-        reg  [  CH_W-1:0] b2_dst_q;
 
         always @(posedge clk) begin
-          b2_src_prod_q <= b1_src_q[MUL_W-1:0] * b1_src_factor_q + half;
-          b2_dst_prod_q <= b1_dst_q[MUL_W-1:0] * b1_dst_factor_q + half;
-          b2_src_q      <= b1_src_q;
-          b2_dst_q      <= b1_dst_q;
+          b2_src_prod_q <= b1_src_q * b1_src_factor_q + half;
+          b2_dst_prod_q <= b1_dst_q * b1_dst_factor_q + half;
         end
 
-        // stage 3: rounding, operation and saturation
-        wire [PROD_W-1:0] src_round = b2_src_prod_q + down_width(
-            cfg_color_fmt, chan, b2_src_prod_q
-        );
-        wire [PROD_W-1:0] dst_round = b2_dst_prod_q + down_width(
-            cfg_color_fmt, chan, b2_dst_prod_q
-        );
+        // Stage 3: rounding, operation and saturation. With the product t split
+        // at the channel width into high and low, (t + (t >> n)) >> n is high
+        // plus one when low + high carries out, that is when low > ~high.
         /* verilator lint_off UNUSEDSIGNAL */
-        // A rounded product shifted down by the channel width fits eleven bits.
-        wire [PROD_W-1:0] src_shift = down_width(cfg_color_fmt, chan, src_round);
-        wire [PROD_W-1:0] dst_shift = down_width(cfg_color_fmt, chan, dst_round);
+        wire [PROD_W-1:0] src_shift = down_width(cfg_color_fmt, chan, b2_src_prod_q);
+        wire [PROD_W-1:0] dst_shift = down_width(cfg_color_fmt, chan, b2_dst_prod_q);
         /* verilator lint_on UNUSEDSIGNAL */
-        wire [CH_W:0] src_term = src_shift[CH_W:0];
-        wire [CH_W:0] dst_term = dst_shift[CH_W:0];
-        wire [CH_W-1:0] src_less_dst = src_term[CH_W-1:0] - dst_term[CH_W-1:0];
-        wire [CH_W-1:0] dst_less_src = dst_term[CH_W-1:0] - src_term[CH_W-1:0];
-        wire [CH_W:0] sum = src_term + dst_term;
+        wire [CH_W-1:0] src_high = src_shift[CH_W-1:0];
+        wire [CH_W-1:0] dst_high = dst_shift[CH_W-1:0];
+        wire [CH_W-1:0] src_low = b2_src_prod_q[CH_W-1:0] & one;
+        wire [CH_W-1:0] dst_low = b2_dst_prod_q[CH_W-1:0] & one;
+        wire [CH_W-1:0] src_term = src_high + {{(CH_W - 1) {1'b0}}, src_low > (src_high ^ one)};
+        wire [CH_W-1:0] dst_term = dst_high + {{(CH_W - 1) {1'b0}}, dst_low > (dst_high ^ one)};
+        wire [CH_W-1:0] src_less_dst = src_term - dst_term;
+        wire [CH_W-1:0] dst_less_src = dst_term - src_term;
+        wire [CH_W:0] sum = {1'b0, src_term} + {1'b0, dst_term};
         wire [CH_W:0] one_wide = {1'b0, one};
-        wire [2:0] op = IS_ALPHA ? b2_alpha_op_q : b2_rgb_op_q;
+        wire src_greater = src_term > dst_term;
+        wire [2:0] op_used = IS_ALPHA ? b2_alpha_op_q : b2_rgb_op_q;
         reg [CH_W-1:0] blended;
 
         always @(*) begin
-          case (op)
-            TN_BOP_SUB: begin
-              blended = (src_term > dst_term) ? src_less_dst : {CH_W{1'b0}};
-            end
-            TN_BOP_REV_SUB: begin
-              blended = (dst_term > src_term) ? dst_less_src : {CH_W{1'b0}};
-            end
-            TN_BOP_MIN: blended = (b2_src_q < b2_dst_q) ? b2_src_q : b2_dst_q;
-            TN_BOP_MAX: blended = (b2_src_q > b2_dst_q) ? b2_src_q : b2_dst_q;
-            default:    blended = (sum > one_wide) ? one : sum[CH_W-1:0];
+          case (op_used)
+            TN_BOP_SUB:     blended = src_greater ? src_less_dst : {CH_W{1'b0}};
+            TN_BOP_REV_SUB: blended = src_greater ? {CH_W{1'b0}} : dst_less_src;
+            TN_BOP_MIN:     blended = src_greater ? dst_term : src_term;
+            TN_BOP_MAX:     blended = src_greater ? src_term : dst_term;
+            default:        blended = (sum > one_wide) ? one : sum[CH_W-1:0];
           endcase
         end
 
-        assign final_chans[chan*CH_W+:CH_W] = b2_blend_en_q ? blended : b2_src_q;
+        assign final_chans[chan*CH_W+:CH_W] = blended;
       end
 
       wire [SLOT_W-1:0] new_slot = pack(cfg_color_fmt, final_chans);

@@ -114,11 +114,6 @@ module tn_order (
   localparam integer RQ_ZQ = 32;
   localparam integer RQ_W = RQ_ZQ + TN_ZP_W;
 
-  // return entry fields
-  localparam integer RT_COLOR = 0;
-  localparam integer RT_DISCARD = TN_COLOR_W;
-  localparam integer RT_W = TN_COLOR_W + NPIX;
-
   // blend fields of a draw state
   localparam integer BLEND_W = 67;
 
@@ -128,8 +123,12 @@ module tn_order (
   // ---------------------------------------------------------------------------
   // Allocation
 
+  // An entry is taken at the alloc pointer, leaves the queue at the head and
+  // is free again when its quad's last word has left the word buffer, two
+  // clocks before the blend reads its color.
   reg [SEQ_W-1:0] alloc_ptr_q;
   reg [SEQ_W-1:0] head_ptr_q;
+  reg [SEQ_W-1:0] free_ptr_q;
 
   wire [QIDX_W-1:0] alloc_idx = alloc_ptr_q[QIDX_W-1:0];
   wire [QIDX_W-1:0] head_idx = head_ptr_q[QIDX_W-1:0];
@@ -159,16 +158,19 @@ module tn_order (
   wire alloc = alloc_quad || alloc_tile;
 
   wire [SEQ_W-1:0] alloc_ptr_next = alloc_ptr_q + {{(SEQ_W - 1) {1'b0}}, alloc};
-  wire [SEQ_W-1:0] head_ptr_next = head_ptr_q + {{(SEQ_W - 1) {1'b0}}, r0_fire};
-  wire queue_full_next = (alloc_ptr_next[QIDX_W] != head_ptr_next[QIDX_W])
-                       && (alloc_ptr_next[QIDX_W-1:0] == head_ptr_next[QIDX_W-1:0]);
+  wire entry_done;
+  wire [SEQ_W-1:0] free_ptr_next = free_ptr_q + {{(SEQ_W - 1) {1'b0}}, entry_done};
+  wire queue_full_next = (alloc_ptr_next[QIDX_W] != free_ptr_next[QIDX_W])
+                       && (alloc_ptr_next[QIDX_W-1:0] == free_ptr_next[QIDX_W-1:0]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_ptr_q <= {SEQ_W{1'b0}};
+      free_ptr_q  <= {SEQ_W{1'b0}};
       rs_ready_q  <= 1'b0;
     end else begin
       alloc_ptr_q <= alloc_ptr_next;
+      free_ptr_q  <= free_ptr_next;
       rs_ready_q  <= !queue_full_next && tag_avail_next && req_space_next;
     end
   end
@@ -181,7 +183,7 @@ module tn_order (
   wire release_idle;
   reg r1_valid_q;
   reg r2_valid_q;
-  wire unit_idle = queue_empty && !r1_valid_q && !r2_valid_q && release_idle;
+  wire unit_idle = (alloc_ptr_q == free_ptr_q) && release_idle;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -220,8 +222,10 @@ module tn_order (
   wire r1_late;
   wire [TN_STATE_IDX_W-1:0] r1_state_idx;
   wire [TN_GRAD_IDX_W-1:0] r1_grad_idx;
-  wire [TN_GRAD_W-1:0] r1_gx;
-  wire [TN_GRAD_W-1:0] r1_gy;
+  wire grad_drop;
+  reg [TN_GRAD_IDX_W-1:0] r2_grad_q;
+  wire [TN_GRAD_W-1:0] r2_gx;
+  wire [TN_GRAD_W-1:0] r2_gy;
 
   wire state_drop;
   wire [TN_STATE_IDX_W-1:0] state_drop_idx;
@@ -248,10 +252,10 @@ module tn_order (
       .hold_late      (rs_od_late),
       .hold_state_idx (rs_od_state_idx),
       .hold_grad_idx  (rs_od_grad_idx),
-      .grad_drop      (r1_advance && r1_late),
-      .grad_idx       (r1_grad_idx),
-      .grad_x         (r1_gx),
-      .grad_y         (r1_gy),
+      .grad_drop      (grad_drop),
+      .grad_idx       (r2_grad_q),
+      .grad_x         (r2_gx),
+      .grad_y         (r2_gy),
       .state_drop     (state_drop),
       .state_drop_idx (state_drop_idx),
       .zs_idx         (zs_idx),
@@ -360,17 +364,21 @@ module tn_order (
   );
 
   // ---------------------------------------------------------------------------
-  // Queue: ready bits in flops, entries in two RAMs
+  // Queue: ready and discard bits in flops, requests and colors in RAMs
 
   wire [NSEQ-1:0] ready_q;
   wire [RQ_W-1:0] rq_read;
-  wire [RT_W-1:0] rt_read;
+  wire [NPIX-1:0] r1_discard;
+  wire color_read;
+  wire [QIDX_W-1:0] color_idx;
+  wire [TN_COLOR_W-1:0] color;
 
   tn_order_queue #(
       .NSEQ  (NSEQ),
       .QIDX_W(QIDX_W),
       .RQ_W  (RQ_W),
-      .RT_W  (RT_W)
+      .COLOR_W(TN_COLOR_W),
+      .NPIX   (NPIX)
   ) u_queue (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -380,12 +388,16 @@ module tn_order (
       .alloc_data  (rq_write),
       .ret_hit     (ret_hit),
       .ret_seq     (ret_seq),
-      .ret_data    ({ret_discard_q, ret_color_q}),
+      .ret_color   (ret_color_q),
+      .ret_discard (ret_discard_q),
       .head_take   (r0_fire),
       .head_idx    (head_idx),
       .ready       (ready_q),
       .head_request(rq_read),
-      .head_return (rt_read)
+      .head_discard(r1_discard),
+      .color_read  (color_read),
+      .color_idx   (color_idx),
+      .color       (color)
   );
 
   // ---------------------------------------------------------------------------
@@ -395,6 +407,15 @@ module tn_order (
 
   assign r1_advance = r1_valid_q && r2_accept;
   assign r0_fire = !queue_empty && ready_q[head_idx] && (!r1_valid_q || r1_advance);
+
+  // the head index rides with the quad, for its color read at the blend
+  reg [QIDX_W-1:0] r1_seq_q;
+
+  always @(posedge clk) begin
+    if (r0_fire) begin
+      r1_seq_q <= head_idx;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -420,7 +441,6 @@ module tn_order (
   assign r1_grad_idx  = rq_read[RQ_GRAD+:TN_GRAD_IDX_W];
 
   wire [TN_MASK_W-1:0] r1_mask = rq_read[RQ_MASK+:TN_MASK_W];
-  wire [NPIX-1:0] r1_discard = rt_read[RT_DISCARD+:NPIX];
 
   // A late quad of a draw that allows early depth still tests its discarded
   // pixels and keeps their depth and stencil updates. Only the color write
@@ -458,11 +478,9 @@ module tn_order (
   reg [TN_MASK_W-1:0] r2_live_q;
   reg [NPIX-1:0] r2_paint_q;
   reg [NPIX-1:0] r2_left_q;
-  reg [TN_COLOR_W-1:0] r2_color_q;
+  reg [QIDX_W-1:0] r2_seq_q;
   reg [TN_STATE_IDX_W-1:0] r2_state_q;
   reg [TN_ZP_W-1:0] r2_zq_q;
-  reg [TN_GRAD_W-1:0] r2_gx_q;
-  reg [TN_GRAD_W-1:0] r2_gy_q;
 
   wire wf_space;
   wire [2:0] wf_slot;
@@ -499,12 +517,10 @@ module tn_order (
       r2_live_q <= r1_live;
       r2_paint_q <= r1_paint;
       r2_left_q <= r1_tile ? {NPIX{1'b0}} : r1_left;
-      r2_color_q  <= r1_tile ? {{(TN_COLOR_W - 2 * TN_TD_W) {1'b0}}, rq_read[RQ_ZQ+:2*TN_TD_W]}
-                             : rt_read[RT_COLOR+:TN_COLOR_W];
+      r2_seq_q <= r1_seq_q;
       r2_state_q <= r1_state_idx;
       r2_zq_q <= rq_read[RQ_ZQ+:TN_ZP_W];
-      r2_gx_q <= r1_gx;
-      r2_gy_q <= r1_gy;
+      r2_grad_q <= r1_grad_idx;
     end else if (r2_emit) begin
       r2_left_q <= r2_left_next;
     end
@@ -544,7 +560,11 @@ module tn_order (
     end
   end
 
-  wire        r2_word_item = !r2_tile_q && !r2_empty_quad;
+  wire r2_word_item = !r2_tile_q && !r2_empty_quad;
+
+  // A late quad reads its gradients as each word enters the depth calculation
+  // and lets go of the entry with its last word.
+  assign grad_drop = r2_emit && r2_last && r2_late_q && !r2_tile_q;
 
   // ---------------------------------------------------------------------------
   // Late depth and the release back end
@@ -560,8 +580,8 @@ module tn_order (
       .in_valid     (r2_emit && r2_word_item && r2_late_q),
       .in_slot      (wf_slot),
       .in_zq        (r2_zq_q),
-      .in_gx        (r2_gx_q),
-      .in_gy        (r2_gy_q),
+      .in_gx        (r2_gx),
+      .in_gy        (r2_gy),
       .in_ox        (r2_ox),
       .in_oy        (r2_oy),
       .out_valid    (fill_valid),
@@ -574,7 +594,9 @@ module tn_order (
   wire       sb_dec_drop;
   wire [7:0] sb_dec_drop_pos;
 
-  tn_order_release u_release (
+  tn_order_release #(
+      .QIDX_W(QIDX_W)
+  ) u_release (
       .clk            (clk),
       .rst_n          (rst_n),
       .cfg_msaa       (msaa_q),
@@ -590,7 +612,8 @@ module tn_order (
       .emit_lanes     (r2_live_q[NPIX*r2_sample+:NPIX]),
       .emit_paint     (r2_paint_q),
       .emit_facing    (r2_facing_q),
-      .emit_color     (r2_color_q),
+      .emit_seq       (r2_seq_q),
+      .emit_tiles     (r2_zq_q[2*TN_TD_W-1:0]),
       .emit_state     (r2_state_q),
       .zs_idx         (zs_idx),
       .zs             (zs),
@@ -628,6 +651,10 @@ module tn_order (
       .sb_dec_test_pos(sb_dec_test_pos),
       .sb_dec_drop    (sb_dec_drop),
       .sb_dec_drop_pos(sb_dec_drop_pos),
+      .color_read     (color_read),
+      .color_idx      (color_idx),
+      .color          (color),
+      .entry_done     (entry_done),
       .idle           (release_idle)
   );
 

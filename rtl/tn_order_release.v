@@ -9,73 +9,82 @@
 // still before the blend, and a token waits for an empty pipeline and is
 // presented until tn_tile takes it.
 
-module tn_order_release (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         cfg_msaa,
-    input  wire [  1:0] cfg_color_fmt,
+module tn_order_release #(
+    parameter integer QIDX_W = 7
+) (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              cfg_msaa,
+    input  wire [       1:0] cfg_color_fmt,
     // words from the splitter
-    output wire         wf_space,
-    output wire [  2:0] wf_slot,
-    input  wire         emit_valid,
-    input  wire         emit_token,
-    input  wire         emit_empty,
-    input  wire         emit_late,
-    input  wire         emit_last,
-    input  wire [  7:0] emit_word,
-    input  wire [  3:0] emit_lanes,
-    input  wire [  3:0] emit_paint,
-    input  wire         emit_facing,
-    input  wire [159:0] emit_color,
-    input  wire [  1:0] emit_state,
+    output wire              wf_space,
+    output wire [       2:0] wf_slot,
+    input  wire              emit_valid,
+    input  wire              emit_token,
+    input  wire              emit_empty,
+    input  wire              emit_late,
+    input  wire              emit_last,
+    input  wire [       7:0] emit_word,
+    input  wire [       3:0] emit_lanes,
+    input  wire [       3:0] emit_paint,
+    input  wire              emit_facing,
+    input  wire [QIDX_W-1:0] emit_seq,
+    input  wire [      39:0] emit_tiles,
+    input  wire [       1:0] emit_state,
     // draw-state table, held until the quad's last word has read it
-    output wire [  1:0] zs_idx,
-    input  wire [ 85:0] zs,
-    output wire [  1:0] blend_idx,
-    input  wire [ 66:0] blend,
-    input  wire [  3:0] blend_en,
-    output wire         state_drop,
-    output wire [  1:0] state_drop_idx,
+    output wire [       1:0] zs_idx,
+    input  wire [      85:0] zs,
+    output wire [       1:0] blend_idx,
+    input  wire [      66:0] blend,
+    input  wire [       3:0] blend_en,
+    output wire              state_drop,
+    output wire [       1:0] state_drop_idx,
     // lane depths of late words
-    input  wire         fill_valid,
-    input  wire [  2:0] fill_slot,
-    input  wire [ 95:0] fill_depth,
+    input  wire              fill_valid,
+    input  wire [       2:0] fill_slot,
+    input  wire [      95:0] fill_depth,
     // depth port
-    output wire         od_zt_valid,
-    input  wire         tl_zo_ready,
-    output wire         od_zt_kind,
-    output wire [  7:0] od_zt_word,
-    output wire [  3:0] od_zt_mask,
-    output wire [ 95:0] od_zt_depth,
-    output wire [ 85:0] od_zt_zs,
-    output wire         od_zt_facing,
-    output wire [ 19:0] od_zt_tile,
-    input  wire         tl_zo_valid,
-    input  wire [  3:0] tl_zo_pass,
+    output wire              od_zt_valid,
+    input  wire              tl_zo_ready,
+    output wire              od_zt_kind,
+    output wire [       7:0] od_zt_word,
+    output wire [       3:0] od_zt_mask,
+    output wire [      95:0] od_zt_depth,
+    output wire [      85:0] od_zt_zs,
+    output wire              od_zt_facing,
+    output wire [      19:0] od_zt_tile,
+    input  wire              tl_zo_valid,
+    input  wire [       3:0] tl_zo_pass,
     // color port
-    output wire         od_ct_rd_valid,
-    output wire [  7:0] od_ct_rd_word,
+    output wire              od_ct_rd_valid,
+    output wire [       7:0] od_ct_rd_word,
     /* verilator lint_off UNUSEDSIGNAL */
     // Read data is timed by the fixed two-clock latency, and the bound checker
     // holds tn_tile to it.
-    input  wire         tl_ct_rd_valid,
+    input  wire              tl_ct_rd_valid,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [127:0] tl_ct_rd_data,
-    output wire         od_ct_wr_valid,
-    output wire [  7:0] od_ct_wr_word,
-    output wire [127:0] od_ct_wr_data,
-    output wire [  3:0] od_ct_wr_lanes,
+    input  wire [     127:0] tl_ct_rd_data,
+    output wire              od_ct_wr_valid,
+    output wire [       7:0] od_ct_wr_word,
+    output wire [     127:0] od_ct_wr_data,
+    output wire [       3:0] od_ct_wr_lanes,
     // tile token
-    output wire         od_tok_valid,
-    input  wire         tl_tok_ready,
-    output wire [ 19:0] od_tok_tile,
+    output wire              od_tok_valid,
+    input  wire              tl_tok_ready,
+    output wire [      19:0] od_tok_tile,
     // scoreboard
-    output wire         sb_dec_test,
-    output wire [  7:0] sb_dec_test_pos,
-    output wire         sb_dec_drop,
-    output wire [  7:0] sb_dec_drop_pos,
+    output wire              sb_dec_test,
+    output wire [       7:0] sb_dec_test_pos,
+    output wire              sb_dec_drop,
+    output wire [       7:0] sb_dec_drop_pos,
+    // source colors from the return RAM, data one clock after the read
+    output wire              color_read,
+    output wire [QIDX_W-1:0] color_idx,
+    input  wire [     159:0] color,
+    // a queue entry's last word has left the buffer
+    output wire              entry_done,
     // nothing buffered or in the color pipeline
-    output wire         idle
+    output wire              idle
 );
 
   // The shared include holds every unit's constants, so most are unused here.
@@ -126,31 +135,31 @@ module tn_order_release (
   endfunction
 
   // word buffer
-  reg  [     PTR_W-1:0] wr_ptr_q;
-  reg  [     PTR_W-1:0] test_ptr_q;
-  reg  [     PTR_W-1:0] rd_ptr_q;
-  reg  [   LEVEL_W-1:0] used_q;
+  reg  [   PTR_W-1:0] wr_ptr_q;
+  reg  [   PTR_W-1:0] test_ptr_q;
+  reg  [   PTR_W-1:0] rd_ptr_q;
+  reg  [ LEVEL_W-1:0] used_q;
 
-  reg  [     NSLOT-1:0] slot_token_q;
-  reg  [     NSLOT-1:0] slot_empty_q;
-  reg  [     NSLOT-1:0] slot_late_q;
-  reg  [     NSLOT-1:0] slot_last_q;
-  reg  [     NSLOT-1:0] slot_filled_q;
-  reg  [     NSLOT-1:0] slot_passed_q;
-  reg  [           7:0] slot_word_q                        [0:NSLOT-1];
-  reg  [     NLANE-1:0] slot_lanes_q                       [0:NSLOT-1];
-  reg  [     NLANE-1:0] slot_paint_q                       [0:NSLOT-1];
-  reg  [     NLANE-1:0] slot_pass_q                        [0:NSLOT-1];
-  reg  [     NSLOT-1:0] slot_facing_q;
-  reg  [TN_COLOR_W-1:0] slot_color_q                       [0:NSLOT-1];
-  reg  [           1:0] slot_state_q                       [0:NSLOT-1];
-  reg  [  4*TN_Z_W-1:0] slot_depth_q                       [0:NSLOT-1];
+  reg  [   NSLOT-1:0] slot_token_q;
+  reg  [   NSLOT-1:0] slot_empty_q;
+  reg  [   NSLOT-1:0] slot_late_q;
+  reg  [   NSLOT-1:0] slot_last_q;
+  reg  [   NSLOT-1:0] slot_filled_q;
+  reg  [   NSLOT-1:0] slot_passed_q;
+  reg  [         7:0] slot_word_q                        [0:NSLOT-1];
+  reg  [   NLANE-1:0] slot_lanes_q                       [0:NSLOT-1];
+  reg  [   NLANE-1:0] slot_paint_q                       [0:NSLOT-1];
+  reg  [   NLANE-1:0] slot_pass_q                        [0:NSLOT-1];
+  reg  [   NSLOT-1:0] slot_facing_q;
+  reg  [  QIDX_W-1:0] slot_seq_q                         [0:NSLOT-1];
+  reg  [         1:0] slot_state_q                       [0:NSLOT-1];
+  reg  [4*TN_Z_W-1:0] slot_depth_q                       [0:NSLOT-1];
 
-  wire [    SLOT_W-1:0] wr_slot = wr_ptr_q[SLOT_W-1:0];
-  wire [    SLOT_W-1:0] test_slot = test_ptr_q[SLOT_W-1:0];
-  wire [    SLOT_W-1:0] head_slot = rd_ptr_q[SLOT_W-1:0];
+  wire [  SLOT_W-1:0] wr_slot = wr_ptr_q[SLOT_W-1:0];
+  wire [  SLOT_W-1:0] test_slot = test_ptr_q[SLOT_W-1:0];
+  wire [  SLOT_W-1:0] head_slot = rd_ptr_q[SLOT_W-1:0];
 
-  wire                  head_pop;
+  wire                head_pop;
 
   assign wf_space = (used_q != FULL_LEVEL);
   assign wf_slot  = wr_slot;
@@ -171,7 +180,7 @@ module tn_order_release (
 
   assign zs_idx = test_next_fresh ? emit_state : slot_state_q[test_next_slot];
 
-  // a token slot holds the ended tile in color bits 19:0 and the next in 39:20
+  // a token slot holds the ended tile in depth bits 19:0 and the next in 39:20
   assign od_zt_valid = test_pending && test_needed;
   assign od_zt_kind = test_token ? TN_ZT_TILE : TN_ZT_TEST;
   assign od_zt_word = slot_word_q[test_slot];
@@ -179,7 +188,7 @@ module tn_order_release (
   assign od_zt_depth = slot_depth_q[test_slot];
   assign od_zt_zs = zs;
   assign od_zt_facing = slot_facing_q[test_slot];
-  assign od_zt_tile = slot_color_q[test_slot][TN_TD_W+:TN_TD_W];
+  assign od_zt_tile = slot_depth_q[test_slot][TN_TD_W+:TN_TD_W];
 
   // A late quad with nothing left to test leaves the scoreboard here. So does
   // the count that tn_rast keeps at position 0 for a pending handover, in the
@@ -271,8 +280,11 @@ module tn_order_release (
       slot_lanes_q[wr_slot]  <= emit_lanes;
       slot_paint_q[wr_slot]  <= emit_paint;
       slot_facing_q[wr_slot] <= emit_facing;
-      slot_color_q[wr_slot]  <= emit_color;
+      slot_seq_q[wr_slot]    <= emit_seq;
       slot_state_q[wr_slot]  <= emit_state;
+    end
+    if (emit_valid && emit_token) begin
+      slot_depth_q[wr_slot] <= {{(4 * TN_Z_W - 2 * TN_TD_W) {1'b0}}, emit_tiles};
     end
     if (fill_valid) begin
       slot_depth_q[fill_slot] <= fill_depth;
@@ -307,9 +319,8 @@ module tn_order_release (
   reg [NLANE-1:0] b3_lanes_q;
   reg [NLANE-1:0] h1_lanes_q;
   reg [NLANE-1:0] h2_lanes_q;
-  reg [TN_COLOR_W-1:0] c0_color_q;
-  reg [TN_COLOR_W-1:0] c1_color_q;
-  reg [TN_COLOR_W-1:0] c2_color_q;
+  reg [QIDX_W-1:0] c0_seq_q;
+  reg [QIDX_W-1:0] c1_seq_q;
   reg [1:0] c0_state_q;
   reg [1:0] c1_state_q;
   reg [TN_WORD_W-1:0] b1_dst_q;
@@ -351,7 +362,7 @@ module tn_order_release (
   end
 
   assign od_tok_valid = tok_valid_q;
-  assign od_tok_tile  = slot_color_q[head_slot][TN_TD_W-1:0];
+  assign od_tok_tile  = slot_depth_q[head_slot][TN_TD_W-1:0];
 
   // valid bits
   always @(posedge clk or negedge rst_n) begin
@@ -398,16 +409,15 @@ module tn_order_release (
     if (head_to_color) begin
       c0_word_q  <= head_word;
       c0_lanes_q <= head_lanes;
-      c0_color_q <= slot_color_q[head_slot];
+      c0_seq_q   <= slot_seq_q[head_slot];
       c0_state_q <= slot_state_q[head_slot];
     end
     c1_word_q  <= c0_word_q;
     c1_lanes_q <= c0_lanes_q;
-    c1_color_q <= c0_color_q;
+    c1_seq_q   <= c0_seq_q;
     c1_state_q <= c0_state_q;
     c2_word_q  <= c1_word_q;
     c2_lanes_q <= c1_lanes_q;
-    c2_color_q <= c1_color_q;
     b1_word_q  <= c2_word_q;
     b1_lanes_q <= c2_lanes_q;
     b1_dst_q   <= dst_c2;
@@ -427,7 +437,7 @@ module tn_order_release (
   tn_blend u_blend (
       .clk          (clk),
       .cfg_color_fmt(cfg_color_fmt),
-      .src_color    (c2_color_q),
+      .src_color    (color),
       .dst_word     (dst_c2),
       .blend_en     (blend[BL_EN]),
       .write_mask   (blend[BL_WMASK+:4]),
@@ -469,6 +479,13 @@ module tn_order_release (
 
   assign state_drop     = drop_valid_q[2];
   assign state_drop_idx = drop_idx2_q;
+
+  // The color of a word is read at c1. Its entry was freed when the word left
+  // the buffer, but a return cannot reach the entry before it has been taken
+  // again and its quad has gone to the shaders, which is later.
+  assign color_read     = c1_valid_q;
+  assign color_idx      = c1_seq_q;
+  assign entry_done     = head_pop && slot_last_q[head_slot];
 
   assign idle           = (used_q == {LEVEL_W{1'b0}}) && pipe_empty && !tok_valid_q;
 

@@ -18,7 +18,7 @@ module tn_order_tables #(
     input  wire         hold_late,
     input  wire [  1:0] hold_state_idx,
     input  wire [  2:0] hold_grad_idx,
-    // gradients are read as the quad leaves the queue
+    // gradients are read as the quad's words enter the depth calculation
     input  wire         grad_drop,
     input  wire [  2:0] grad_idx,
     output wire [ 38:0] grad_x,

@@ -87,7 +87,11 @@ module tn_order_tags #(
       if (give_back) begin
         free_tail_q <= free_tail_q + 1'b1;
       end
-      free_level_q <= free_level_next;
+      if (take && !give_back) begin
+        free_level_q <= free_level_q - 1'b1;
+      end else if (give_back && !take) begin
+        free_level_q <= free_level_q + 1'b1;
+      end
     end
   end
 

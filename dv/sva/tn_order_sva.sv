@@ -54,7 +54,8 @@ module tn_order_sva (
     input logic [  3:0] ret_discard_q,
     input logic         r1_advance,
     input logic [ 89:0] rq_read,
-    input logic [163:0] rt_read,
+    input logic [  3:0] r1_discard,
+    input logic [  7:0] free_ptr_q,
     input logic         rs_sb_inc,
     input logic [  7:0] rs_sb_inc_pos,
     input logic [  7:0] rs_sb_query_pos,
@@ -132,6 +133,20 @@ module tn_order_sva (
 
   assert property (@(posedge clk) disable iff (!rst_n) occupancy <= NSEQ)
   else $error("ordered queue over its depth");
+
+  // entries between the free and the head pointer have left the queue but
+  // still hold the colors of words in the release path
+  wire [7:0] held = alloc_ptr_q - free_ptr_q;
+  wire [7:0] leaving = head_ptr_q - free_ptr_q;
+
+  assert property (@(posedge clk) disable iff (!rst_n) held <= NSEQ && leaving <= held)
+  else $error("free pointer passed the head or the queue is over its depth");
+
+  // no return overwrites a color that c0 or c1 has still to read
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ret_hit |-> !(u_release.c0_valid_q && u_release.c0_seq_q == ret_seq)
+                            && !(u_release.c1_valid_q && u_release.c1_seq_q == ret_seq))
+  else $error("return written over a color still to be blended");
 
   assert property (@(posedge clk) disable iff (!rst_n) r0_fire |-> occupancy != 0 && ready_q[head_ptr_q[6:0]])
   else $error("release of an entry that is not ready");
@@ -277,7 +292,7 @@ module tn_order_sva (
         release_match <= rq_read[0] == shadow[0].tile && rq_read[8+:4] == shadow[0].qx
             && rq_read[12+:4] == shadow[0].qy
             && (shadow[0].tile || (rq_read[1] == shadow[0].late && rq_read[16+:16] == shadow[0].mask));
-        release_returned <= shadow[0].tile || (shadow[0].returned && rt_read[160+:4] == shadow[0].discard);
+        release_returned <= shadow[0].tile || (shadow[0].returned && r1_discard == shadow[0].discard);
         head_in_time <= cycle - head_since < RELEASE_LIMIT;
       end else begin
         release_match    <= !r1_advance;

@@ -1226,15 +1226,17 @@ module tb_order;
           30
       };
       run_scenario(s);
+      $display("CASES %s: %0d wholly and %0d partly discarded early-draw quads, %0d others",
+               s.name, late_discard_all, late_discard_some, late_discard_plain);
       if (late_discard_all == 0 || late_discard_some == 0 || late_discard_plain == 0) begin
-        $display("ERROR %s: %0d wholly and %0d partly discarded early-draw quads, %0d others",
-                 s.name, late_discard_all, late_discard_some, late_discard_plain);
+        $display("ERROR %s: a class of late quads with discarded pixels did not occur", s.name);
         failed++;
         passed--;
       end
     end
 
     // the registered depth-state read took a word written in the same clock
+    $display("COVER depth-state read of a word written in its clock: %0d", zs_bypass_seen);
     if (zs_bypass_seen == 0) begin
       $display("ERROR depth-state read never took the state of a word written in its clock");
       failed++;
