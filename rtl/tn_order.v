@@ -114,11 +114,6 @@ module tn_order (
   localparam integer RQ_ZQ = 32;
   localparam integer RQ_W = RQ_ZQ + TN_ZP_W;
 
-  // return entry fields
-  localparam integer RT_COLOR = 0;
-  localparam integer RT_DISCARD = TN_COLOR_W;
-  localparam integer RT_W = TN_COLOR_W + NPIX;
-
   // blend fields of a draw state
   localparam integer BLEND_W = 67;
 
@@ -128,12 +123,15 @@ module tn_order (
   // ---------------------------------------------------------------------------
   // Allocation
 
+  // An entry is taken at the alloc pointer, leaves the queue at the head and
+  // is free again when its quad's last word has left the word buffer, two
+  // clocks before the blend reads its color.
   reg [SEQ_W-1:0] alloc_ptr_q;
   reg [SEQ_W-1:0] head_ptr_q;
+  reg [SEQ_W-1:0] free_ptr_q;
 
   wire [QIDX_W-1:0] alloc_idx = alloc_ptr_q[QIDX_W-1:0];
   wire [QIDX_W-1:0] head_idx = head_ptr_q[QIDX_W-1:0];
-  wire queue_full = (alloc_ptr_q[QIDX_W] != head_ptr_q[QIDX_W]) && (alloc_idx == head_idx);
   wire queue_empty = (alloc_ptr_q == head_ptr_q);
 
   wire in_quad = (rs_od_kind == TN_RO_QUAD);
@@ -141,23 +139,61 @@ module tn_order (
   wire in_grad = (rs_od_kind == TN_RO_GRAD);
   wire in_tile = (rs_od_kind == TN_RO_TILE);
 
-  wire tag_avail;
+  wire tag_avail_unused;
+  wire tag_avail_next;
   wire [TN_TAG_W-1:0] take_tag;
-  wire req_space;
+  wire req_space_next;
+  wire r0_fire;
 
-  assign od_rs_ready = rst_n && (in_state || in_grad || (in_tile && !queue_full)
-                             || (in_quad && !queue_full && tag_avail && req_space));
+  // The ready to tn_rast comes from a flop. It is set when a quad could be
+  // taken in the next clock, counting this clock's allocation, release, tag
+  // traffic and shader request, so every kind waits for the room a quad needs.
+  reg rs_ready_q;
 
-  wire in_fire = rs_od_valid && od_rs_ready;
+  assign od_rs_ready = rs_ready_q;
+
+  wire in_fire = rs_od_valid && rs_ready_q;
   wire alloc_quad = in_fire && in_quad;
   wire alloc_tile = in_fire && in_tile;
   wire alloc = alloc_quad || alloc_tile;
 
+  wire [SEQ_W-1:0] alloc_ptr_next = alloc_ptr_q + {{(SEQ_W - 1) {1'b0}}, alloc};
+  wire entry_done;
+  wire [SEQ_W-1:0] free_ptr_next = free_ptr_q + {{(SEQ_W - 1) {1'b0}}, entry_done};
+  wire queue_full_next = (alloc_ptr_next[QIDX_W] != free_ptr_next[QIDX_W])
+                       && (alloc_ptr_next[QIDX_W-1:0] == free_ptr_next[QIDX_W-1:0]);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_ptr_q <= {SEQ_W{1'b0}};
-    end else if (alloc) begin
-      alloc_ptr_q <= alloc_ptr_q + 1'b1;
+      free_ptr_q  <= {SEQ_W{1'b0}};
+      rs_ready_q  <= 1'b0;
+    end else begin
+      alloc_ptr_q <= alloc_ptr_next;
+      free_ptr_q  <= free_ptr_next;
+      rs_ready_q  <= !queue_full_next && tag_avail_next && req_space_next;
+    end
+  end
+
+  // Configuration copies, loaded while the unit is empty. The registers only
+  // change between frames, and the copies keep their fanout local.
+  reg msaa_q;
+  reg [1:0] color_fmt_q;
+  reg depth_fmt_q;
+  wire release_idle;
+  reg r1_valid_q;
+  reg r2_valid_q;
+  wire unit_idle = (alloc_ptr_q == free_ptr_q) && release_idle;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msaa_q      <= TN_MSAA_1X;
+      color_fmt_q <= TN_CFMT_RGBA8;
+      depth_fmt_q <= TN_ZFMT_D24S8;
+    end else if (unit_idle) begin
+      msaa_q      <= cfg_msaa;
+      color_fmt_q <= cfg_color_fmt;
+      depth_fmt_q <= cfg_depth_fmt;
     end
   end
 
@@ -186,8 +222,10 @@ module tn_order (
   wire r1_late;
   wire [TN_STATE_IDX_W-1:0] r1_state_idx;
   wire [TN_GRAD_IDX_W-1:0] r1_grad_idx;
-  wire [TN_GRAD_W-1:0] r1_gx;
-  wire [TN_GRAD_W-1:0] r1_gy;
+  wire grad_drop;
+  reg [TN_GRAD_IDX_W-1:0] r2_grad_q;
+  wire [TN_GRAD_W-1:0] r2_gx;
+  wire [TN_GRAD_W-1:0] r2_gy;
 
   wire state_drop;
   wire [TN_STATE_IDX_W-1:0] state_drop_idx;
@@ -196,6 +234,7 @@ module tn_order (
   wire [TN_STATE_IDX_W-1:0] blend_idx;
   wire [BLEND_W-1:0] blend;
   wire [TN_NSTATE-1:0] blend_en;
+  wire [TN_NSTATE-1:0] state_early;
 
   tn_order_tables #(
       .REF_W(REF_W)
@@ -213,10 +252,10 @@ module tn_order (
       .hold_late      (rs_od_late),
       .hold_state_idx (rs_od_state_idx),
       .hold_grad_idx  (rs_od_grad_idx),
-      .grad_drop      (r1_advance && r1_late),
-      .grad_idx       (r1_grad_idx),
-      .grad_x         (r1_gx),
-      .grad_y         (r1_gy),
+      .grad_drop      (grad_drop),
+      .grad_idx       (r2_grad_q),
+      .grad_x         (r2_gx),
+      .grad_y         (r2_gy),
       .state_drop     (state_drop),
       .state_drop_idx (state_drop_idx),
       .zs_idx         (zs_idx),
@@ -224,6 +263,7 @@ module tn_order (
       .blend_idx      (blend_idx),
       .blend          (blend),
       .blend_en       (blend_en),
+      .state_early    (state_early),
       .state_free     (od_state_free),
       .grad_free      (od_grad_free)
   );
@@ -239,17 +279,16 @@ module tn_order (
   reg [1:0] sq_count_q;
 
   wire sq_pop = sh_req_valid && sh_req_ready;
+  wire [1:0] sq_count_next = sq_count_q + {1'b0, alloc_quad} - {1'b0, sq_pop};
 
-  assign req_space    = (sq_count_q != 2'd2);
-  assign sh_req_valid = (sq_count_q != 2'd0);
+  assign req_space_next = (sq_count_next != 2'd2);
+  assign sh_req_valid   = (sq_count_q != 2'd0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sq_count_q <= 2'd0;
-    end else if (alloc_quad && !sq_pop) begin
-      sq_count_q <= sq_count_q + 1'b1;
-    end else if (sq_pop && !alloc_quad) begin
-      sq_count_q <= sq_count_q - 1'b1;
+    end else begin
+      sq_count_q <= sq_count_next;
     end
   end
 
@@ -311,7 +350,8 @@ module tn_order (
       .take          (alloc_quad),
       .take_seq      (alloc_idx),
       .take_late     (rs_od_late),
-      .tag_avail     (tag_avail),
+      .tag_avail     (tag_avail_unused),
+      .tag_avail_next(tag_avail_next),
       .take_tag      (take_tag),
       .ret_valid     (ret_valid_q),
       .ret_tag       (ret_tag_q),
@@ -324,18 +364,21 @@ module tn_order (
   );
 
   // ---------------------------------------------------------------------------
-  // Queue: ready bits in flops, entries in two RAMs
+  // Queue: ready and discard bits in flops, requests and colors in RAMs
 
   wire [NSEQ-1:0] ready_q;
-  wire            r0_fire;
   wire [RQ_W-1:0] rq_read;
-  wire [RT_W-1:0] rt_read;
+  wire [NPIX-1:0] r1_discard;
+  wire color_read;
+  wire [QIDX_W-1:0] color_idx;
+  wire [TN_COLOR_W-1:0] color;
 
   tn_order_queue #(
       .NSEQ  (NSEQ),
       .QIDX_W(QIDX_W),
       .RQ_W  (RQ_W),
-      .RT_W  (RT_W)
+      .COLOR_W(TN_COLOR_W),
+      .NPIX   (NPIX)
   ) u_queue (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -345,22 +388,34 @@ module tn_order (
       .alloc_data  (rq_write),
       .ret_hit     (ret_hit),
       .ret_seq     (ret_seq),
-      .ret_data    ({ret_discard_q, ret_color_q}),
+      .ret_color   (ret_color_q),
+      .ret_discard (ret_discard_q),
       .head_take   (r0_fire),
       .head_idx    (head_idx),
       .ready       (ready_q),
       .head_request(rq_read),
-      .head_return (rt_read)
+      .head_discard(r1_discard),
+      .color_read  (color_read),
+      .color_idx   (color_idx),
+      .color       (color)
   );
 
   // ---------------------------------------------------------------------------
   // Release r0: the head leaves when ready; r1 has the RAM data
 
-  reg  r1_valid_q;
   wire r2_accept;
 
   assign r1_advance = r1_valid_q && r2_accept;
   assign r0_fire = !queue_empty && ready_q[head_idx] && (!r1_valid_q || r1_advance);
+
+  // the head index rides with the quad, for its color read at the blend
+  reg [QIDX_W-1:0] r1_seq_q;
+
+  always @(posedge clk) begin
+    if (r0_fire) begin
+      r1_seq_q <= head_idx;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -386,9 +441,15 @@ module tn_order (
   assign r1_grad_idx  = rq_read[RQ_GRAD+:TN_GRAD_IDX_W];
 
   wire [TN_MASK_W-1:0] r1_mask = rq_read[RQ_MASK+:TN_MASK_W];
-  wire [NPIX-1:0] r1_discard = rt_read[RT_DISCARD+:NPIX];
 
-  // live samples, sample-major: bit 4*s + p, discarded pixels removed
+  // A late quad of a draw that allows early depth still tests its discarded
+  // pixels and keeps their depth and stencil updates. Only the color write
+  // leaves them out, through the paint lanes.
+  wire r1_keep_discard = r1_late && state_early[r1_state_idx];
+  wire [NPIX-1:0] r1_paint = ~r1_discard;
+  wire [NPIX-1:0] r1_cover = r1_keep_discard ? {NPIX{1'b1}} : r1_paint;
+
+  // live samples, sample-major: bit 4*s + p
   reg [TN_MASK_W-1:0] r1_live;
   integer sample;
   integer pixel;
@@ -397,10 +458,10 @@ module tn_order (
     r1_live = {TN_MASK_W{1'b0}};
     for (sample = 0; sample < NPIX; sample = sample + 1) begin
       for (pixel = 0; pixel < NPIX; pixel = pixel + 1) begin
-        if (cfg_msaa == TN_MSAA_4X) begin
-          r1_live[NPIX*sample+pixel] = r1_mask[NPIX*pixel+sample] && !r1_discard[pixel];
+        if (msaa_q == TN_MSAA_4X) begin
+          r1_live[NPIX*sample+pixel] = r1_mask[NPIX*pixel+sample] && r1_cover[pixel];
         end else if (sample == 0) begin
-          r1_live[pixel] = r1_mask[pixel] && !r1_discard[pixel];
+          r1_live[pixel] = r1_mask[pixel] && r1_cover[pixel];
         end
       end
     end
@@ -409,19 +470,17 @@ module tn_order (
   // ---------------------------------------------------------------------------
   // Splitter r2: one word per sample index with live samples
 
-  reg r2_valid_q;
   reg r2_tile_q;
   reg r2_late_q;
   reg r2_facing_q;
   reg [3:0] r2_qx_q;
   reg [3:0] r2_qy_q;
   reg [TN_MASK_W-1:0] r2_live_q;
+  reg [NPIX-1:0] r2_paint_q;
   reg [NPIX-1:0] r2_left_q;
-  reg [TN_COLOR_W-1:0] r2_color_q;
+  reg [QIDX_W-1:0] r2_seq_q;
   reg [TN_STATE_IDX_W-1:0] r2_state_q;
   reg [TN_ZP_W-1:0] r2_zq_q;
-  reg [TN_GRAD_W-1:0] r2_gx_q;
-  reg [TN_GRAD_W-1:0] r2_gy_q;
 
   wire wf_space;
   wire [2:0] wf_slot;
@@ -456,20 +515,19 @@ module tn_order (
       r2_qx_q <= rq_read[RQ_QX+:4];
       r2_qy_q <= rq_read[RQ_QY+:4];
       r2_live_q <= r1_live;
+      r2_paint_q <= r1_paint;
       r2_left_q <= r1_tile ? {NPIX{1'b0}} : r1_left;
-      r2_color_q  <= r1_tile ? {{(TN_COLOR_W - 2 * TN_TD_W) {1'b0}}, rq_read[RQ_ZQ+:2*TN_TD_W]}
-                             : rt_read[RT_COLOR+:TN_COLOR_W];
+      r2_seq_q <= r1_seq_q;
       r2_state_q <= r1_state_idx;
       r2_zq_q <= rq_read[RQ_ZQ+:TN_ZP_W];
-      r2_gx_q <= r1_gx;
-      r2_gy_q <= r1_gy;
+      r2_grad_q <= r1_grad_idx;
     end else if (r2_emit) begin
       r2_left_q <= r2_left_next;
     end
   end
 
   // word address and scoreboard position
-  wire [TN_WADDR_W-1:0] r2_word = (cfg_msaa == TN_MSAA_4X) ? {r2_sample, r2_qy_q[2:0], r2_qx_q[2:0]}
+  wire [TN_WADDR_W-1:0] r2_word = (msaa_q == TN_MSAA_4X) ? {r2_sample, r2_qy_q[2:0], r2_qx_q[2:0]}
                                                            : {r2_qy_q, r2_qx_q};
 
   // sample offset in eighths of a pixel
@@ -477,7 +535,7 @@ module tn_order (
   reg [2:0] r2_oy;
 
   always @(*) begin
-    if (cfg_msaa == TN_MSAA_1X) begin
+    if (msaa_q == TN_MSAA_1X) begin
       r2_ox = 3'd4;
       r2_oy = 3'd4;
     end else begin
@@ -502,7 +560,11 @@ module tn_order (
     end
   end
 
-  wire        r2_word_item = !r2_tile_q && !r2_empty_quad;
+  wire r2_word_item = !r2_tile_q && !r2_empty_quad;
+
+  // A late quad reads its gradients as each word enters the depth calculation
+  // and lets go of the entry with its last word.
+  assign grad_drop = r2_emit && r2_last && r2_late_q && !r2_tile_q;
 
   // ---------------------------------------------------------------------------
   // Late depth and the release back end
@@ -514,12 +576,12 @@ module tn_order (
   tn_order_zcalc u_zcalc (
       .clk          (clk),
       .rst_n        (rst_n),
-      .cfg_depth_fmt(cfg_depth_fmt),
+      .cfg_depth_fmt(depth_fmt_q),
       .in_valid     (r2_emit && r2_word_item && r2_late_q),
       .in_slot      (wf_slot),
       .in_zq        (r2_zq_q),
-      .in_gx        (r2_gx_q),
-      .in_gy        (r2_gy_q),
+      .in_gx        (r2_gx),
+      .in_gy        (r2_gy),
       .in_ox        (r2_ox),
       .in_oy        (r2_oy),
       .out_valid    (fill_valid),
@@ -532,11 +594,13 @@ module tn_order (
   wire       sb_dec_drop;
   wire [7:0] sb_dec_drop_pos;
 
-  tn_order_release u_release (
+  tn_order_release #(
+      .QIDX_W(QIDX_W)
+  ) u_release (
       .clk            (clk),
       .rst_n          (rst_n),
-      .cfg_msaa       (cfg_msaa),
-      .cfg_color_fmt  (cfg_color_fmt),
+      .cfg_msaa       (msaa_q),
+      .cfg_color_fmt  (color_fmt_q),
       .wf_space       (wf_space),
       .wf_slot        (wf_slot),
       .emit_valid     (r2_emit),
@@ -546,8 +610,10 @@ module tn_order (
       .emit_last      (r2_last),
       .emit_word      (r2_word),
       .emit_lanes     (r2_live_q[NPIX*r2_sample+:NPIX]),
+      .emit_paint     (r2_paint_q),
       .emit_facing    (r2_facing_q),
-      .emit_color     (r2_color_q),
+      .emit_seq       (r2_seq_q),
+      .emit_tiles     (r2_zq_q[2*TN_TD_W-1:0]),
       .emit_state     (r2_state_q),
       .zs_idx         (zs_idx),
       .zs             (zs),
@@ -584,7 +650,12 @@ module tn_order (
       .sb_dec_test    (sb_dec_test),
       .sb_dec_test_pos(sb_dec_test_pos),
       .sb_dec_drop    (sb_dec_drop),
-      .sb_dec_drop_pos(sb_dec_drop_pos)
+      .sb_dec_drop_pos(sb_dec_drop_pos),
+      .color_read     (color_read),
+      .color_idx      (color_idx),
+      .color          (color),
+      .entry_done     (entry_done),
+      .idle           (release_idle)
   );
 
   tn_order_sb #(
