@@ -27,7 +27,7 @@ tn_setup   packet decode, draw-state slots, three 18x18 multiplier lanes
            cull, early tail-cache probe
 tn_bin     tile range of the bounding box, overlap test per tile at one
            tile per clock, hierarchical stepping over large triangles
-tn_list    tile-table clear, record and chunk allocation, 32-line tail
+tn_list    tile-table clear, record and chunk allocation, 48-line tail
            cache, pending-append queue, run-length entries, write combining,
            overflow reserve
 tn_walk    raster-order tile scheduler, table and chunk walk, record and
@@ -74,7 +74,9 @@ or after a pool reset, and keeps the slot's granule until then.
 
 ``su_probe_*`` carries early probes: the tile indices of up to four tiles of
 the bounding box, in raster order, as soon as setup knows the box. A probe is
-a hint; setup drops it when ``ls_probe_ready`` is low.
+a hint and is never held. ``ls_probe_ready`` is high throughout a pass,
+because tn_list registers every probe and drops the ones that find no free
+port itself.
 
 tn_bin to tn_list (``bn_lst_*``) carries, per triangle, one ``REC`` item
 (record, slot, and in ``bn_lst_ntiles`` the number of tiles of the bounding
@@ -85,16 +87,19 @@ gives every ``REC`` the next record index, even when no ``APPEND`` follows.
 tn_list admits each triangle at its ``REC`` against the reserve, as the
 Interface specification states under Reserve and overflow. It keeps a second
 count, the room, equal to the free count less 98, and registers three flags
-from it every clock: room of at least ``bn_lst_ntiles`` for a normal ``REC``,
-room of at least one for a large ``REC``, and room of at least zero for each
-``APPEND`` of a large triangle. The flags are one clock old when used, which is
-safe because the pool shrinks by at most three granules a clock and the
-reserve has 31 to spare. ``bn_lst_ntiles`` is set in tn_bin before the ``REC``
-reaches the FIFO head and holds until it is taken, so it is valid for the flag.
+from it every clock: room of at least the triangle's tile count for a normal
+``REC``, room of at least one for a large ``REC``, and room of at least zero
+for each ``APPEND`` of a large triangle. The flags are one clock old when
+used, which is safe because the pool shrinks by at most three granules a
+clock and the reserve has 15 to spare. The tile count travels with the
+``REC`` through tn_list's skid buffer. Whether a triangle is large is decided
+from ``bn_lst_ntiles`` at tn_bin's FIFO head, which tn_bin sets before the
+``REC`` gets there and holds until it is taken.
 
-When a flag fails, tn_list stops taking items and probes, runs the same flush
-as for ``EOF`` and pulses ``ls_overflow`` instead of ``ls_bin_done``. The
-waiting item stays at the head of tn_bin's FIFO through the partial render.
+When a flag fails, tn_list stops deciding items and probes, runs the same
+flush as for ``EOF`` and pulses ``ls_overflow`` instead of ``ls_bin_done``.
+The waiting item stays in tn_list's decision register through the partial
+render, and up to two later items wait in the skid buffer.
 ``ax_bin_resume`` then resets the pool, the tile-table clear, the tail cache
 and the per-slot draw-state granules, as ``ax_bin_start`` does, but keeps the
 stream and setup untouched. With a large triangle in mid-append, tn_list
@@ -110,6 +115,91 @@ back and every write response has arrived. ``ls_rec_count`` (records in the
 pass) and ``ls_top_granule`` (lowest granule taken from the top, ``G`` when
 none) hold their values through the render that follows, for the walker's
 bounds checks.
+
+List unit
+---------
+
+tn_list moves one item per clock through three registers: a two-entry skid
+buffer, the decision register D and the apply stage of the tail cache.
+``ls_bn_ready`` is the skid buffer's not-full flag, gated by pass flops and,
+for a ``REC``, by a free record buffer, so the binner's FIFO pop never waits
+on the tag compare. The ``REC`` copies its record into one of the two record
+buffers as it enters, because tn_bin may load the next triangle's record as
+soon as the ``REC`` is taken. The record gets its granule when it is admitted
+in D. A large triangle's ``TRI_END`` is taken only when the skid buffer and D
+are empty. Taking it lets tn_bin drop the record that it holds for a resume,
+and an overflow at one of the triangle's ``APPEND`` items still waiting in
+tn_list would then write the next triangle's record instead.
+
+The tail-cache lookup takes two clocks. The skid head's tile is compared with
+the 48 tags, and the match vector is registered as the item moves into D.
+One clock later D chooses a direct append, a queued append, a miss or a
+stall from that match and the current line states. A miss decided in the
+compare clock writes a tag that the compare did not see, so the registered
+match drops every line whose tag is written in that clock and sets it where
+the written tile is the item's own. The same correction runs every clock
+while an item waits in D. For example, a probe for tile 7 misses and takes
+line 3 while ``APPEND`` 7 is being compared. In the next clock the append
+finds line 3 in its match and queues behind the fill instead of taking a
+second line. Probes wait in a four-entry FIFO, are compared at its head and
+decided in their own register (p2), which holds a probe that finds no free
+port and keeps its match current in the same way. A probe that finds the
+FIFO full is dropped. The bound checker compares both registered matches
+with a fresh compare against the tags in every clock (``a_lookup_current``,
+``a_probe_current``) and covers the corrected cases (``c_lookup_bypass``,
+``c_lookup_bypass_held``, ``c_probe_bypass``).
+
+An append to a line that is filling, or that already has queued appends,
+waits in the pending queue, and so does every append that misses. The queue
+holds appends only. A ``TRI_END`` marks its triangle's last queued append,
+and that append's replay releases the draw-state slot. A queued append takes
+its draw-state granule from the slot table at replay, which is safe because
+the slot cannot be reloaded before the release.
+
+Tags, states and the lookup sit in flops. The line contents (run, chunk
+position and draw state, 112 bits) sit in a 48-word register-file RAM behind
+``tn_ram_1r1w``, read in the clock an operation is chosen and written by the
+apply stage one clock later. A read of a line written in the same clock
+takes the written value from a bypass register. The RAM has one write port,
+so ``ls_r_ready`` is low in a clock where an append writes its line and a
+fill's read data waits one clock.
+
+An append that opens a run keeps the run and, when the draw state changed,
+the draw-state entry in the line. Both entries are written when the run
+closes (at the next append that does not extend it, or when the line is
+evicted), so most closes leave as one burst of two words.
+
+A miss takes a line that is neither filling nor has queued appends, writes
+the evicted tile's table entry back and reads the new tile's entry. Empty
+lines go first, then lines not used since the last sweep. The victim is
+chosen one clock ahead, away from the line offered in that clock, and is
+checked once more when a miss takes it, so the choice over 48 lines is off
+the miss decision path. The
+evicted tile stays in a list of 32 tags until its write response arrives,
+and a fill whose tile is in that list waits at the head of the fill queue.
+This is the wait rule of the tail-cache protocol model, since AXI does not
+order a read behind a write to the same address.
+
+=====================  =======  ======================================
+storage                entries  held until
+=====================  =======  ======================================
+skid buffer            2        moved into D
+probe FIFO and p2      4 + 1    decided or dropped
+tail-cache lines       48       evicted
+pending appends        32       replayed into a ready line
+fills                  32       read data returns
+write-back tags        32       write response
+write-back data        8        last beat written
+record buffers         2        last beat written
+combine entries        4        last beat written
+=====================  =======  ======================================
+
+The work in flight that the reserve of the Interface specification covers
+is at most 81 granules: a chunk for each of the 32 pending appends and the
+one being applied, and one to close the open run of each of the 48 lines.
+The admission flags are one clock old and the pool shrinks by at most three
+granules a clock, so 84 granules must fit the reserve of 96. A deeper queue
+or more lines must come with a larger reserve.
 
 Render path
 -----------
@@ -274,9 +364,10 @@ clock.
 Frame sequencer
 ---------------
 
-tn_list registers its pass geometry from ``cfg_pb_size`` and
-``cfg_tile_count`` over two clocks, so ``ax_bin_start`` and ``ax_bin_resume``
-must come at least two clocks after reset and after a change of either. The
+tn_list registers ``cfg_pb_base`` and its pass geometry from ``cfg_pb_size``
+and ``cfg_tile_count`` while no pass runs, and the admission limit from the
+geometry one clock later, so ``ax_bin_start`` and ``ax_bin_resume`` must come
+at least two clocks after reset and after a change of any of them. The
 sequencer's pool check and the APB access that writes START already take
 longer. START with a passing pool check pulses ``ax_bin_start``: tn_list clears the
 tile table and resets its allocation, and tn_setup opens the packet stream

@@ -12,7 +12,8 @@ Tail cache against the AXI channels
 ``tail_cache.m`` models the list unit's tail cache with two lines and three
 tiles, so lines are evicted while fills and write-backs of the same tile-table
 entry are still in flight. A table entry is reduced to the number of appends
-it holds. Reads keep their order and writes keep theirs (one AXI ID), but
+it holds. A miss queues its fill read at once, and reads leave the queue in
+order. Reads keep their order and writes keep theirs (one AXI ID), but
 memory may serve a read before or after an older write to the same address
 has landed, which is what AXI allows. The model checks that a cached tail
 always holds every append made to its tile, that memory holds every append
@@ -20,17 +21,18 @@ once the cache is flushed, that no read data arrives for a line that is not
 filling, and that no state is stuck (after a flush the model starts over, so a
 state with no enabled rule is a real deadlock).
 
-The model explores 5,294 states. It leaves out the pending-append queue's
+The model explores 9,644 states. It leaves out the pending-append queue's
 capacity limit (appends wait in the line as a count), chunk allocation and
 the contents of the entries.
 
-With the rule removed that a miss waits for its tile's outstanding write
-response, the model fails in eight steps: tile 0 misses and takes two appends,
-is evicted, misses again, and the new fill is served before the write-back
-lands, so both appends are lost. The specification therefore requires the
-wait (or forwarding from the write buffer). The top-level test
-``tail_refill_race`` repeats the trace with a memory model whose writes land
-late while reads are served early.
+With the rule removed that a fill read waits for its tile's outstanding
+write response, the model fails in 14 steps. Tile 1 misses with one append
+and its fill returns, the line is evicted, tile 1 misses again, and the new
+read is served before the write-back lands, so the first append is lost. The specification therefore requires the
+wait, and tn_list holds such a fill at the head of its fill queue until the
+write response has arrived. The top-level test ``tail_refill_race`` repeats
+the trace with a memory model whose writes land late while reads are served
+early.
 
 Early and late depth across tile changes
 ----------------------------------------

@@ -1,14 +1,13 @@
 // List unit: record and chunk allocation, tail cache front end and flush
 //
-// Every REC gets the next record granule from the bottom of the pool, and
-// chunks and draw-state records come from the top. An APPEND that hits a ready
-// line goes straight to the tail cache; one whose line is filling or already
-// has queued appends waits in the pending queue, and a miss takes a victim
-// line and queues behind its fill. At EOF every line is written back and the
-// unit waits for the last write response before it signals ls_bin_done.
-// A triangle is admitted at its REC only while the pool holds the reserve plus
-// its worst case, so overflow stops the stream at a triangle boundary, flushes
-// like EOF, raises ls_overflow and waits for ax_bin_resume to start a new pass.
+// Items from tn_bin enter a two-entry skid buffer, whose head is compared
+// against the cache tags, and are decided one clock later in the D register.
+// An APPEND that hits a ready line goes straight to the tail cache; one whose
+// line is filling or already has queued appends waits in the pending queue,
+// and a miss takes a victim line and queues behind its fill. A triangle is
+// admitted at its REC only while the pool holds the reserve plus its worst
+// case, so overflow stops at a triangle boundary, flushes like EOF, raises
+// ls_overflow and waits for ax_bin_resume to start a new pass.
 
 module tn_list (
     input  wire         clk,
@@ -71,20 +70,30 @@ module tn_list (
   `include "tn_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer NLINE = 32;
+  localparam integer NLINE = 48;
+  localparam integer LW = 6;
+  localparam [LW-1:0] LAST_LINE = 6'd47;
   localparam integer GW = TN_GRANULE_W;
   localparam integer QDEPTH = 32;
   localparam [5:0] QFULL = 6'd32;
-  localparam [4:0] MAX_FILLS = 5'd16;
+  localparam [5:0] MAX_FILLS = 6'd32;
   localparam [GW-1:0] GRANULE_MAX = {GW{1'b1}};
 
-  // Work already admitted can still take 49 granules: a chunk for each of 16
+  // Work already admitted can still take 81 granules: a chunk for each of 32
   // queued appends and the one being applied, and one for closing the open run
-  // of each of the 32 lines. The admission flags are registered and the pool
-  // drops by at most 3 granules a clock, so 64 leaves room for that lag.
+  // of each of the 48 lines. The admission flags are registered and the pool
+  // drops by at most 3 granules a clock, so 96 leaves room for that lag.
   localparam integer RESERVE = 96;
   localparam integer RW = GW + 2;
   localparam [RW-1:0] ROOM_START = RESERVE[RW-1:0] + 2;
+
+  // skid item fields
+  localparam integer IT_TILE = 0;
+  localparam integer IT_SLOT = IT_TILE + 16;
+  localparam integer IT_KIND = IT_SLOT + 2;
+  localparam integer IT_NTILES = IT_KIND + 2;
+  localparam integer IT_LARGE = IT_NTILES + 17;
+  localparam integer ITEM_W = IT_LARGE + 1;
 
   // tail operations
   localparam [1:0] OP_APPEND = 2'd0;
@@ -105,8 +114,12 @@ module tn_list (
   reg                  ls_rerecord;
   reg                  ls_check_q;
   reg     [       1:0] ls_flush_state;
-  reg     [       4:0] ls_flush_line;
+  reg     [    LW-1:0] ls_flush_line;
   reg     [      31:0] ls_pool_base;
+
+  // configuration, frozen during a pass
+  reg     [      31:0] ls_cfg_base;
+  reg     [    GW-1:0] ls_table_gran_q;
 
   // allocation
   reg     [    GW-1:0] ls_rec_next;
@@ -120,36 +133,50 @@ module tn_list (
   reg     [    GW-1:0] ls_pass_gran_q;
   reg     [    RW-1:0] ls_limit_q;
   reg     [    RW-1:0] ls_room;
-  reg                  ls_fit_rec_q;
+  reg                  ls_fit_d_q;
+  reg                  ls_fit_s_q;
   reg                  ls_fit_one_q;
   reg                  ls_fit_zero_q;
   reg                  ls_large_q;
   reg                  ls_large_active;
 
+  // decision register
+  reg                  ls_d_valid;
+  reg                  ls_d_fresh;
+  reg     [       1:0] ls_d_kind;
+  reg     [       1:0] ls_d_slot;
+  reg     [      15:0] ls_d_tile;
+  reg     [      16:0] ls_d_ntiles;
+  reg                  ls_d_large;
+
+  // probe stages
+  reg                  ls_p2_valid;
+  reg     [      15:0] ls_p2_tile;
+
   // pending-append queue
   reg     [QDEPTH-1:0] ls_q_end;
-  reg     [       4:0] ls_q_line                               [  0:QDEPTH-1];
+  reg     [    LW-1:0] ls_q_line                               [  0:QDEPTH-1];
   reg     [    GW-1:0] ls_q_rec                                [  0:QDEPTH-1];
-  reg     [    GW-1:0] ls_q_draw                               [  0:QDEPTH-1];
   reg     [       1:0] ls_q_slot                               [  0:QDEPTH-1];
   reg     [       4:0] ls_q_wr;
   reg     [       4:0] ls_q_rd;
   reg     [       5:0] ls_q_level;
   reg     [       5:0] ls_pend_count                           [   0:NLINE-1];
-  reg     [       4:0] ls_fills_out;
+  reg     [       5:0] ls_fills_out;
+  reg                  ls_tri_queued;
 
   // tail cache
   wire                 lt_lookup_hit;
-  wire    [       4:0] lt_lookup_line;
+  wire    [    LW-1:0] lt_lookup_line;
   wire                 lt_probe_hit;
   wire    [ NLINE-1:0] lt_line_ready;
   wire    [ NLINE-1:0] lt_line_present;
   reg     [ NLINE-1:0] ls_line_busy;
   wire                 lt_victim_found;
-  wire    [       4:0] lt_victim_line;
+  wire    [    LW-1:0] lt_victim_line;
   reg                  ls_op_valid;
   reg     [       1:0] ls_op_kind;
-  reg     [       4:0] ls_op_line;
+  reg     [    LW-1:0] ls_op_line;
   reg     [      15:0] ls_op_tile;
   reg     [    GW-1:0] ls_op_rec;
   reg     [    GW-1:0] ls_op_draw;
@@ -162,18 +189,14 @@ module tn_list (
   wire                 lt_victim_valid;
   wire    [      15:0] lt_victim_tile;
   wire    [      63:0] lt_victim_entry;
-  wire    [      15:0] lt_forward_tile;
-  wire                 lm_fwd_hit;
-  wire    [      63:0] lm_fwd_entry;
-  wire                 lt_forward_take;
   wire                 lt_fill_req_valid;
-  wire    [       4:0] lt_fill_req_line;
+  wire    [    LW-1:0] lt_fill_req_line;
   wire    [      15:0] lt_fill_req_tile;
+  wire                 lt_fill_hold;
   wire                 lm_fill_valid;
-  wire    [       4:0] lm_fill_line;
+  wire    [    LW-1:0] lm_fill_line;
   wire    [      63:0] lm_fill_entry;
   wire                 lm_fill_error;
-  wire    [       1:0] lt_fill_done;
 
   // combine buffer and memory client
   wire                 lc_room;
@@ -203,18 +226,69 @@ module tn_list (
     end
   end
 
-  // input decode
+  // Input skid. Ready comes from flops and the item kind at tn_bin's FIFO
+  // head, so the binner's pop never waits on the tag compare. A REC also
+  // needs a free record buffer, because its record is copied there as it
+  // enters.
   wire pass_start = ax_bin_start || ax_bin_resume;
+  wire ls_in_open = ls_binning && !ls_rerecord;
+  wire sk_in_ready;
+  wire sk_valid;
+  wire [ITEM_W-1:0] sk_data;
+  wire [1:0] sk_level;
+  wire d_advance;
+  wire [ITEM_W-1:0] sk_in_data = {ls_large_q, bn_lst_ntiles, bn_lst_kind, bn_lst_slot, bn_lst_tile};
+  wire sk_push = bn_lst_valid && ls_bn_ready;
+  wire rec_capture_in = sk_push && (bn_lst_kind == TN_LST_REC);
+
+  // A large triangle's TRI_END enters only behind its last decided APPEND.
+  // Taking it frees the record in tn_bin, and an overflow at an APPEND still
+  // waiting here would then rewrite the next triangle's record at the resume.
+  reg ls_large_in;
+  wire large_end_wait = ls_large_in && (bn_lst_kind == TN_LST_TRI_END)
+                        && ((sk_level != 2'd0) || ls_d_valid);
+
+  assign ls_bn_ready = sk_in_ready && ls_in_open && ((bn_lst_kind != TN_LST_REC) || lm_rec_ready)
+                       && !large_end_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ls_large_in <= 1'b0;
+    end else if (rec_capture_in) begin
+      ls_large_in <= ls_large_q;
+    end else if (sk_push && (bn_lst_kind == TN_LST_TRI_END)) begin
+      ls_large_in <= 1'b0;
+    end
+  end
+
+  tn_fifo #(
+      .WIDTH  (ITEM_W),
+      .DEPTH  (2),
+      .OUT_REG(1)
+  ) u_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sk_push),
+      .in_ready (sk_in_ready),
+      .in_data  (sk_in_data),
+      .out_valid(sk_valid),
+      .out_ready(d_advance),
+      .out_data (sk_data),
+      .level    (sk_level)
+  );
+
+  // decision register
   wire ls_open = ls_binning && !ls_eof_seen && !ls_stop && !ls_suspended && !ls_rerecord
                  && ls_check_q;
-  wire in_live = bn_lst_valid && ls_open;
-  wire in_rec = in_live && (bn_lst_kind == TN_LST_REC);
-  wire in_append = in_live && (bn_lst_kind == TN_LST_APPEND);
-  wire in_end = in_live && (bn_lst_kind == TN_LST_TRI_END);
-  wire in_eof = in_live && (bn_lst_kind == TN_LST_EOF);
+  wire in_live = ls_d_valid && ls_open;
+  wire in_rec = in_live && (ls_d_kind == TN_LST_REC);
+  wire in_append = in_live && (ls_d_kind == TN_LST_APPEND);
+  wire in_end = in_live && (ls_d_kind == TN_LST_TRI_END);
+  wire in_eof = in_live && (ls_d_kind == TN_LST_EOF);
 
   // admission against the reserve
-  wire rec_fits = ls_large_q ? ls_fit_one_q : ls_fit_rec_q;
+  wire fit_rec = ls_d_fresh ? ls_fit_s_q : ls_fit_d_q;
+  wire rec_fits = ls_d_large ? ls_fit_one_q : fit_rec;
   wire append_fits = !ls_large_active || ls_fit_zero_q;
   wire declare_overflow = in_rec && !rec_fits || in_append && !append_fits;
   wire rerecord_take = ls_rerecord && ls_check_q && lm_rec_ready;
@@ -227,11 +301,12 @@ module tn_list (
 
   // queue head
   wire head_end = ls_q_end[ls_q_rd];
-  wire [4:0] head_line = ls_q_line[ls_q_rd];
+  wire [LW-1:0] head_line = ls_q_line[ls_q_rd];
   wire [1:0] head_slot = ls_q_slot[ls_q_rd];
-  wire replay_append = !q_empty && !head_end && lt_line_ready[head_line] && res_ok;
-  wire replay_end = !q_empty && head_end && !lm_ds_pending[head_slot];
-  wire q_pop = replay_append || replay_end;
+  wire replay_append = !q_empty && lt_line_ready[head_line] && res_ok
+                       && !(head_end && lm_ds_pending[head_slot]);
+  wire replay_end = replay_append && head_end;
+  wire q_pop = replay_append;
 
   // appends from the binner
   wire port_free = !replay_append && (ls_flush_state != FL_SCAN);
@@ -243,25 +318,66 @@ module tn_list (
                      && fill_slot && q_room;
   wire append_take = append_direct || append_queue || append_miss;
 
-  wire slot_known = ls_slot_known[bn_lst_slot];
+  wire slot_known = ls_slot_known[ls_d_slot];
   wire draw_alloc = append_take && !slot_known;
 
-  // triangle ends wait behind their queued appends
-  wire end_now = in_end && q_empty && !lm_ds_pending[bn_lst_slot];
-  wire end_queue = in_end && !end_now && q_room;
-  wire rec_admit = in_rec && lm_rec_ready && rec_fits;
+  // A TRI_END marks its triangle's last queued append, whose replay then
+  // releases the slot. Without one it releases at once, but not in the
+  // clock of a marked replay, because there is one release port.
+  wire tail_leaving = (ls_q_level == 6'd1) && q_pop;
+  wire end_mark = in_end && ls_tri_queued && !tail_leaving;
+  wire end_now = in_end && !end_mark && !lm_ds_pending[ls_d_slot] && !replay_end;
+  wire rec_admit = in_rec && rec_fits;
   wire rec_take = rec_admit || rerecord_take;
 
-  assign ls_bn_ready = ls_open && (
-      (bn_lst_kind == TN_LST_REC) ? (lm_rec_ready && rec_fits) :
-      (bn_lst_kind == TN_LST_APPEND) ? append_take :
-      (bn_lst_kind == TN_LST_TRI_END) ? (end_now || end_queue) : 1'b1);
+  reg d_done;
+  always @(*) begin
+    case (ls_d_kind)
+      TN_LST_REC: d_done = rec_admit;
+      TN_LST_APPEND: d_done = append_take;
+      TN_LST_TRI_END: d_done = end_now || end_mark;
+      default: d_done = in_eof;
+    endcase
+  end
+
+  assign d_advance = sk_valid && (!ls_d_valid || d_done);
 
   // early probes take a free port only
-  wire probe_live = su_probe_valid && ls_open;
+  wire probe_live = ls_p2_valid && ls_open;
   wire probe_miss = probe_live && !lt_probe_hit && port_free && !append_direct && !append_miss
                     && res_ok && lt_victim_found && fill_slot;
-  assign ls_probe_ready = !probe_live || lt_probe_hit || probe_miss;
+
+  // A probe that finds no free port waits in p2, with its match kept current
+  // like the D register's, and later probes wait in a short FIFO. Probes that
+  // find the FIFO full, and those left when the pass stops, are dropped.
+  wire pf_valid;
+  wire [15:0] pf_tile;
+  wire p_done = ls_p2_valid && (!ls_open || lt_probe_hit || probe_miss);
+  wire p_advance = pf_valid && (!ls_p2_valid || p_done);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire pf_in_ready;
+  wire [2:0] pf_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tn_fifo #(
+      .WIDTH  (16),
+      .DEPTH  (4),
+      .OUT_REG(1)
+  ) u_probe_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (su_probe_valid && ls_in_open),
+      .in_ready (pf_in_ready),
+      .in_data  (su_probe_tile),
+      .out_valid(pf_valid),
+      .out_ready(p_advance),
+      .out_data (pf_tile),
+      .level    (pf_level)
+  );
+
+  // Probes are hints and never wait, so every probe is registered and the
+  // ones that find no free port are dropped here.
+  assign ls_probe_ready = ls_in_open;
 
   // end-of-pass scan
   wire flush_line_present = lt_line_present[ls_flush_line];
@@ -271,18 +387,18 @@ module tn_list (
   // allocation
   wire [GW-1:0] top_less_one = ls_top - {{(GW - 1) {1'b0}}, 1'b1};
   wire [GW-1:0] top_less_two = ls_top - {{(GW - 2) {1'b0}}, 2'b10};
-  wire [GW-1:0] draw_granule = slot_known ? ls_slot_granule[bn_lst_slot] :
+  wire [GW-1:0] draw_granule = slot_known ? ls_slot_granule[ls_d_slot] :
                                lt_alloc ? top_less_two : top_less_one;
 
   // line a miss or flush evicts, without the lookup
-  wire [4:0] evict_line = flush_op ? ls_flush_line : lt_victim_line;
+  wire [LW-1:0] evict_line = flush_op ? ls_flush_line : lt_victim_line;
 
   // one operation into the tail cache
   always @(*) begin
     ls_op_valid = 1'b0;
     ls_op_kind  = OP_APPEND;
     ls_op_line  = lt_lookup_line;
-    ls_op_tile  = bn_lst_tile;
+    ls_op_tile  = ls_d_tile;
     ls_op_rec   = ls_cur_rec;
     ls_op_draw  = draw_granule;
     if (flush_op) begin
@@ -293,7 +409,7 @@ module tn_list (
       ls_op_valid = 1'b1;
       ls_op_line  = head_line;
       ls_op_rec   = ls_q_rec[ls_q_rd];
-      ls_op_draw  = ls_q_draw[ls_q_rd];
+      ls_op_draw  = ls_slot_granule[head_slot];
     end else if (append_direct) begin
       ls_op_valid = 1'b1;
     end else if (append_miss) begin
@@ -304,34 +420,52 @@ module tn_list (
       ls_op_valid = 1'b1;
       ls_op_kind  = OP_MISS;
       ls_op_line  = lt_victim_line;
-      ls_op_tile  = su_probe_tile;
+      ls_op_tile  = ls_p2_tile;
     end
   end
 
-  // queue entry for this item
-  wire q_push = append_queue || append_miss || end_queue;
-  wire [4:0] q_push_line = append_miss ? lt_victim_line : lt_lookup_line;
+  // Queue entry for this item. A queued append takes its draw-state granule
+  // from the slot table at replay, because its slot cannot be reloaded before
+  // the triangle's TRI_END, which waits behind it.
+  wire q_push = append_queue || append_miss;
+  wire [LW-1:0] q_push_line = append_miss ? lt_victim_line : lt_lookup_line;
 
   always @(posedge clk) begin
     if (q_push) begin
       ls_q_line[ls_q_wr] <= q_push_line;
       ls_q_rec[ls_q_wr]  <= ls_cur_rec;
-      ls_q_draw[ls_q_wr] <= draw_granule;
-      ls_q_slot[ls_q_wr] <= bn_lst_slot;
+      ls_q_slot[ls_q_wr] <= ls_d_slot;
     end
   end
 
-  // pass control, allocation and queue state
+  // Configuration and the pass geometry from it are registered while no pass
+  // runs, so the register block drives only these flops. They settle in two
+  // clocks, like the admission limit behind them.
+  wire cfg_load = !ls_binning || ls_suspended;
   wire [GW:0] table_granules = {{(GW - 13) {1'b0}}, cfg_tile_count[16:3]}
                                + {{GW{1'b0}}, |cfg_tile_count[2:0]};
   wire [26:0] pool_granules = {1'b0, cfg_pb_size[31:6]} - {2'b00, table_granules};
   wire [GW-1:0] pass_granules = pool_granules[26] ? {GW{1'b0}} :
                                 (|pool_granules[25:GW]) ? GRANULE_MAX : pool_granules[GW-1:0];
-  wire [15:0] table_beats = {table_granules[13:0], 2'b00};
-  wire [1:0] fill_done_count = {1'b0, lt_fill_done[0]} + {1'b0, lt_fill_done[1]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ls_cfg_base     <= 32'd0;
+      ls_table_gran_q <= {GW{1'b0}};
+      ls_pass_gran_q  <= {GW{1'b0}};
+    end else if (cfg_load) begin
+      ls_cfg_base     <= cfg_pb_base;
+      ls_table_gran_q <= table_granules[GW-1:0];
+      ls_pass_gran_q  <= pass_granules;
+    end
+  end
+
+  // clear length and allocation counts
+  wire [15:0] table_beats = {ls_table_gran_q[13:0], 2'b00};
   wire miss_started = append_miss || probe_miss;
   wire [1:0] top_taken = {1'b0, lt_alloc} + {1'b0, draw_alloc};
 
+  // pass control, allocation and queue state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ls_binning          <= 1'b0;
@@ -341,7 +475,7 @@ module tn_list (
       ls_rerecord         <= 1'b0;
       ls_large_active     <= 1'b0;
       ls_flush_state      <= FL_IDLE;
-      ls_flush_line       <= 5'd0;
+      ls_flush_line       <= {LW{1'b0}};
       ls_pool_base        <= 32'd0;
       ls_rec_next         <= {GW{1'b0}};
       ls_top              <= {GW{1'b0}};
@@ -353,7 +487,8 @@ module tn_list (
       ls_q_wr             <= 5'd0;
       ls_q_rd             <= 5'd0;
       ls_q_level          <= 6'd0;
-      ls_fills_out        <= 5'd0;
+      ls_fills_out        <= 6'd0;
+      ls_tri_queued       <= 1'b0;
       ls_bin_done         <= 1'b0;
       ls_overflow         <= 1'b0;
       ls_cnt_binned       <= 1'b0;
@@ -363,8 +498,8 @@ module tn_list (
         ls_pend_count[i] <= 6'd0;
       end
     end else if (pass_start) begin
-      // A resume keeps the triangle that stopped the last pass waiting at
-      // the input. A large one in mid-append writes its record again first.
+      // A resume keeps the triangle that stopped the last pass waiting in the
+      // D register. A large one in mid-append writes its record again first.
       ls_binning      <= 1'b1;
       ls_eof_seen     <= 1'b0;
       ls_stop         <= 1'b0;
@@ -372,16 +507,17 @@ module tn_list (
       ls_rerecord     <= ax_bin_resume && ls_large_active;
       ls_large_active <= ax_bin_resume && ls_large_active;
       ls_flush_state  <= FL_IDLE;
-      ls_pool_base    <= cfg_pb_base + {2'b00, table_granules[GW-1:0], 6'd0};
+      ls_pool_base    <= ls_cfg_base + {2'b00, ls_table_gran_q, 6'd0};
       ls_rec_next     <= {GW{1'b0}};
-      ls_top          <= pass_granules;
-      ls_free         <= {1'b0, pass_granules};
+      ls_top          <= ls_pass_gran_q;
+      ls_free         <= {1'b0, ls_pass_gran_q};
       ls_room         <= ls_limit_q;
       ls_slot_known   <= 4'd0;
       ls_q_wr         <= 5'd0;
       ls_q_rd         <= 5'd0;
       ls_q_level      <= 6'd0;
-      ls_fills_out    <= 5'd0;
+      ls_fills_out    <= 6'd0;
+      ls_tri_queued   <= 1'b0;
       ls_bin_done     <= 1'b0;
       ls_overflow     <= 1'b0;
       ls_cnt_binned   <= 1'b0;
@@ -408,8 +544,8 @@ module tn_list (
         ls_rerecord <= 1'b0;
       end
       if (rec_admit) begin
-        ls_large_active <= ls_large_q;
-      end else if (in_end && (end_now || end_queue)) begin
+        ls_large_active <= ls_d_large;
+      end else if (in_end && (end_now || end_mark)) begin
         ls_large_active <= 1'b0;
       end
 
@@ -418,13 +554,21 @@ module tn_list (
         ls_slot_known[su_slot_load_idx] <= 1'b0;
       end
       if (draw_alloc) begin
-        ls_slot_known[bn_lst_slot] <= 1'b1;
+        ls_slot_known[ls_d_slot] <= 1'b1;
       end
 
       // pending queue
       if (q_push) begin
-        ls_q_end[ls_q_wr] <= end_queue;
+        ls_q_end[ls_q_wr] <= 1'b0;
         ls_q_wr <= ls_q_wr + 5'd1;
+      end
+      if (end_mark) begin
+        ls_q_end[ls_q_wr-5'd1] <= 1'b1;
+      end
+      if (q_push) begin
+        ls_tri_queued <= 1'b1;
+      end else if (rec_take || tail_leaving || end_mark) begin
+        ls_tri_queued <= 1'b0;
       end
       if (q_pop) begin
         ls_q_rd <= ls_q_rd + 5'd1;
@@ -432,14 +576,14 @@ module tn_list (
       ls_q_level <= ls_q_level + {5'd0, q_push} - {5'd0, q_pop};
       for (i = 0; i < NLINE; i = i + 1) begin
         ls_pend_count[i] <= ls_pend_count[i]
-            + {5'd0, (append_queue || append_miss) && (q_push_line == i[4:0])}
-            - {5'd0, replay_append && (head_line == i[4:0])};
+            + {5'd0, q_push && (q_push_line == i[LW-1:0])}
+            - {5'd0, replay_append && (head_line == i[LW-1:0])};
       end
-      ls_fills_out        <= ls_fills_out + {4'd0, miss_started} - {3'd0, fill_done_count};
+      ls_fills_out        <= ls_fills_out + {5'd0, miss_started} - {5'd0, lm_fill_valid};
 
       // slot release once a triangle's appends are in the cache
       ls_slot_release     <= end_now || replay_end;
-      ls_slot_release_idx <= end_now ? bn_lst_slot : head_slot;
+      ls_slot_release_idx <= end_now ? ls_d_slot : head_slot;
 
       // end of the pass, at EOF or at an overflow
       ls_bin_done         <= 1'b0;
@@ -454,15 +598,15 @@ module tn_list (
           end
         end
         FL_WAIT: begin
-          if (q_empty && ls_fills_out == 5'd0 && !lt_apply_busy) begin
+          if (q_empty && ls_fills_out == 6'd0 && !lt_apply_busy) begin
             ls_flush_state <= FL_SCAN;
-            ls_flush_line  <= 5'd0;
+            ls_flush_line  <= {LW{1'b0}};
           end
         end
         FL_SCAN: begin
           if (flush_step) begin
-            ls_flush_line <= ls_flush_line + 5'd1;
-            if (ls_flush_line == 5'd31) begin
+            ls_flush_line <= ls_flush_line + {{(LW - 1) {1'b0}}, 1'b1};
+            if (ls_flush_line == LAST_LINE) begin
               ls_flush_state <= FL_DRAIN;
             end
           end
@@ -485,36 +629,75 @@ module tn_list (
     end
   end
 
-  // Admission flags, one clock behind the pool count. The next triangle's
-  // tile count is settled in tn_bin before its REC reaches the input.
-  wire room_negative = ls_room[RW-1];
-  wire [RW-1:0] ntiles_wide = {{(RW - 17) {1'b0}}, bn_lst_ntiles};
-
+  // decision register and probe stages
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ls_check_q     <= 1'b0;
-      ls_pass_gran_q <= {GW{1'b0}};
-      ls_limit_q     <= {RW{1'b0}};
-      ls_fit_rec_q   <= 1'b0;
-      ls_fit_one_q   <= 1'b0;
-      ls_fit_zero_q  <= 1'b0;
-      ls_large_q     <= 1'b0;
+      ls_d_valid  <= 1'b0;
+      ls_d_fresh  <= 1'b0;
+      ls_p2_valid <= 1'b0;
     end else begin
-      ls_check_q     <= !pass_start;
-      ls_pass_gran_q <= pass_granules;
-      ls_limit_q     <= {2'b00, ls_pass_gran_q} - ROOM_START;
-      ls_fit_rec_q   <= !room_negative && (ls_room >= ntiles_wide);
-      ls_fit_one_q   <= !room_negative && (ls_room != {RW{1'b0}});
-      ls_fit_zero_q  <= !room_negative;
-      ls_large_q     <= ls_limit_q[RW-1] || (ntiles_wide > ls_limit_q);
+      if (d_advance) begin
+        ls_d_valid <= 1'b1;
+      end else if (d_done) begin
+        ls_d_valid <= 1'b0;
+      end
+      ls_d_fresh <= d_advance;
+      if (p_advance) begin
+        ls_p2_valid <= 1'b1;
+      end else if (p_done) begin
+        ls_p2_valid <= 1'b0;
+      end
     end
   end
 
+  always @(posedge clk) begin
+    if (d_advance) begin
+      ls_d_kind   <= sk_data[IT_KIND+:2];
+      ls_d_slot   <= sk_data[IT_SLOT+:2];
+      ls_d_tile   <= sk_data[IT_TILE+:16];
+      ls_d_ntiles <= sk_data[IT_NTILES+:17];
+      ls_d_large  <= sk_data[IT_LARGE];
+    end
+    if (p_advance) begin
+      ls_p2_tile <= pf_tile;
+    end
+  end
+
+  // Admission flags, one clock behind the pool count. The REC that has just
+  // moved into the D register uses the flag taken from the skid head.
+  wire room_negative = ls_room[RW-1];
+  wire [RW-1:0] d_ntiles_wide = {{(RW - 17) {1'b0}}, ls_d_ntiles};
+  wire [RW-1:0] sk_ntiles_wide = {{(RW - 17) {1'b0}}, sk_data[IT_NTILES+:17]};
+  wire [RW-1:0] bn_ntiles_wide = {{(RW - 17) {1'b0}}, bn_lst_ntiles};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ls_check_q    <= 1'b0;
+      ls_limit_q    <= {RW{1'b0}};
+      ls_fit_d_q    <= 1'b0;
+      ls_fit_s_q    <= 1'b0;
+      ls_fit_one_q  <= 1'b0;
+      ls_fit_zero_q <= 1'b0;
+      ls_large_q    <= 1'b0;
+    end else begin
+      ls_check_q    <= !pass_start;
+      ls_limit_q    <= {2'b00, ls_pass_gran_q} - ROOM_START;
+      ls_fit_d_q    <= !room_negative && (ls_room >= d_ntiles_wide);
+      ls_fit_s_q    <= !room_negative && (ls_room >= sk_ntiles_wide);
+      ls_fit_one_q  <= !room_negative && (ls_room != {RW{1'b0}});
+      ls_fit_zero_q <= !room_negative;
+      ls_large_q    <= ls_limit_q[RW-1] || (bn_ntiles_wide > ls_limit_q);
+    end
+  end
+
+  // The binner holds a large triangle's record until its TRI_END, so a
+  // resume can write it again. The flag is taken from the tile count that
+  // tn_bin sets before the REC reaches its FIFO head.
   assign ls_bn_keep = ls_large_q;
 
   always @(posedge clk) begin
     if (draw_alloc) begin
-      ls_slot_granule[bn_lst_slot] <= draw_granule;
+      ls_slot_granule[ls_d_slot] <= draw_granule;
     end
   end
 
@@ -522,49 +705,49 @@ module tn_list (
   assign ls_top_granule = ls_top;
 
   tn_list_tail u_tail (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .lt_clear_all     (pass_start),
-      .lt_lookup_tile   (bn_lst_tile),
-      .lt_lookup_hit    (lt_lookup_hit),
-      .lt_lookup_line   (lt_lookup_line),
-      .lt_probe_tile    (su_probe_tile),
-      .lt_probe_hit     (lt_probe_hit),
-      .lt_line_ready    (lt_line_ready),
-      .lt_line_present  (lt_line_present),
-      .lt_line_busy     (ls_line_busy),
-      .lt_victim_found  (lt_victim_found),
-      .lt_victim_line   (lt_victim_line),
-      .lt_op_valid      (ls_op_valid),
-      .lt_op_kind       (ls_op_kind),
-      .lt_op_line       (ls_op_line),
-      .lt_evict_line    (evict_line),
-      .lt_miss_start    (miss_started),
-      .lt_op_tile       (ls_op_tile),
-      .lt_op_rec        (ls_op_rec),
-      .lt_op_draw       (ls_op_draw),
-      .lt_apply_busy    (lt_apply_busy),
-      .lt_alloc_granule (top_less_one),
-      .lt_alloc         (lt_alloc),
-      .lt_word_valid    (lt_word_valid),
-      .lt_word_granule  (lt_word_granule),
-      .lt_word_index    (lt_word_index),
-      .lt_word_data     (lt_word_data),
-      .lt_victim_valid  (lt_victim_valid),
-      .lt_victim_tile   (lt_victim_tile),
-      .lt_victim_entry  (lt_victim_entry),
-      .lt_forward_tile  (lt_forward_tile),
-      .lt_forward_hit   (lm_fwd_hit),
-      .lt_forward_entry (lm_fwd_entry),
-      .lt_forward_take  (lt_forward_take),
-      .lt_fill_req_valid(lt_fill_req_valid),
-      .lt_fill_req_line (lt_fill_req_line),
-      .lt_fill_req_tile (lt_fill_req_tile),
-      .lt_fill_valid    (lm_fill_valid),
-      .lt_fill_line     (lm_fill_line),
-      .lt_fill_entry    (lm_fill_entry),
-      .lt_fill_error    (lm_fill_error),
-      .lt_fill_done     (lt_fill_done)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .lt_clear_all       (pass_start),
+      .lt_lookup_next_tile(sk_data[IT_TILE+:16]),
+      .lt_lookup_advance  (d_advance),
+      .lt_lookup_tile     (ls_d_tile),
+      .lt_lookup_hit      (lt_lookup_hit),
+      .lt_lookup_line     (lt_lookup_line),
+      .lt_probe_next_tile (pf_tile),
+      .lt_probe_advance   (p_advance),
+      .lt_probe_tile      (ls_p2_tile),
+      .lt_probe_hit       (lt_probe_hit),
+      .lt_line_ready      (lt_line_ready),
+      .lt_line_present    (lt_line_present),
+      .lt_line_busy       (ls_line_busy),
+      .lt_victim_found    (lt_victim_found),
+      .lt_victim_line     (lt_victim_line),
+      .lt_op_valid        (ls_op_valid),
+      .lt_op_kind         (ls_op_kind),
+      .lt_op_line         (ls_op_line),
+      .lt_evict_line      (evict_line),
+      .lt_miss_start      (miss_started),
+      .lt_op_tile         (ls_op_tile),
+      .lt_op_rec          (ls_op_rec),
+      .lt_op_draw         (ls_op_draw),
+      .lt_apply_busy      (lt_apply_busy),
+      .lt_alloc_granule   (top_less_one),
+      .lt_alloc           (lt_alloc),
+      .lt_word_valid      (lt_word_valid),
+      .lt_word_granule    (lt_word_granule),
+      .lt_word_index      (lt_word_index),
+      .lt_word_data       (lt_word_data),
+      .lt_victim_valid    (lt_victim_valid),
+      .lt_victim_tile     (lt_victim_tile),
+      .lt_victim_entry    (lt_victim_entry),
+      .lt_fill_req_valid  (lt_fill_req_valid),
+      .lt_fill_req_line   (lt_fill_req_line),
+      .lt_fill_req_tile   (lt_fill_req_tile),
+      .lt_fill_hold       (lt_fill_hold),
+      .lt_fill_valid      (lm_fill_valid),
+      .lt_fill_line       (lm_fill_line),
+      .lt_fill_entry      (lm_fill_entry),
+      .lt_fill_error      (lm_fill_error)
   );
 
   tn_list_combine u_combine (
@@ -595,10 +778,11 @@ module tn_list (
       .clk              (clk),
       .rst_n            (rst_n),
       .lm_start         (pass_start),
-      .lm_pb_base       (cfg_pb_base),
+      .lm_pb_base       (ls_cfg_base),
       .lm_pool_base     (ls_pool_base),
       .lm_table_beats   (table_beats),
       .lm_idle          (lm_idle),
+      .lm_rec_capture   (rec_capture_in || rerecord_take),
       .lm_rec_valid     (rec_take),
       .lm_rec_ready     (lm_rec_ready),
       .lm_rec_granule   (ls_rec_next),
@@ -613,13 +797,10 @@ module tn_list (
       .lm_vic_tile      (lt_victim_tile),
       .lm_vic_entry     (lt_victim_entry),
       .lm_vic_room      (lm_vic_room),
-      .lm_fwd_tile      (lt_forward_tile),
-      .lm_fwd_hit       (lm_fwd_hit),
-      .lm_fwd_entry     (lm_fwd_entry),
-      .lm_fwd_take      (lt_forward_take),
       .lm_fill_req_valid(lt_fill_req_valid),
       .lm_fill_req_line (lt_fill_req_line),
       .lm_fill_req_tile (lt_fill_req_tile),
+      .lm_fill_hold     (lt_fill_hold),
       .lm_fill_valid    (lm_fill_valid),
       .lm_fill_line     (lm_fill_line),
       .lm_fill_entry    (lm_fill_entry),

@@ -4,9 +4,9 @@
 // table-entry write-backs, draw-state records, primitive records and combined
 // chunk bursts) in the clock its address register frees, so addresses run
 // ahead of the data and the beats of back-to-back bursts leave without a gap.
-// Write-backs stay in a small buffer until their response arrives, and a fill
-// for a tile found there takes the newest one's data from the buffer, so a
-// table read never races a write of the same entry.
+// A write-back keeps its tile in a tag list until the write response arrives,
+// and a fill whose tile is in that list waits at the head of the fill queue,
+// so a table read never races a write of the same entry.
 
 module tn_list_mem (
     input  wire         clk,
@@ -16,7 +16,8 @@ module tn_list_mem (
     input  wire [ 31:0] lm_pool_base,
     input  wire [ 15:0] lm_table_beats,
     output wire         lm_idle,
-    // records
+    // records, copied in as they arrive and given their granule at admission
+    input  wire         lm_rec_capture,
     input  wire         lm_rec_valid,
     output wire         lm_rec_ready,
     input  wire [ 23:0] lm_rec_granule,
@@ -31,22 +32,18 @@ module tn_list_mem (
     // table-entry write-back
     input  wire         lm_vic_valid,
     input  wire [ 15:0] lm_vic_tile,
-    input  wire [ 63:0] lm_vic_entry,
-    output wire         lm_vic_room,
-    input  wire [ 15:0] lm_fwd_tile,
-    output wire         lm_fwd_hit,
-    output wire [ 63:0] lm_fwd_entry,
-    // A forward leaves the buffer as it is, because an entry is superseded
-    // only by a newer write-back of its tile.
+    // Entry bits 30:24 and 63:60 are always zero and are not stored.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire         lm_fwd_take,
+    input  wire [ 63:0] lm_vic_entry,
     /* verilator lint_on UNUSEDSIGNAL */
+    output wire         lm_vic_room,
     // fills
     input  wire         lm_fill_req_valid,
-    input  wire [  4:0] lm_fill_req_line,
+    input  wire [  5:0] lm_fill_req_line,
     input  wire [ 15:0] lm_fill_req_tile,
+    input  wire         lm_fill_hold,
     output wire         lm_fill_valid,
-    output wire [  4:0] lm_fill_line,
+    output wire [  5:0] lm_fill_line,
     output wire [ 63:0] lm_fill_entry,
     output wire         lm_fill_error,
     // combined chunk bursts
@@ -94,11 +91,13 @@ module tn_list_mem (
   `include "tn_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer VDEPTH = 16;
-  localparam integer FILL_DEPTH = 16;
+  localparam integer VDEPTH = 32;
+  localparam integer VDATA = 8;
+  localparam [3:0] VDATA_ROOM = 4'd6;
+  localparam integer FILL_DEPTH = 32;
   localparam integer TRACK_DEPTH = 64;
   localparam [6:0] TRACK_LIMIT = 7'd63;
-  localparam [4:0] VROOM_LEVEL = 5'd14;
+  localparam [5:0] VROOM_LEVEL = 6'd30;
   localparam integer WD_DEPTH = 4;
   localparam [2:0] WD_FULL = 3'd4;
   localparam integer CLEAR_DEPTH = 8;
@@ -116,6 +115,14 @@ module tn_list_mem (
   localparam [1:0] RSP_CLEAR = 2'd1;
   localparam [1:0] RSP_VICTIM = 2'd2;
 
+  // The buffer leaves out the entry bits that are always zero.
+  function automatic [63:0] unpack_entry;
+    input [52:0] packed_entry;
+    begin
+      unpack_entry = {4'd0, packed_entry[52:25], packed_entry[24], 7'd0, packed_entry[23:0]};
+    end
+  endfunction
+
   // table clear
   reg [31:0] lm_clear_addr;
   reg [15:0] lm_clear_left;
@@ -125,8 +132,10 @@ module tn_list_mem (
 
   // record buffers
   reg [1:0] lm_rec_level;
+  reg [1:0] lm_rec_admitted;
   reg [1:0] lm_rec_unissued;
   reg lm_rec_wr;
+  reg lm_rec_adm;
   reg lm_rec_issue;
   reg [31:0] lm_rec_addr[0:1];
   reg [511:0] lm_rec_buf[0:1];
@@ -136,16 +145,21 @@ module tn_list_mem (
   reg [3:0] lm_ds_issued;
   reg [23:0] lm_ds_gran[0:3];
 
-  // write-back buffer
+  // write-back tags, held until the response
   reg [15:0] lm_v_tile[0:VDEPTH-1];
-  reg [63:0] lm_v_entry[0:VDEPTH-1];
   reg [VDEPTH-1:0] lm_v_used;
-  reg [VDEPTH-1:0] lm_v_super;
-  reg [3:0] lm_v_head;
-  reg [3:0] lm_v_issue;
-  reg [3:0] lm_v_tail;
-  reg [4:0] lm_v_count;
-  reg [4:0] lm_v_unissued;
+  reg [4:0] lm_v_head;
+  reg [4:0] lm_v_tail;
+  reg [5:0] lm_v_count;
+
+  // write-back data, held until the beat has gone
+  reg [15:0] lm_vd_tile[0:VDATA-1];
+  reg [52:0] lm_vd_entry[0:VDATA-1];
+  reg [2:0] lm_vd_head;
+  reg [2:0] lm_vd_issue;
+  reg [2:0] lm_vd_tail;
+  reg [3:0] lm_vd_count;
+  reg [3:0] lm_vd_unissued;
 
   // address stage
   reg lm_aw_valid;
@@ -157,7 +171,7 @@ module tn_list_mem (
   reg [2:0] lm_wd_src[0:WD_DEPTH-1];
   reg [3:0] lm_wd_len[0:WD_DEPTH-1];
   reg [1:0] lm_wd_first[0:WD_DEPTH-1];
-  reg [3:0] lm_wd_item[0:WD_DEPTH-1];
+  reg [2:0] lm_wd_item[0:WD_DEPTH-1];
   reg [1:0] lm_wd_wr;
   reg [1:0] lm_wd_rd;
   reg [2:0] lm_wd_level;
@@ -187,7 +201,7 @@ module tn_list_mem (
   wire [2:0] lm_h_src = lm_wd_src[lm_wd_rd];
   wire [3:0] lm_h_len = lm_wd_len[lm_wd_rd];
   wire [1:0] lm_h_first = lm_wd_first[lm_wd_rd];
-  wire [3:0] lm_h_item = lm_wd_item[lm_wd_rd];
+  wire [2:0] lm_h_item = lm_wd_item[lm_wd_rd];
   wire lm_done_record = lm_w_done && (lm_h_src == SRC_RECORD);
   wire lm_done_state = lm_w_done && (lm_h_src == SRC_STATE);
 
@@ -216,7 +230,7 @@ module tn_list_mem (
   wire lm_fill_unsent;
   wire lm_rec_waiting = (lm_rec_unissued != 2'd0);
   wire lm_rec_urgent = lm_rec_waiting && (lm_rec_level == 2'd2);
-  wire lm_victim_waiting = (lm_v_unissued != 5'd0);
+  wire lm_victim_waiting = (lm_vd_unissued != 4'd0);
   wire lm_state_waiting = (lm_ds_wait != 4'd0);
   wire lm_other_waiting = lm_victim_waiting || lm_state_waiting || lm_rec_waiting || lm_burst_valid;
   wire lm_clear_ready = (lm_clear_left != 16'd0) && (lm_clear_out < CLEAR_MAX);
@@ -232,7 +246,7 @@ module tn_list_mem (
   wire lm_start_burst = lm_can_start && (lm_pick_clear || lm_pick_victim || lm_pick_state
                                          || lm_pick_combine || lm_pick_record);
 
-  wire [31:0] lm_victim_addr = lm_pb_base + {13'd0, lm_v_tile[lm_v_issue][15:1], 4'd0};
+  wire [31:0] lm_victim_addr = lm_pb_base + {13'd0, lm_vd_tile[lm_vd_issue][15:1], 4'd0};
   wire [31:0] lm_combine_addr = lm_pool_base + {2'd0, lm_burst_granule, lm_burst_first, 4'd0};
   wire [31:0] lm_state_addr = lm_pool_base + {2'd0, lm_ds_gran[lm_ds_pick], 6'd0};
 
@@ -240,33 +254,33 @@ module tn_list_mem (
   reg [2:0] lm_new_src;
   reg [31:0] lm_new_addr;
   reg [3:0] lm_new_len;
-  reg [3:0] lm_new_item;
+  reg [2:0] lm_new_item;
   always @(*) begin
     if (lm_pick_clear) begin
       lm_new_src  = SRC_CLEAR;
       lm_new_addr = lm_clear_addr;
       lm_new_len  = lm_clear_len1[3:0] - 4'd1;
-      lm_new_item = 4'd0;
+      lm_new_item = 3'd0;
     end else if (lm_pick_victim) begin
       lm_new_src  = SRC_VICTIM;
       lm_new_addr = lm_victim_addr;
       lm_new_len  = 4'd0;
-      lm_new_item = lm_v_issue;
+      lm_new_item = lm_vd_issue;
     end else if (lm_pick_state) begin
       lm_new_src  = SRC_STATE;
       lm_new_addr = lm_state_addr;
       lm_new_len  = 4'd1;
-      lm_new_item = {2'b00, lm_ds_pick};
+      lm_new_item = {1'b0, lm_ds_pick};
     end else if (lm_pick_combine) begin
       lm_new_src  = SRC_COMBINE;
       lm_new_addr = lm_combine_addr;
       lm_new_len  = {2'b00, lm_burst_last - lm_burst_first};
-      lm_new_item = {2'b00, lm_burst_entry};
+      lm_new_item = {1'b0, lm_burst_entry};
     end else begin
       lm_new_src  = SRC_RECORD;
       lm_new_addr = lm_rec_addr[lm_rec_issue];
       lm_new_len  = 4'd3;
-      lm_new_item = {3'b000, lm_rec_issue};
+      lm_new_item = {2'b00, lm_rec_issue};
     end
   end
 
@@ -335,8 +349,8 @@ module tn_list_mem (
 
   // write data by source
   wire [1:0] lm_beat2 = lm_w_beat[1:0];
-  wire [63:0] lm_v_out = lm_v_entry[lm_h_item];
-  wire lm_v_odd = lm_v_tile[lm_h_item][0];
+  wire [63:0] lm_v_out = unpack_entry(lm_vd_entry[lm_h_item]);
+  wire lm_v_odd = lm_vd_tile[lm_h_item][0];
   wire [511:0] lm_rec_out = lm_rec_buf[lm_h_item[0]];
   reg [127:0] lm_w_data;
   reg [15:0] lm_w_strb;
@@ -434,31 +448,40 @@ module tn_list_mem (
     end
   end
 
-  // record buffers, freed in order as their last beat leaves
-  wire lm_rec_push = lm_rec_valid && lm_rec_ready;
+  // Record buffers, freed in order as their last beat leaves. A record can
+  // wait here unadmitted through a partial render, so it does not hold up
+  // the end of the pass.
   wire lm_rec_pick = lm_start_burst && lm_pick_record;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lm_rec_level    <= 2'd0;
+      lm_rec_admitted <= 2'd0;
       lm_rec_unissued <= 2'd0;
       lm_rec_wr       <= 1'b0;
+      lm_rec_adm      <= 1'b0;
       lm_rec_issue    <= 1'b0;
     end else begin
-      if (lm_rec_push) begin
+      if (lm_rec_capture) begin
         lm_rec_wr <= !lm_rec_wr;
+      end
+      if (lm_rec_valid) begin
+        lm_rec_adm <= !lm_rec_adm;
       end
       if (lm_rec_pick) begin
         lm_rec_issue <= !lm_rec_issue;
       end
-      lm_rec_level    <= lm_rec_level + {1'b0, lm_rec_push} - {1'b0, lm_done_record};
-      lm_rec_unissued <= lm_rec_unissued + {1'b0, lm_rec_push} - {1'b0, lm_rec_pick};
+      lm_rec_level    <= lm_rec_level + {1'b0, lm_rec_capture} - {1'b0, lm_done_record};
+      lm_rec_admitted <= lm_rec_admitted + {1'b0, lm_rec_valid} - {1'b0, lm_done_record};
+      lm_rec_unissued <= lm_rec_unissued + {1'b0, lm_rec_valid} - {1'b0, lm_rec_pick};
     end
   end
 
   always @(posedge clk) begin
-    if (lm_rec_push) begin
-      lm_rec_buf[lm_rec_wr]  <= lm_rec_data;
-      lm_rec_addr[lm_rec_wr] <= lm_pool_base + {2'd0, lm_rec_granule, 6'd0};
+    if (lm_rec_capture) begin
+      lm_rec_buf[lm_rec_wr] <= lm_rec_data;
+    end
+    if (lm_rec_valid) begin
+      lm_rec_addr[lm_rec_adm] <= lm_pool_base + {2'd0, lm_rec_granule, 6'd0};
     end
   end
 
@@ -492,61 +515,51 @@ module tn_list_mem (
 
   assign lm_ds_pending = lm_ds_req;
 
-  // write-back buffer
+  // write-back tags and data
   wire lm_v_pop = lm_b_fire && (lm_track_kind == RSP_VICTIM);
   wire lm_v_issued = lm_start_burst && lm_pick_victim;
-  reg [VDEPTH-1:0] lm_fwd_match;
-  reg [VDEPTH-1:0] lm_v_same;
-  reg [63:0] lm_fwd_data;
-  integer v;
-  always @(*) begin
-    lm_fwd_data = 64'd0;
-    for (v = 0; v < VDEPTH; v = v + 1) begin
-      lm_fwd_match[v] = lm_v_used[v] && !lm_v_super[v] && (lm_v_tile[v] == lm_fwd_tile);
-      lm_v_same[v] = lm_v_used[v] && (lm_v_tile[v] == lm_vic_tile);
-      if (lm_fwd_match[v]) lm_fwd_data = lm_fwd_data | lm_v_entry[v];
-    end
-  end
+  wire lm_v_written = lm_w_done && (lm_h_src == SRC_VICTIM);
 
-  assign lm_fwd_hit   = |lm_fwd_match;
-  assign lm_fwd_entry = lm_fwd_data;
-  assign lm_vic_room  = (lm_v_count <= VROOM_LEVEL);
+  assign lm_vic_room = (lm_v_count <= VROOM_LEVEL) && (lm_vd_count <= VDATA_ROOM);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lm_v_used     <= {VDEPTH{1'b0}};
-      lm_v_super    <= {VDEPTH{1'b0}};
-      lm_v_head     <= 4'd0;
-      lm_v_issue    <= 4'd0;
-      lm_v_tail     <= 4'd0;
-      lm_v_count    <= 5'd0;
-      lm_v_unissued <= 5'd0;
+      lm_v_used      <= {VDEPTH{1'b0}};
+      lm_v_head      <= 5'd0;
+      lm_v_tail      <= 5'd0;
+      lm_v_count     <= 6'd0;
+      lm_vd_head     <= 3'd0;
+      lm_vd_issue    <= 3'd0;
+      lm_vd_tail     <= 3'd0;
+      lm_vd_count    <= 4'd0;
+      lm_vd_unissued <= 4'd0;
     end else begin
-      // Only the newest write-back of a tile forwards. A line filled from it
-      // may leave clean, without a new write-back, and its next miss must
-      // find the same entry again rather than read memory.
       if (lm_vic_valid) begin
-        lm_v_super            <= lm_v_super | lm_v_same;
-        lm_v_used[lm_v_tail]  <= 1'b1;
-        lm_v_super[lm_v_tail] <= 1'b0;
-        lm_v_tail             <= lm_v_tail + 4'd1;
-      end
-      if (lm_v_issued) begin
-        lm_v_issue <= lm_v_issue + 4'd1;
+        lm_v_used[lm_v_tail] <= 1'b1;
+        lm_v_tail            <= lm_v_tail + 5'd1;
+        lm_vd_tail           <= lm_vd_tail + 3'd1;
       end
       if (lm_v_pop) begin
         lm_v_used[lm_v_head] <= 1'b0;
-        lm_v_head            <= lm_v_head + 4'd1;
+        lm_v_head            <= lm_v_head + 5'd1;
       end
-      lm_v_count    <= lm_v_count + {4'd0, lm_vic_valid} - {4'd0, lm_v_pop};
-      lm_v_unissued <= lm_v_unissued + {4'd0, lm_vic_valid} - {4'd0, lm_v_issued};
+      if (lm_v_issued) begin
+        lm_vd_issue <= lm_vd_issue + 3'd1;
+      end
+      if (lm_v_written) begin
+        lm_vd_head <= lm_vd_head + 3'd1;
+      end
+      lm_v_count     <= lm_v_count + {5'd0, lm_vic_valid} - {5'd0, lm_v_pop};
+      lm_vd_count    <= lm_vd_count + {3'd0, lm_vic_valid} - {3'd0, lm_v_written};
+      lm_vd_unissued <= lm_vd_unissued + {3'd0, lm_vic_valid} - {3'd0, lm_v_issued};
     end
   end
 
   always @(posedge clk) begin
     if (lm_vic_valid) begin
-      lm_v_tile[lm_v_tail]  <= lm_vic_tile;
-      lm_v_entry[lm_v_tail] <= lm_vic_entry;
+      lm_v_tile[lm_v_tail]    <= lm_vic_tile;
+      lm_vd_tile[lm_vd_tail]  <= lm_vic_tile;
+      lm_vd_entry[lm_vd_tail] <= {lm_vic_entry[59:32], lm_vic_entry[31], lm_vic_entry[23:0]};
     end
   end
 
@@ -568,66 +581,97 @@ module tn_list_mem (
 
   assign ls_b_ready = 1'b1;
 
-  // fills
+  // fill requests, as tile and line
   wire lm_ar_fire = ls_ar_valid && ax_ls_ar_ready;
-  wire [52:0] lm_fill_req_data = {
-    lm_fill_req_tile[15:1],
-    lm_fill_req_line,
-    lm_fill_req_tile[0],
-    lm_pb_base + {13'd0, lm_fill_req_tile[15:1], 4'd0}
-  };
+  wire lm_ar_load;
   wire lm_fr_valid;
-  wire [52:0] lm_fr_data;
+  wire [21:0] lm_fr_data;
 
   tn_fifo #(
-      .WIDTH(53),
-      .DEPTH(FILL_DEPTH)
+      .WIDTH  (22),
+      .DEPTH  (FILL_DEPTH),
+      .OUT_REG(1)
   ) u_fill_req (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (lm_fill_req_valid),
       .in_ready (lm_fr_ready),
-      .in_data  (lm_fill_req_data),
+      .in_data  ({lm_fill_req_tile, lm_fill_req_line}),
       .out_valid(lm_fr_valid),
-      .out_ready(lm_ar_fire),
+      .out_ready(lm_ar_load),
       .out_data (lm_fr_data),
       .level    (lm_fr_level)
   );
 
   // A fill reads its table beat only once the clear of that beat has its response.
-  wire [15:0] lm_fill_beat = {1'b0, lm_fr_data[52:38]};
+  wire [15:0] lm_fill_beat = {1'b0, lm_fr_data[21:7]};
   wire lm_fill_cleared = (lm_fill_beat < lm_clear_acked);
   assign lm_fill_unsent = lm_fr_valid && (lm_fill_beat >= lm_clear_sent);
-  assign ls_ar_valid = lm_fr_valid && lm_fill_cleared;
-  assign ls_ar_addr = lm_fr_data[31:0];
-  assign ls_ar_len = 8'd0;
+
+  // A fill waits while a write-back of its tile awaits the response.
+  reg [VDEPTH-1:0] lm_fill_meets;
+  integer v;
+  always @(*) begin
+    for (v = 0; v < VDEPTH; v = v + 1) begin
+      lm_fill_meets[v] = lm_v_used[v] && (lm_v_tile[v] == lm_fr_data[21:6]);
+    end
+  end
+  wire lm_fill_blocked = |lm_fill_meets;
+
+  // read address register
+  reg lm_ar_valid;
+  reg [31:0] lm_ar_addr;
+  reg [6:0] lm_ar_tag;
+  assign lm_ar_load = lm_fr_valid && lm_fill_cleared && !lm_fill_blocked
+                      && (!lm_ar_valid || lm_ar_fire);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lm_ar_valid <= 1'b0;
+    end else if (lm_ar_load) begin
+      lm_ar_valid <= 1'b1;
+    end else if (lm_ar_fire) begin
+      lm_ar_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lm_ar_load) begin
+      lm_ar_addr <= lm_pb_base + {13'd0, lm_fr_data[21:7], 4'd0};
+      lm_ar_tag  <= {lm_fr_data[5:0], lm_fr_data[6]};
+    end
+  end
+
+  assign ls_ar_valid = lm_ar_valid;
+  assign ls_ar_addr  = lm_ar_addr;
+  assign ls_ar_len   = 8'd0;
 
   wire lm_rt_valid;
-  wire [5:0] lm_rt_data;
+  wire [6:0] lm_rt_data;
 
   tn_fifo #(
-      .WIDTH(6),
+      .WIDTH(7),
       .DEPTH(FILL_DEPTH)
   ) u_fill_track (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (lm_ar_fire),
       .in_ready (lm_rt_ready),
-      .in_data  (lm_fr_data[37:32]),
+      .in_data  (lm_ar_tag),
       .out_valid(lm_rt_valid),
-      .out_ready(ax_ls_r_valid),
+      .out_ready(lm_fill_valid),
       .out_data (lm_rt_data),
       .level    (lm_rt_level)
   );
 
-  assign ls_r_ready = 1'b1;
-  assign lm_fill_valid = ax_ls_r_valid;
-  assign lm_fill_line = lm_rt_data[5:1];
+  assign ls_r_ready = !lm_fill_hold;
+  assign lm_fill_valid = ax_ls_r_valid && !lm_fill_hold;
+  assign lm_fill_line = lm_rt_data[6:1];
   assign lm_fill_entry = lm_rt_data[0] ? ax_ls_r_data[127:64] : ax_ls_r_data[63:0];
   assign lm_fill_error = (ax_ls_r_resp != TN_RESP_OKAY);
 
-  assign lm_idle = lm_clear_done && (lm_rec_level == 2'd0) && (lm_ds_req == 4'd0)
-                   && (lm_v_count == 5'd0) && !lm_aw_valid && (lm_wd_level == 3'd0)
-                   && (lm_track_level == 7'd0) && !lm_fr_valid && !lm_rt_valid;
+  assign lm_idle = lm_clear_done && (lm_rec_admitted == 2'd0) && (lm_ds_req == 4'd0)
+                   && (lm_v_count == 6'd0) && !lm_aw_valid && (lm_wd_level == 3'd0)
+                   && (lm_track_level == 7'd0) && !lm_fr_valid && !lm_ar_valid && !lm_rt_valid;
 
 endmodule

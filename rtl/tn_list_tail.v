@@ -1,32 +1,40 @@
-// List tail cache: 32 lines of per-tile list tails and the apply stage
+// List tail cache: 48 lines of per-tile list tails and the apply stage
 //
-// Lines are looked up by tile index with a flop CAM and changed by one
-// operation per clock: an append, a miss (evict the old tile and start the
-// new one's fill) or a flush. An append either extends the open run or closes
-// it into the tail chunk, with a draw-state entry and a new chunk when needed,
-// and sends up to three chunk words to the combine buffer.
+// Tags and states sit in flops and the line contents in a register-file RAM.
+// Lines are looked up by tile index with a flop CAM over two clocks: the tags
+// are compared with the tile of the next item, and the registered match is
+// used one clock later, corrected for the tag a miss writes in between. Lines
+// change by one operation per clock: an append, a miss (evict the old tile and
+// start the new one's fill) or a flush. An append either extends the open run
+// or closes it, writing the run's draw-state entry (when the state changed)
+// and run entry into the tail chunk, links a new chunk when needed and sends
+// up to three chunk words to the combine buffer.
 
 module tn_list_tail (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        lt_clear_all,
     // lookups
+    input  wire [15:0] lt_lookup_next_tile,
+    input  wire        lt_lookup_advance,
     input  wire [15:0] lt_lookup_tile,
     output wire        lt_lookup_hit,
-    output wire [ 4:0] lt_lookup_line,
+    output wire [ 5:0] lt_lookup_line,
+    input  wire [15:0] lt_probe_next_tile,
+    input  wire        lt_probe_advance,
     input  wire [15:0] lt_probe_tile,
     output wire        lt_probe_hit,
-    output wire [31:0] lt_line_ready,
-    output wire [31:0] lt_line_present,
+    output wire [47:0] lt_line_ready,
+    output wire [47:0] lt_line_present,
     // victim choice
-    input  wire [31:0] lt_line_busy,
+    input  wire [47:0] lt_line_busy,
     output wire        lt_victim_found,
-    output wire [ 4:0] lt_victim_line,
+    output wire [ 5:0] lt_victim_line,
     // operation into the apply stage
     input  wire        lt_op_valid,
     input  wire [ 1:0] lt_op_kind,
-    input  wire [ 4:0] lt_op_line,
-    input  wire [ 4:0] lt_evict_line,
+    input  wire [ 5:0] lt_op_line,
+    input  wire [ 5:0] lt_evict_line,
     input  wire        lt_miss_start,
     input  wire [15:0] lt_op_tile,
     input  wire [23:0] lt_op_rec,
@@ -44,20 +52,15 @@ module tn_list_tail (
     output wire        lt_victim_valid,
     output wire [15:0] lt_victim_tile,
     output wire [63:0] lt_victim_entry,
-    // write-buffer forwarding
-    output wire [15:0] lt_forward_tile,
-    input  wire        lt_forward_hit,
-    input  wire [63:0] lt_forward_entry,
-    output wire        lt_forward_take,
     // fills
     output wire        lt_fill_req_valid,
-    output wire [ 4:0] lt_fill_req_line,
+    output wire [ 5:0] lt_fill_req_line,
     output wire [15:0] lt_fill_req_tile,
+    output wire        lt_fill_hold,
     input  wire        lt_fill_valid,
-    input  wire [ 4:0] lt_fill_line,
+    input  wire [ 5:0] lt_fill_line,
     input  wire [63:0] lt_fill_entry,
-    input  wire        lt_fill_error,
-    output wire [ 1:0] lt_fill_done
+    input  wire        lt_fill_error
 );
 
   // The shared include holds every unit's constants, so most are unused here.
@@ -65,7 +68,8 @@ module tn_list_tail (
   `include "tn_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer NLINE = 32;
+  localparam integer NLINE = 48;
+  localparam integer LW = 6;
   localparam integer GW = TN_GRANULE_W;
 
   // operations
@@ -89,22 +93,29 @@ module tn_list_tail (
   localparam integer F_KNOWN = F_LEN + 7;
   localparam integer F_DRAW = F_KNOWN + 1;
   localparam integer F_DIRTY = F_DRAW + GW;
-  localparam integer LINE_W = F_DIRTY + 1;
+  localparam integer F_PEND = F_DIRTY + 1;
+  localparam integer LINE_W = F_PEND + 1;
 
   localparam [3:0] CHUNK_LAST = 4'd14;
   localparam [3:0] LINK_WORD = 4'd15;
   localparam [6:0] RUN_MAX = 7'd64;
 
   // tags and states
-  reg     [      15:0] lt_tag          [0:NLINE-1];
-  reg     [       1:0] lt_state        [0:NLINE-1];
+  reg     [    LW-1:0] lt_victim_q;
+  reg                  lt_victim_found_q;
+  reg     [      15:0] lt_tag            [0:NLINE-1];
+  reg     [       1:0] lt_state          [0:NLINE-1];
   reg     [ NLINE-1:0] lt_ref;
-  reg     [LINE_W-1:0] lt_line         [0:NLINE-1];
+
+  // last line write, for a read of the same line in that clock
+  reg                  lt_wr_valid_q;
+  reg     [    LW-1:0] lt_wr_line_q;
+  reg     [LINE_W-1:0] lt_wr_data_q;
 
   // apply stage
   reg                  lt_valid_a;
   reg     [       1:0] lt_kind_a;
-  reg     [       4:0] lt_line_a;
+  reg     [    LW-1:0] lt_line_a;
   reg     [      15:0] lt_tile_a;
   reg     [      15:0] lt_old_tile_a;
   reg                  lt_old_valid_a;
@@ -114,23 +125,49 @@ module tn_list_tail (
   // lookups
   reg     [ NLINE-1:0] lt_lookup_match;
   reg     [ NLINE-1:0] lt_probe_match;
+  reg     [ NLINE-1:0] lt_lookup_match_q;
+  reg     [ NLINE-1:0] lt_probe_match_q;
+  reg     [ NLINE-1:0] lt_lookup_cmp;
+  reg     [ NLINE-1:0] lt_probe_cmp;
   reg     [ NLINE-1:0] lt_ready_vec;
   reg     [ NLINE-1:0] lt_present_vec;
+  reg     [ NLINE-1:0] lt_tag_write;
   integer              i;
   always @(*) begin
     for (i = 0; i < NLINE; i = i + 1) begin
       lt_present_vec[i]  = (lt_state[i] != LS_INVALID);
       lt_ready_vec[i]    = (lt_state[i] == LS_VALID);
-      lt_lookup_match[i] = lt_present_vec[i] && (lt_tag[i] == lt_lookup_tile);
-      lt_probe_match[i]  = lt_present_vec[i] && (lt_tag[i] == lt_probe_tile);
+      lt_lookup_cmp[i]   = (lt_tag[i] == lt_lookup_next_tile);
+      lt_probe_cmp[i]    = (lt_tag[i] == lt_probe_next_tile);
+      lt_lookup_match[i] = lt_present_vec[i] && lt_lookup_match_q[i];
+      lt_probe_match[i]  = lt_present_vec[i] && lt_probe_match_q[i];
     end
   end
 
-  reg [4:0] lt_lookup_enc;
+  // A miss decided in the compare clock writes its tag too late for the
+  // compare, so the registered match takes that line from the tag write.
+  wire [15:0] lt_lookup_keep_tile = lt_lookup_advance ? lt_lookup_next_tile : lt_lookup_tile;
+  wire [NLINE-1:0] lt_lookup_src = lt_lookup_advance ? lt_lookup_cmp : lt_lookup_match_q;
+  wire lt_lookup_bypass = (lt_op_tile == lt_lookup_keep_tile);
+  wire [15:0] lt_probe_keep_tile = lt_probe_advance ? lt_probe_next_tile : lt_probe_tile;
+  wire [NLINE-1:0] lt_probe_src = lt_probe_advance ? lt_probe_cmp : lt_probe_match_q;
+  wire lt_probe_bypass = (lt_op_tile == lt_probe_keep_tile);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lt_lookup_match_q <= {NLINE{1'b0}};
+      lt_probe_match_q  <= {NLINE{1'b0}};
+    end else begin
+      lt_lookup_match_q <= lt_lookup_src & ~lt_tag_write | lt_tag_write & {NLINE{lt_lookup_bypass}};
+      lt_probe_match_q <= lt_probe_src & ~lt_tag_write | lt_tag_write & {NLINE{lt_probe_bypass}};
+    end
+  end
+
+  reg [LW-1:0] lt_lookup_enc;
   always @(*) begin
-    lt_lookup_enc = 5'd0;
+    lt_lookup_enc = {LW{1'b0}};
     for (i = 0; i < NLINE; i = i + 1) begin
-      if (lt_lookup_match[i]) lt_lookup_enc = lt_lookup_enc | i[4:0];
+      if (lt_lookup_match[i]) lt_lookup_enc = lt_lookup_enc | i[LW-1:0];
     end
   end
 
@@ -143,37 +180,55 @@ module tn_list_tail (
   // Victims prefer empty lines, then lines not touched since the last sweep.
   // A filling line or one with queued appends is never taken.
   reg [NLINE-1:0] lt_busy_or_filling;
+  reg [NLINE-1:0] lt_offered;
   always @(*) begin
     for (i = 0; i < NLINE; i = i + 1) begin
       lt_busy_or_filling[i] = lt_line_busy[i] || (lt_state[i] == LS_FILLING);
+      lt_offered[i] = lt_victim_found_q && (lt_victim_q == i[LW-1:0]);
     end
   end
+
+  // The victim is chosen a clock ahead, away from the line offered now, which
+  // a miss may take in this clock. At use it is checked once more, because a
+  // queued append may have made it busy meanwhile.
   wire [NLINE-1:0] lt_evictable = ~lt_busy_or_filling;
-  wire [NLINE-1:0] lt_cand_empty = lt_evictable & ~lt_present_vec;
-  wire [NLINE-1:0] lt_cand_cold = lt_evictable & ~lt_ref;
+  wire [NLINE-1:0] lt_others = lt_evictable & ~lt_offered;
+  wire [NLINE-1:0] lt_pool = (|lt_others) ? lt_others : lt_evictable;
+  wire [NLINE-1:0] lt_cand_empty = lt_pool & ~lt_present_vec;
+  wire [NLINE-1:0] lt_cand_cold = lt_pool & ~lt_ref;
   wire [NLINE-1:0] lt_cand = (|lt_cand_empty) ? lt_cand_empty :
-                             (|lt_cand_cold) ? lt_cand_cold : lt_evictable;
-  reg [4:0] lt_victim_enc;
+                             (|lt_cand_cold) ? lt_cand_cold : lt_pool;
+  reg [LW-1:0] lt_victim_next;
   always @(*) begin
-    lt_victim_enc = 5'd0;
+    lt_victim_next = {LW{1'b0}};
     for (i = NLINE - 1; i >= 0; i = i - 1) begin
-      if (lt_cand[i]) lt_victim_enc = i[4:0];
+      if (lt_cand[i]) lt_victim_next = i[LW-1:0];
     end
   end
-  assign lt_victim_found = |lt_evictable;
-  assign lt_victim_line  = lt_victim_enc;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lt_victim_q       <= {LW{1'b0}};
+      lt_victim_found_q <= 1'b0;
+    end else begin
+      lt_victim_q       <= lt_victim_next;
+      lt_victim_found_q <= |lt_pool;
+    end
+  end
+
+  wire [LW-1:0] lt_victim_enc = lt_victim_q;
+  assign lt_victim_found = lt_victim_found_q && lt_evictable[lt_victim_q];
+  assign lt_victim_line  = lt_victim_q;
 
   // tags, states and reference bits
   wire lt_op_miss = lt_miss_start;
   wire lt_op_flush = lt_op_valid && (lt_op_kind == OP_FLUSH);
-  wire lt_forwarded = lt_valid_a && (lt_kind_a == OP_MISS) && lt_forward_hit;
 
   // A miss always takes the victim line, so we decode the write enables from
   // lt_victim_enc and AND in the late miss flag last.
-  reg [NLINE-1:0] lt_tag_write;
   always @(*) begin
     for (i = 0; i < NLINE; i = i + 1) begin
-      lt_tag_write[i] = (lt_victim_enc == i[4:0]) && !lt_clear_all && lt_op_miss;
+      lt_tag_write[i] = (lt_victim_enc == i[LW-1:0]) && !lt_clear_all && lt_op_miss;
     end
   end
 
@@ -207,9 +262,6 @@ module tn_list_tail (
       if (lt_op_flush) begin
         lt_state[lt_op_line] <= LS_INVALID;
       end
-      if (lt_forwarded) begin
-        lt_state[lt_line_a] <= LS_VALID;
-      end
       if (lt_fill_valid) begin
         lt_state[lt_fill_line] <= LS_VALID;
       end
@@ -226,7 +278,7 @@ module tn_list_tail (
     if (!rst_n) begin
       lt_valid_a <= 1'b0;
       lt_kind_a  <= OP_APPEND;
-      lt_line_a  <= 5'd0;
+      lt_line_a  <= {LW{1'b0}};
     end else begin
       lt_valid_a <= lt_op_valid && !lt_clear_all;
       lt_kind_a  <= lt_op_kind;
@@ -246,8 +298,11 @@ module tn_list_tail (
 
   assign lt_apply_busy = lt_valid_a;
 
-  // current line
-  wire [LINE_W-1:0] cur = lt_line[lt_line_a];
+  // Current line. The RAM was read in the clock the operation was chosen, so
+  // a write to the same line in that clock is taken from the write register.
+  wire [LINE_W-1:0] lt_ram_data;
+  wire lt_cur_bypass = lt_wr_valid_q && (lt_wr_line_q == lt_line_a);
+  wire [LINE_W-1:0] cur = lt_cur_bypass ? lt_wr_data_q : lt_ram_data;
   wire cur_list = cur[F_LIST];
   wire [GW-1:0] cur_head = cur[F_HEAD+:GW];
   wire [GW-1:0] cur_tail = cur[F_TAIL+:GW];
@@ -258,6 +313,7 @@ module tn_list_tail (
   wire cur_known = cur[F_KNOWN];
   wire [GW-1:0] cur_draw = cur[F_DRAW+:GW];
   wire cur_dirty = cur[F_DIRTY];
+  wire cur_pend = cur[F_PEND];
 
   // append decision
   wire is_append = lt_valid_a && (lt_kind_a == OP_APPEND);
@@ -267,14 +323,16 @@ module tn_list_tail (
   wire extend = is_append && cur_open && same_state && (lt_rec_a == run_next)
                 && (cur_len != RUN_MAX);
 
-  // entries to place, run entry first
-  wire run_entry_on = cur_open && (is_evict || is_append && !extend);
-  wire state_entry_on = is_append && !extend && !same_state;
+  // A new run's draw-state entry waits in the line and goes out with the run
+  // entry when the run closes, so both words leave in one burst.
+  wire run_close = is_evict || is_append && !extend;
+  wire run_entry_on = cur_open && run_close;
+  wire state_entry_on = cur_pend && run_close;
   wire [31:0] run_entry = {TN_ENT_RUN, cur_len[5:0] - 6'd1, cur_first};
-  wire [31:0] state_entry = {TN_ENT_STATE, 6'd0, lt_draw_a};
+  wire [31:0] state_entry = {TN_ENT_STATE, 6'd0, cur_draw};
   wire [1:0] n_entries = {1'b0, run_entry_on} + {1'b0, state_entry_on};
-  wire [31:0] entry_0 = run_entry_on ? run_entry : state_entry;
-  wire [31:0] entry_1 = state_entry;
+  wire [31:0] entry_0 = state_entry_on ? state_entry : run_entry;
+  wire [31:0] entry_1 = run_entry;
 
   // chunk placement
   wire [GW-1:0] new_chunk = lt_alloc_granule;
@@ -346,14 +404,10 @@ module tn_list_tail (
   assign lt_victim_tile     = lt_old_tile_a;
   assign lt_victim_entry    = evict_entry;
 
-  // fill or forward for a miss
-  wire is_miss = lt_valid_a && (lt_kind_a == OP_MISS);
-  assign lt_forward_tile   = lt_tile_a;
-  assign lt_forward_take   = is_miss && lt_forward_hit;
-  assign lt_fill_req_valid = is_miss && !lt_forward_hit;
-  assign lt_fill_req_line  = lt_line_a;
-  assign lt_fill_req_tile  = lt_tile_a;
-  assign lt_fill_done      = {lt_fill_valid, lt_forward_take};
+  // fill for a miss
+  assign lt_fill_req_valid  = lt_valid_a && (lt_kind_a == OP_MISS);
+  assign lt_fill_req_line   = lt_line_a;
+  assign lt_fill_req_tile   = lt_tile_a;
 
   // line built from a table entry
   function automatic [LINE_W-1:0] from_entry;
@@ -384,18 +438,45 @@ module tn_list_tail (
       updated[F_LEN+:7] = 7'd1;
       updated[F_KNOWN] = 1'b1;
       updated[F_DRAW+:GW] = lt_draw_a;
+      updated[F_PEND] = !same_state;
     end
     updated[F_DIRTY] = 1'b1;
   end
 
-  always @(posedge clk) begin
-    if (is_append) begin
-      lt_line[lt_line_a] <= updated;
-    end else if (lt_forwarded) begin
-      lt_line[lt_line_a] <= from_entry(lt_forward_entry, 1'b0);
+  // Line writes. The RAM has one write port, so read data for a fill is held
+  // off in a clock where an append writes its line.
+  assign lt_fill_hold = is_append;
+  wire lt_wr_en = is_append || lt_fill_valid;
+  wire [LW-1:0] lt_wr_line = is_append ? lt_line_a : lt_fill_line;
+  wire [LINE_W-1:0] lt_wr_data = is_append ? updated : from_entry(lt_fill_entry, lt_fill_error);
+
+  tn_ram_1r1w #(
+      .DEPTH (NLINE),
+      .WIDTH (LINE_W),
+      .ADDR_W(LW)
+  ) u_lines (
+      .clk    (clk),
+      .wr_en  (lt_wr_en),
+      .wr_addr(lt_wr_line),
+      .wr_data(lt_wr_data),
+      .wr_mask({LINE_W{1'b1}}),
+      .rd_en  (lt_op_valid),
+      .rd_addr(lt_op_line),
+      .rd_data(lt_ram_data)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lt_wr_valid_q <= 1'b0;
+    end else begin
+      lt_wr_valid_q <= lt_wr_en;
     end
-    if (lt_fill_valid) begin
-      lt_line[lt_fill_line] <= from_entry(lt_fill_entry, lt_fill_error);
+  end
+
+  always @(posedge clk) begin
+    if (lt_wr_en) begin
+      lt_wr_line_q <= lt_wr_line;
+      lt_wr_data_q <= lt_wr_data;
     end
   end
 

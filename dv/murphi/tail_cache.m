@@ -10,7 +10,7 @@ const
   NLINE          : 2;
   MAXAPP         : 4;
   QDEPTH         : 2;
-  -- the rule of the specification: a miss waits for the tile's write response
+  -- the rule of the specification: a fill read waits for the tile's write response
   WAIT_FOR_WRITE : true;
 
 type
@@ -31,6 +31,7 @@ type
   read_rec : record
     line   : line_t;
     tile   : tile_t;
+    sent   : boolean;
     served : boolean;
     data   : count_t;
   end;
@@ -59,6 +60,17 @@ begin
     endif;
   endfor;
   return false;
+end;
+
+-- Reads leave in queue order, so the first unsent one is the only one that can go.
+function first_unsent() : fill_t;
+begin
+  for s : slot_t do
+    if s < nreads & !reads[s].sent then
+      return s;
+    endif;
+  endfor;
+  return nreads;
 end;
 
 function line_of(t : tile_t) : 0..NLINE;
@@ -132,7 +144,7 @@ end;
 ruleset t : tile_t; l : line_t do
   rule "append miss"
     issued < MAXAPP & line_of(t) = NLINE & lines[l].state = L_INVALID &
-    nreads < QDEPTH & (!WAIT_FOR_WRITE | !write_pending(t))
+    nreads < QDEPTH
   ==>
   begin
     lines[l].state := L_FILLING;
@@ -141,6 +153,7 @@ ruleset t : tile_t; l : line_t do
     undefine lines[l].value;
     reads[nreads].line := l;
     reads[nreads].tile := t;
+    reads[nreads].sent := false;
     reads[nreads].served := false;
     undefine reads[nreads].data;
     nreads := nreads + 1;
@@ -160,9 +173,19 @@ ruleset l : line_t do
   end;
 end;
 
+-- The oldest unsent fill read goes out on AR, only once no write-back of
+-- its tile awaits a response.
+rule "send read"
+  first_unsent() < nreads &
+  (!WAIT_FOR_WRITE | !write_pending(reads[first_unsent()].tile))
+==>
+begin
+  reads[first_unsent()].sent := true;
+end;
+
 -- memory serves the oldest unserved read now
 rule "serve read"
-  exists s : slot_t do s < nreads & !reads[s].served endexists
+  exists s : slot_t do s < nreads & reads[s].sent & !reads[s].served endexists
 ==>
 var first : slot_t;
 begin

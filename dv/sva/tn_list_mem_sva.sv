@@ -9,6 +9,7 @@ module tn_list_mem_sva (
     input wire        lm_start,
     input wire [31:0] lm_pb_base,
     input wire [31:0] lm_pool_base,
+    input wire        lm_rec_capture,
     input wire        lm_rec_valid,
     input wire        lm_rec_ready,
     input wire [23:0] lm_rec_granule,
@@ -16,7 +17,6 @@ module tn_list_mem_sva (
     input wire [ 1:0] lm_ds_slot,
     input wire        lm_vic_valid,
     input wire        lm_fill_req_valid,
-    input wire [15:0] lm_fill_req_tile,
     input wire        lm_burst_valid,
     input wire        lm_burst_take,
     input wire        lm_burst_done,
@@ -37,13 +37,17 @@ module tn_list_mem_sva (
     input wire [ 3:0] lm_w_beat,
     input wire [ 3:0] lm_h_len,
     input wire [ 1:0] lm_rec_level,
+    input wire [ 1:0] lm_rec_admitted,
     input wire [ 1:0] lm_rec_unissued,
     input wire [ 3:0] lm_ds_req,
     input wire [ 3:0] lm_ds_issued,
-    input wire [ 4:0] lm_v_count,
-    input wire [ 4:0] lm_v_unissued,
-    input wire [15:0] lm_v_used,
-    input wire [15:0] lm_v_tile        [0:15],
+    input wire [ 5:0] lm_v_count,
+    input wire [31:0] lm_v_used,
+    input wire [15:0] lm_v_tile        [0:31],
+    input wire [ 3:0] lm_vd_count,
+    input wire [ 3:0] lm_vd_unissued,
+    input wire        lm_ar_load,
+    input wire [21:0] lm_fr_data,
     input wire [ 1:0] lm_aw_kind,
     input wire [ 1:0] lm_track_kind,
     input wire        lm_track_ready,
@@ -114,6 +118,14 @@ module tn_list_mem_sva (
   a_rec_ready :
   assert property (@(posedge clk) disable iff (!rst_n) lm_rec_ready == (lm_rec_level != 2'd2));
 
+  a_rec_capture :
+  assert property (@(posedge clk) disable iff (!rst_n) lm_rec_capture |-> lm_rec_ready);
+
+  // a record is admitted only after it was copied in
+  a_rec_admit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lm_rec_valid |-> lm_rec_admitted < lm_rec_level || lm_rec_capture);
+
   // Records leave in the order they were taken, each at its own granule.
   logic [31:0] rec_expect[$];
   always @(posedge clk or negedge rst_n) begin
@@ -130,7 +142,7 @@ module tn_list_mem_sva (
           void'(rec_expect.pop_front());
         end
       end
-      if (lm_rec_valid && lm_rec_ready) begin
+      if (lm_rec_valid) begin
         rec_expect.push_back(lm_pool_base + {2'd0, lm_rec_granule, 6'd0});
       end
     end
@@ -151,22 +163,24 @@ module tn_list_mem_sva (
   // write-back buffer
   a_vic_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lm_v_count <= 5'd16 && lm_v_unissued <= lm_v_count);
+      lm_v_count <= 6'd32 && lm_vd_count <= 4'd8 && lm_vd_unissued <= lm_vd_count
+      && lm_vd_count <= lm_v_count);
 
   a_vic_push :
-  assert property (@(posedge clk) disable iff (!rst_n) lm_vic_valid |-> lm_v_count < 5'd16);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lm_vic_valid |-> lm_v_count < 6'd32 && lm_vd_count < 4'd8);
 
   // A table read never meets an outstanding write of the same entry.
   logic fill_meets_write;
   always @(*) begin
     fill_meets_write = 1'b0;
-    for (int k = 0; k < 16; k++) begin
-      if (lm_v_used[k] && lm_v_tile[k] == lm_fill_req_tile) fill_meets_write = 1'b1;
+    for (int k = 0; k < 32; k++) begin
+      if (lm_v_used[k] && lm_v_tile[k] == lm_fr_data[21:6]) fill_meets_write = 1'b1;
     end
   end
 
   a_fill_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n) lm_fill_req_valid |-> !fill_meets_write);
+  assert property (@(posedge clk) disable iff (!rst_n) lm_ar_load |-> !fill_meets_write);
 
   // A fill reads a table beat only after the clear of that beat has its
   // response. Clear bursts run upward from the base, so one end address
@@ -198,7 +212,7 @@ module tn_list_mem_sva (
   // the table clear starts a pass with nothing in flight
   a_start_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lm_start |-> lm_wd_level == 3'd0 && !ls_aw_valid && lm_v_count == 5'd0
+      lm_start |-> lm_wd_level == 3'd0 && !ls_aw_valid && lm_v_count == 6'd0
                  && lm_track_level == 7'd0);
 
   c_aw_during_w :

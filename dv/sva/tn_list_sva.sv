@@ -18,6 +18,19 @@ module tn_list_sva (
     input wire         bn_lst_valid,
     input wire         ls_bn_ready,
     input wire [  1:0] bn_lst_kind,
+    input wire         ls_d_valid,
+    input wire [  1:0] ls_d_kind,
+    input wire [ 15:0] ls_d_tile,
+    input wire         ls_p2_valid,
+    input wire [ 15:0] ls_p2_tile,
+    input wire         d_advance,
+    input wire         d_done,
+    input wire         ls_large_in,
+    input wire [  1:0] sk_level,
+    input wire         end_mark,
+    input wire         end_now,
+    input wire         replay_end,
+    input wire         ls_tri_queued,
     input wire         ls_ar_valid,
     input wire         ax_ls_ar_ready,
     input wire [ 31:0] ls_ar_addr,
@@ -42,13 +55,13 @@ module tn_list_sva (
     input wire [  5:0] ls_q_level,
     input wire         q_push,
     input wire         q_pop,
-    input wire [  4:0] ls_fills_out,
+    input wire [  5:0] ls_fills_out,
     input wire         miss_started,
     input wire         ls_op_valid,
     input wire [  1:0] ls_op_kind,
-    input wire [  4:0] ls_op_line,
-    input wire [  4:0] lt_victim_line,
-    input wire [  4:0] evict_line,
+    input wire [  5:0] ls_op_line,
+    input wire [  5:0] lt_victim_line,
+    input wire [  5:0] evict_line,
     input wire         lt_apply_busy,
     input wire         lc_idle,
     input wire         lm_idle,
@@ -114,12 +127,22 @@ module tn_list_sva (
   // overflow stops at a REC, or at an APPEND of a triangle taken in tile order
   a_overflow_boundary :
   assert property (@(posedge clk) disable iff (!rst_n)
-      declare_overflow |-> bn_lst_valid && (bn_lst_kind == 2'd0
-                                            || bn_lst_kind == 2'd1 && ls_large_active));
+      declare_overflow |-> ls_d_valid && (ls_d_kind == 2'd0
+                                          || ls_d_kind == 2'd1 && ls_large_active));
 
+  // the skid may fill during a stop, but nothing is decided
   a_stopped_takes_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ls_stop || ls_suspended || ls_rerecord |-> !ls_bn_ready);
+      ls_stop || ls_suspended || ls_rerecord |-> !d_done);
+
+  a_rerecord_takes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_rerecord |-> !ls_bn_ready);
+
+  // a large triangle's TRI_END leaves tn_bin only once every APPEND is decided
+  a_large_end_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bn_lst_valid && ls_bn_ready && bn_lst_kind == 2'd2 && ls_large_in
+      |-> !ls_d_valid && sk_level == 2'd0);
 
   a_overflow_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) ls_overflow |-> $past(
@@ -134,7 +157,11 @@ module tn_list_sva (
 
   // the waiting item is still there after the partial render
   a_item_waits :
-  assert property (@(posedge clk) disable iff (!rst_n) ls_suspended |-> bn_lst_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) ls_suspended |-> ls_d_valid);
+
+  a_hold_during_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ls_stop || ls_suspended |-> !d_advance || !ls_d_valid);
 
   c_overflow_rec :
   cover property (@(posedge clk) disable iff (!rst_n) declare_overflow && bn_lst_kind == 2'd0);
@@ -160,17 +187,57 @@ module tn_list_sva (
   assert property (@(posedge clk) disable iff (!rst_n) q_pop |-> ls_q_level != 6'd0);
 
   a_fill_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) ls_fills_out <= 5'd16);
+  assert property (@(posedge clk) disable iff (!rst_n) ls_fills_out <= 6'd32);
 
   a_fill_start :
-  assert property (@(posedge clk) disable iff (!rst_n) miss_started |-> ls_fills_out < 5'd16);
+  assert property (@(posedge clk) disable iff (!rst_n) miss_started |-> ls_fills_out < 6'd32);
 
   // one tile lives in one line at most
   a_unique_tile :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(u_tail.lt_lookup_match));
 
-  a_unique_forward :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(u_mem.lm_fwd_match));
+  a_unique_probe :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(u_tail.lt_probe_match));
+
+  // The registered matches equal a compare against today's tags, so the
+  // tag-write bypass covers every miss made between compare and use.
+  logic [47:0] lookup_now;
+  logic [47:0] probe_now;
+  always @(*) begin
+    for (int k = 0; k < 48; k++) begin
+      lookup_now[k] = u_tail.lt_present_vec[k] && u_tail.lt_tag[k] == ls_d_tile;
+      probe_now[k]  = u_tail.lt_present_vec[k] && u_tail.lt_tag[k] == ls_p2_tile;
+    end
+  end
+
+  a_lookup_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ls_d_valid |-> u_tail.lt_lookup_match == lookup_now);
+
+  a_probe_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ls_p2_valid |-> u_tail.lt_probe_match == probe_now);
+
+  // a miss to the tile of the item behind it, caught by the bypass
+  c_lookup_bypass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (|u_tail.lt_tag_write) && u_tail.lt_lookup_bypass ##1 ls_d_valid && ls_d_kind == 2'd1);
+
+  c_lookup_bypass_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (|u_tail.lt_tag_write) && u_tail.lt_lookup_bypass && !d_advance && ls_d_valid);
+
+  // Line data read in the clock its line is written comes from the write
+  // register, and fill data never meets an append's write.
+  a_fill_held :
+  assert property (@(posedge clk) disable iff (!rst_n) u_tail.lt_fill_hold |-> !u_mem.lm_fill_valid);
+
+  c_line_bypass :
+  cover property (@(posedge clk) disable iff (!rst_n) u_tail.lt_cur_bypass && u_tail.lt_valid_a);
+
+  c_probe_bypass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (|u_tail.lt_tag_write) && u_tail.lt_probe_bypass ##1 ls_p2_valid);
 
   // end of pass: nothing left behind
   a_done_quiet :
@@ -184,11 +251,22 @@ module tn_list_sva (
   a_no_release_idle :
   assert property (@(posedge clk) disable iff (!rst_n) ls_slot_release |-> $past(ls_binning));
 
+  // a TRI_END marks a queued append of its own triangle, and slots leave one at a time
+  a_end_mark_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_mark |-> ls_tri_queued && ls_q_level != 6'd0);
+
+  a_one_release :
+  assert property (@(posedge clk) disable iff (!rst_n) !(end_now && replay_end));
+
+  c_end_mark :
+  cover property (@(posedge clk) disable iff (!rst_n) end_mark);
+
   c_queue_full :
   cover property (@(posedge clk) disable iff (!rst_n) ls_q_level == 6'd32);
 
-  c_forward :
-  cover property (@(posedge clk) disable iff (!rst_n) u_tail.lt_forward_take);
+  c_fill_waits_write :
+  cover property (@(posedge clk) disable iff (!rst_n) u_mem.lm_fr_valid && u_mem.lm_fill_blocked);
 
   c_chunk_link :
   cover property (@(posedge clk) disable iff (!rst_n) u_tail.need_next);
