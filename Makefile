@@ -16,7 +16,7 @@ YOSYS      ?= yosys
 RUMUR      ?= rumur
 IVERILOG   ?= iverilog
 
-.PHONY: all ci lint elab test test-unit test-top model synth mutants clean
+.PHONY: all ci lint elab test test-unit test-top model synth synth-report mutants clean
 
 all: lint elab test
 
@@ -99,20 +99,32 @@ model:
 
 # Synthesis and pre-placement timing at the slow corner. SYNTH_TOP=tn_rast (or
 # any other module) synthesizes that unit alone under the same constraints.
-SYNTH_TOP  ?= tn_top
-SYNTH_DIR  := $(BUILD)/synth$(if $(filter tn_top,$(SYNTH_TOP)),,_$(SYNTH_TOP))
-SYNTH_VARS := DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(SYNTH_DIR) NUM_CORES=$(JOBS) \
+# synth-report reruns only the report on an existing 1_synth.odb.
+SYNTH_TOP   ?= tn_top
+SYNTH_DIR   := $(BUILD)/synth$(if $(filter tn_top,$(SYNTH_TOP)),,_$(SYNTH_TOP))
+SYNTH_UNITS := $(if $(filter tn_top,$(SYNTH_TOP)),u_setup u_bin u_list u_walk u_rast u_order u_tile u_axi)
+SYNTH_VARS  := DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(SYNTH_DIR) NUM_CORES=$(JOBS) \
   DESIGN_NAME=$(SYNTH_TOP) DESIGN_NICKNAME=$(SYNTH_TOP)
 
 synth:
 	@mkdir -p $(SYNTH_DIR)
 	$(MAKE) -C $(SYNTH_DIR) -f $(FLOW_HOME)/Makefile $(SYNTH_VARS) synth
-	$(MAKE) -C $(SYNTH_DIR) -f $(FLOW_HOME)/Makefile $(SYNTH_VARS) \
+	$(MAKE) synth-report
+
+synth-report:
+	rm -f $(SYNTH_DIR)/report.txt
+	$(MAKE) -C $(SYNTH_DIR) -f $(FLOW_HOME)/Makefile $(SYNTH_VARS) SYNTH_UNITS="$(SYNTH_UNITS)" \
 	  SYNTH_REPORT=$(SYNTH_DIR)/report.txt RUN_SCRIPT=$(ROOT)/syn/report.tcl run
-	@for key in cells area_um2 worst_slack_ps; do \
+	@for key in cells flops area_um2 macro_area_um2 worst_slack_ps_synth worst_slack_ps; do \
 	  grep -Eq "^$$key: -?[0-9]" $(SYNTH_DIR)/report.txt || { echo "synth: $$key missing from report"; exit 1; }; \
 	done
+	@for unit in $(SYNTH_UNITS); do \
+	  grep -Eq "^unit $$unit: cells [0-9]" $(SYNTH_DIR)/report.txt \
+	    && grep -Eq "^unit_slack_ps $$unit: -?[0-9]" $(SYNTH_DIR)/report.txt \
+	    || { echo "synth: $$unit missing from report"; exit 1; }; \
+	done
 	@cat $(SYNTH_DIR)/report.txt
+	@! grep -q '^missing:' $(SYNTH_DIR)/report.txt || { echo "synth: report incomplete"; exit 1; }
 
 clean:
 	rm -rf $(BUILD)
