@@ -149,7 +149,7 @@ foreach inst [$block getInsts] {
 set_dont_use $::env(DONT_USE_CELLS)
 repair_design_helper
 set endpoints [concat [all_registers -data_pins] [all_outputs]]
-puts $report "cells_after_repair: [llength [$block getInsts]]"
+puts $report "cells_after_repair: [expr {[llength [$block getInsts]] - $total_macros}]"
 report_timing_section $report "" $endpoints $units
 
 # per-unit table
