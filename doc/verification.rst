@@ -383,18 +383,23 @@ when a proof fails, errors, runs past ten minutes or ends undecided.
 
 The harnesses keep to these interface rules:
 
-- Reset is asserted in the first clock. The tag, order and scoreboard
+- Reset is asserted in the first clock. The tag, order, step and scoreboard
   proofs may assert it again at any clock, with traffic in flight.
 - tn_rast items hold while stalled. A late quad is counted on the scoreboard
   in the clock it is first presented, as tn_rast does when it decides, and a
   late tile end is counted at position 0.
 - The depth port answers every ``TEST`` four clocks after acceptance and
-  color reads come back two clocks later. Ready inputs are free.
-- Shader returns come in any order. The release-order proof also sends stray
-  returns and returns of quads that are still in the request buffer. The
-  bound and scoreboard proofs return only quads that the shader has received,
-  and the scoreboard proof leaves out draw-state and gradient items, which
-  never enter the queue.
+  color reads come back two clocks later. Ready inputs are free, except in
+  the bound proof.
+- Shader returns come in any order. The release-order and step proofs also
+  send stray returns and returns of quads that are still in the request
+  buffer. The bound and scoreboard proofs return only quads that the shader
+  has received, and the scoreboard proof leaves out draw-state and gradient
+  items, which never enter the queue.
+- The bound proof assumes a fair environment, in which every quad at the
+  shader returns within L = 2 clocks of its request, and ``sh_req_ready``,
+  ``tl_zo_ready`` and ``tl_tok_ready`` are never low for more than one clock
+  in a row. The rasterizer side stays free.
 - The list harness sends ``REC``, ``APPEND`` and ``TRI_END`` in order and
   ``EOF`` once, answers single-beat reads in order and answers a write burst
   only after its last beat. A triangle's tile count (1 to 16) is on
@@ -405,53 +410,79 @@ The harnesses keep to these interface rules:
   opens the pass with no room. ``ax_bin_resume`` is free once
   ``ls_overflow`` has pulsed, and a resume starts a new pass for the granule
   check.
+- The ownership proof also models the tile table, with one bit per entry
+  that says whether the entry may hold a list whose head or tail is the
+  watched granule. The bit follows the data of every write to the entry and
+  is free at reset, and a fill of an entry without the bit returns no such
+  list. It accepts write data only after the burst's address and keeps at
+  most four reads and four bursts outstanding.
 
 In the release-order proof every item carries its allocation number in its
 ``zq`` field (quads) or tile descriptor (tile ends), so the check does not
-trust the queue pointers. The bound, scoreboard and granule proofs watch one
-item that the solver picks (a quad number, a position or a granule).
+trust the queue pointers. The bound, scoreboard, granule and ownership proofs
+watch one item that the solver picks (a quad, a position or a granule). The
+bound proof may pick any quad in the clock it is accepted, not only one of
+the first few.
 
 =============  ======================================  ==============  ======================  ===========  ===========  ======  ========
 proof          property                                module          size                    method       depth        result  run time
 =============  ======================================  ==============  ======================  ===========  ===========  ======  ========
-tags           no tag lost or duplicated, the pool     tn_order_tags   8 tags                  k-induction  complete     pass    93 s
+tags           no tag lost or duplicated, the pool     tn_order_tags   8 tags                  k-induction  complete     pass    143 s
                never hands out a tag in flight, and                                            (yices)      (k = 4)
                a return frees its tag and steers to
                the entry it was taken for
-order          release in allocation order with the    tn_order        2 tags, 4 entries,      BMC          20 clocks    pass    160 s
+order          release in allocation order with the    tn_order        2 tags, 4 entries,      BMC          20 clocks    pass    225 s
                payload intact, so in order at every                    4 positions, 1x and 4x  (abc bmc3)
                position
-bound          every quad released within B = 14       tn_order        2 tags, 2 entries       BMC          19 clocks    pass    84 s
-               clocks of acceptance, with the shader                                           (abc bmc3)
-               returning within L = 2 clocks and the
-               request, depth and token ports never
-               stalled for more than 1 clock
-scoreboard     no early depth write at P while an      tn_order and    2 tags, 2 entries,      BMC          16 clocks    pass    24 s
+bound          every quad released within B = 24       tn_order        2 tags, 2 entries       BMC          36 clocks    pass    29 s
+               clocks of acceptance, in the fair                                               (abc bmc3)
+               environment above
+step           a ready queue head leaves within 20     tn_order        2 tags, 2 entries       BMC          36 clocks    pass    32 s
+               clocks that are not port stalls                                                 (abc bmc3)
+scoreboard     no early depth write at P while an      tn_order and    2 tags, 2 entries,      BMC          16 clocks    pass    45 s
                older late quad at P is pending         an abstract     4 positions             (abc bmc3)
                                                        rasterizer
-granules       no granule handed out twice in a pass,  tn_list         102 granules, 16 tiles  BMC          36 clocks    pass    110 s
+granules       no granule handed out twice in a pass,  tn_list         102 granules, 16 tiles  BMC          36 clocks    pass    313 s
                records stay below the chunks and                                               (yices)
                draw-state records
+owned          list words are written only into        tn_list and     102 granules, 16 tiles  BMC          21 clocks    pass    78 s
+               chunks taken in this pass               the tile table                          (yices)
 =============  ======================================  ==============  ======================  ===========  ===========  ======  ========
 
-Run times are from one ``make formal``, which took about ten minutes in all
-on a shared machine. The list pool of 102 granules is the smallest that the
+Run times are from one ``make formal`` on a shared machine, about 17
+minutes in all. The list pool of 102 granules is the smallest that the
 frame-start check accepts, so the admission limit is 4 granules and every
 triangle of more than 4 tiles is large. The list task ``reach`` is a cover
-run of 46 clocks (112 s). It refuses a triangle at clock 8
+run of 46 clocks (173 s). It refuses a triangle at clock 8
 (``c_overflow_declared``) and takes a chunk after two records at clock 18
 (``c_chunk_and_record``), so the granule proof reaches real allocations and
 refused triangles. The flush that follows an overflow ends with
 ``ls_overflow`` at clock 44 (``c_overflow``).
 
+The step and bound proofs split the progress argument. The step property
+needs no assumption on returns or ports: once the oldest entry is ready
+(returned, marked invalid-but-ready, or a tile end), it leaves the queue
+within 20 clocks, not counting clocks in which ``od_zt_valid`` or
+``od_tok_valid`` waits for its ready. The head waits longest when the word
+buffer of the release back end is full of words that wait for depth answers
+and blends, and 12 clocks fail at clock 25 for that reason. The property
+speaks of the queue head and the back end only, whose sizes do not change
+with ``NSEQ`` or ``NTAG``, so the simulation checker runs it at full size
+with the same number. A quad's release time is then its own return plus
+one step for itself and for each entry ahead of it. The bound proof gives
+the end-to-end figure for the fair environment at the small size.
+
 The bounded proofs are short, so note what they leave out:
 
-- A bound of B = 14 at a depth of 19 clocks only judges quads accepted in
-  the first five clocks after reset, with at most one entry ahead. B = 10
-  fails there. Deeper runs did not finish in five minutes, so the bound at
-  the real queue depth is not proved. In simulation ``a_release_progress``
-  is a watchdog instead: the oldest entry must leave within 4,096 clocks of
-  becoming the oldest.
+- The bound proof at 36 clocks judges quads accepted up to clock 12, with
+  the queue full or empty and with returns and stalls in any order that the
+  fair environment allows. B = 16 fails at clock 25, for a quad accepted at
+  clock 7. Unbounded runs with ``abc pdr`` did not finish. At B = 16, which
+  is false, PDR stalled at frame 19 for 20 minutes, and at B = 24 it stalled
+  at frame 26 for 14 minutes. The bound for quads accepted later, and at
+  the real queue depth, is therefore not proved.
+  In simulation ``a_release_progress`` is a watchdog of 4,096 clocks on the
+  oldest entry, and ``a_release_step`` holds the step.
 - The scoreboard proof follows the first late quad at the watched position
   and assumes that no second late quad is decided there until the first one
   has its last depth answer. That is the case of the design review's first
@@ -463,34 +494,43 @@ The bounded proofs are short, so note what they leave out:
   sample words fails this proof only at clock 17, and clock 18 took more than
   five minutes. That fault is caught in the unit testbench by the
   scoreboard's underflow check.
-- The granule proof stops at 36 clocks. An overflow completes only at clock
-  44, so the resumed pass, the rewritten record of a large triangle and the
-  second pass's allocations are not proved. The overflow path is checked in
-  simulation (``a_pool_left``, ``a_overflow_boundary``). A depth of 40
-  clocks took more than four minutes.
-- The harness leaves record contents, draw-state contents and memory read
-  data free, and it does not model tn_bin holding a large triangle's record
-  (``ls_bn_keep``).
+- The granule proof stops at 36 clocks and the ownership proof at 21. An
+  overflow completes only at clock 44, because the flush scans all 32 tail
+  lines, and the second pass takes its first chunk some 8 clocks later.
+  The resumed pass, the rewritten record of a large triangle and the second
+  pass's allocations are therefore not proved. The ownership proof with the
+  table model took 9 minutes to reach 23 clocks with yices. Across a pool
+  reset the same properties run in simulation in every overflow scene
+  (``a_granule_once``, ``a_chunk_written_owned``, ``a_pool_left``,
+  ``a_overflow_boundary``).
+- The list harness leaves record contents, draw-state contents and memory
+  read data outside the tile table free, and it does not model tn_bin
+  holding a large triangle's record (``ls_bn_keep``).
 
 Every proved property is also a concurrent assertion in the bound checkers,
 where it runs against the full-size design in the unit and top-level
-testbenches:
+testbenches. The step proof reads its property straight from the simulation
+checker file.
 
-=============================  ==================  ============================================
-property                       checker             assertions
-=============================  ==================  ============================================
-tags                           tn_order_sva        ``a_tag_once``, ``a_free_tail``,
-                                                   ``a_return_hit``, ``a_return_steer``
-release order                  tn_order_sva        ``a_release_order``, ``a_release_returned``
-release bound                  tn_order_sva        ``a_release_progress``
-scoreboard                     tn_order_sva        ``a_sb_covers_late``
-granules                       tn_list_sva         ``a_granule_once``, ``a_regions_apart``
-=============================  ==================  ============================================
+=============================  =======================  ============================================
+property                       checker                  assertions
+=============================  =======================  ============================================
+tags                           tn_order_sva             ``a_tag_once``, ``a_free_tail``,
+                                                        ``a_return_hit``, ``a_return_steer``
+release order                  tn_order_sva             ``a_release_order``, ``a_release_returned``
+release bound                  tn_order_sva             ``a_release_progress``
+release step                   tn_order_formal_sva      ``a_release_step``
+scoreboard                     tn_order_sva             ``a_sb_covers_late``
+granules                       tn_list_sva              ``a_granule_once``, ``a_regions_apart``
+chunk ownership                tn_list_formal_sva       ``a_chunk_written_owned``
+=============================  =======================  ============================================
 
 The simulation checkers keep a shadow of the queue built from the rasterizer
 and shader ports, so ``a_release_order`` compares every released entry with
 the one allocated in its turn, and ``a_sb_covers_late`` counts each late quad
 from its decision to the depth answer of its last sample word.
+``a_chunk_written_owned`` keeps the set of chunks taken since the last pass
+start and checks every list word the tail cache writes against it.
 
 Mutants
 -------

@@ -1,19 +1,35 @@
 // tn_list proof: no granule handed out twice in a pass, records and chunks apart
 
 module fv_list_check (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        ax_bin_start,
-    input logic        ax_bin_resume,
-    input logic        ls_binning,
-    input logic        declare_overflow,
-    input logic        rec_take,
-    input logic        lt_alloc,
-    input logic        draw_alloc,
-    input logic [23:0] ls_rec_next,
-    input logic [23:0] ls_top,
-    input logic [23:0] top_less_one,
-    input logic [23:0] draw_granule
+    input logic         clk,
+    input logic         rst_n,
+    input logic         ax_bin_start,
+    input logic         ax_bin_resume,
+    input logic         ls_binning,
+    input logic         declare_overflow,
+    input logic         rec_take,
+    input logic         lt_alloc,
+    input logic         draw_alloc,
+    input logic [ 23:0] ls_rec_next,
+    input logic [ 23:0] ls_top,
+    input logic [ 23:0] top_less_one,
+    input logic [ 23:0] draw_granule,
+    input logic [  2:0] lt_word_valid,
+    input logic [ 71:0] lt_word_granule,
+    input logic         ls_ar_valid,
+    input logic         ax_ls_ar_ready,
+    input logic [ 31:0] ls_ar_addr,
+    input logic         ax_ls_r_valid,
+    input logic         ls_r_ready,
+    input logic [127:0] ax_ls_r_data,
+    input logic         ls_aw_valid,
+    input logic         ax_ls_aw_ready,
+    input logic [ 31:0] ls_aw_addr,
+    input logic         ls_w_valid,
+    input logic         ax_ls_w_ready,
+    input logic [127:0] ls_w_data,
+    input logic [ 15:0] ls_w_strb,
+    input logic         ls_w_last
 );
 
   // granules taken this clock
@@ -26,6 +42,7 @@ module fv_list_check (
   wire         pass_start = ax_bin_start || ax_bin_resume;
   logic [23:0] watch_granule;
   logic        watch_taken_q;
+  logic        watch_chunk_q;
 
   always_ff @(posedge clk) watch_granule <= watch_granule;
 
@@ -33,10 +50,18 @@ module fv_list_check (
                         + 2'(take_chunk && top_less_one == watch_granule)
                         + 2'(take_draw && draw_granule == watch_granule);
 
+  wire watch_chunk = take_chunk && top_less_one == watch_granule;
+
   always_ff @(posedge clk) begin
-    if (!rst_n || pass_start) watch_taken_q <= 1'b0;
-    else if (watch_hits != 2'd0) watch_taken_q <= 1'b1;
+    if (!rst_n || pass_start) begin
+      watch_taken_q <= 1'b0;
+      watch_chunk_q <= 1'b0;
+    end else begin
+      if (watch_hits != 2'd0) watch_taken_q <= 1'b1;
+      if (watch_chunk) watch_chunk_q <= 1'b1;
+    end
   end
+
 
   a_granule_once :
   assert property (@(posedge clk) disable iff (!rst_n || pass_start)
@@ -61,6 +86,128 @@ module fv_list_check (
 
   c_overflow_declared :
   cover property (@(posedge clk) disable iff (!rst_n || pass_start) declare_overflow);
+
+  // The ownership proof models the tile table, which costs depth, so it
+  // runs as a task of its own.
+`ifdef FV_TABLE
+  // The tail cache writes list words only into chunks taken in this pass, so
+  // no line carries a chunk of the last pass across the pool reset.
+  logic [2:0] watch_written;
+
+  always_comb begin
+    for (int w = 0; w < 3; w++) begin
+      watch_written[w] = lt_word_valid[w] && lt_word_granule[24*w+:24] == watch_granule;
+    end
+  end
+
+  a_chunk_written_owned :
+  assert property (@(posedge clk) disable iff (!rst_n || pass_start)
+      watch_written == 3'd0 || watch_chunk_q || watch_chunk);
+
+  // memory handshakes
+  wire ar_fire = ls_ar_valid && ax_ls_ar_ready;
+  wire r_fire = ax_ls_r_valid && ls_r_ready;
+  wire aw_fire = ls_aw_valid && ax_ls_aw_ready;
+  wire w_fire = ls_w_valid && ax_ls_w_ready;
+  wire w_last_fire = w_fire && ls_w_last;
+
+  // Tile table, abstracted to one bit per entry: whether the entry may hold a
+  // list whose head or tail is the watched granule. A fill of an entry
+  // without the bit returns no such list, so a fill cannot bring in a chunk
+  // that this pass did not write there. The bits are free at reset, as
+  // memory contents are.
+  localparam logic [31:0] TABLE_BASE = 32'h0010_0000;
+  localparam int TABLE_ENTRIES = 16;
+
+  logic [TABLE_ENTRIES-1:0] names_watch_q;
+  logic [127:0] aw_addr_q;
+  logic [1:0] aw_head_q;
+  logic [1:0] aw_tail_q;
+  logic [2:0] aw_level_q;
+  logic [3:0] w_beat_q;
+  logic [127:0] ar_addr_q;
+  logic [1:0] ar_head_q;
+  logic [1:0] ar_tail_q;
+  logic [2:0] ar_level_q;
+  logic [31:0] w_addr;
+  logic [31:0] r_addr;
+
+  // Flat vectors rather than arrays, so the model maps to plain flops.
+  always_comb begin
+    w_addr = 32'd0;
+    r_addr = 32'd0;
+    for (int i = 0; i < 4; i++) begin
+      if (aw_head_q == 2'(i)) w_addr = aw_addr_q[32*i+:32] + {24'd0, w_beat_q, 4'd0};
+      if (ar_head_q == 2'(i)) r_addr = ar_addr_q[32*i+:32];
+    end
+  end
+
+  wire w_table = w_addr >= TABLE_BASE && w_addr < TABLE_BASE + 32'(8 * TABLE_ENTRIES);
+  wire r_table = r_addr >= TABLE_BASE && r_addr < TABLE_BASE + 32'(8 * TABLE_ENTRIES);
+
+  // an entry names the watched granule when written whole with it, and may
+  // name it after any partial write
+  logic [1:0] half_names;
+  logic [1:0] half_written;
+  logic [1:0] half_whole;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      half_names[h] = ls_w_data[64*h+31]
+                   && (ls_w_data[64*h+:24] == watch_granule
+                   || ls_w_data[64*h+32+:24] == watch_granule);
+      half_written[h] = |ls_w_strb[8*h+:8];
+      half_whole[h] = &ls_w_strb[8*h+:8];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < TABLE_ENTRIES; e++) begin
+      if (w_fire && aw_level_q != 3'd0 && w_table && w_addr[6:4] == 3'(e / 2)
+          && half_written[e%2]) begin
+        names_watch_q[e] <= half_names[e%2] || !half_whole[e%2];
+      end
+    end
+    for (int i = 0; i < 4; i++) begin
+      if (aw_fire && aw_tail_q == 2'(i)) aw_addr_q[32*i+:32] <= ls_aw_addr;
+      if (ar_fire && ar_tail_q == 2'(i)) ar_addr_q[32*i+:32] <= ls_ar_addr;
+    end
+    if (!rst_n) begin
+      aw_head_q  <= '0;
+      aw_tail_q  <= '0;
+      aw_level_q <= '0;
+      w_beat_q   <= '0;
+      ar_head_q  <= '0;
+      ar_tail_q  <= '0;
+      ar_level_q <= '0;
+    end else begin
+      if (aw_fire) aw_tail_q <= aw_tail_q + 1'b1;
+      if (w_last_fire) aw_head_q <= aw_head_q + 1'b1;
+      aw_level_q <= aw_level_q + 3'(aw_fire) - 3'(w_last_fire);
+      if (w_last_fire) w_beat_q <= '0;
+      else if (w_fire) w_beat_q <= w_beat_q + 1'b1;
+      if (ar_fire) ar_tail_q <= ar_tail_q + 1'b1;
+      if (r_fire) ar_head_q <= ar_head_q + 1'b1;
+      ar_level_q <= ar_level_q + 3'(ar_fire) - 3'(r_fire);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assume (!ax_ls_ar_ready || ar_level_q < 3'd4);
+      assume (!ax_ls_aw_ready || aw_level_q < 3'd4);
+      assume (!ax_ls_w_ready || aw_level_q != 3'd0);
+      for (int e = 0; e < TABLE_ENTRIES; e++) begin
+        if (ax_ls_r_valid && r_table && r_addr[6:4] == 3'(e / 2) && !names_watch_q[e]) begin
+          assume (!ax_ls_r_data[64*(e%2)+31]
+                  || ax_ls_r_data[64*(e%2)+:24] != watch_granule
+                  && ax_ls_r_data[64*(e%2)+32+:24] != watch_granule);
+        end
+      end
+    end
+  end
+
+`endif
 
 endmodule
 
@@ -238,7 +385,8 @@ module fv_list #(
   wire ar_fire = ls_ar_valid && ax_ls_ar_ready;
   wire r_fire = ax_ls_r_valid && ls_r_ready;
   wire aw_fire = ls_aw_valid && ax_ls_aw_ready;
-  wire w_last_fire = ls_w_valid && ax_ls_w_ready && ls_w_last;
+  wire w_fire = ls_w_valid && ax_ls_w_ready;
+  wire w_last_fire = w_fire && ls_w_last;
   wire b_fire = ax_ls_b_valid && ls_b_ready;
 
   always_ff @(posedge clk) begin

@@ -123,7 +123,8 @@ module fv_order #(
     input logic        tl_zo_ready,
     input logic [ 3:0] tl_zo_pass,
     input logic        tl_tok_ready,
-    input logic        early_wish
+    input logic        early_wish,
+    input logic        bound_pick
 );
 
   localparam int CW = 5;
@@ -205,26 +206,24 @@ module fv_order #(
     end
   end
 
-  // one watched quad is released within BOUND clocks of its acceptance
-  logic [CW-1:0] bound_number;
+  // The solver may pick any quad as it is accepted, at any clock, and the
+  // pick is timed until that quad is released.
+  logic [CW-1:0] bound_number_q;
   logic          bound_open_q;
-  logic          bound_done_q;
   logic [   7:0] bound_age_q;
-
-  always_ff @(posedge clk) bound_number <= bound_number;
+  wire           bound_take = rs_fire && rs_od_kind == 2'd0 && bound_pick && !bound_open_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bound_open_q <= 1'b0;
-      bound_done_q <= 1'b0;
       bound_age_q  <= '0;
-    end else begin
-      if (rs_fire && rs_od_kind == 2'd0 && quad_count_q == bound_number && !bound_done_q) begin
-        bound_open_q <= 1'b1;
-        bound_done_q <= 1'b1;
-      end
-      if (bound_open_q && od_cnt_released && quad_released_q == bound_number) bound_open_q <= 1'b0;
-      if (bound_open_q && bound_age_q != 8'hFF) bound_age_q <= bound_age_q + 1'b1;
+    end else if (bound_take) begin
+      bound_open_q   <= 1'b1;
+      bound_number_q <= quad_count_q;
+      bound_age_q    <= '0;
+    end else if (bound_open_q) begin
+      if (od_cnt_released && quad_released_q == bound_number_q) bound_open_q <= 1'b0;
+      if (bound_age_q != 8'(BOUND)) bound_age_q <= bound_age_q + 1'b1;
     end
   end
 
@@ -232,6 +231,7 @@ module fv_order #(
     a_release_bound :
     assert property (@(posedge clk) disable iff (!rst_n) !bound_open_q || bound_age_q < 8'(BOUND));
   end
+
   wire  [19:0] rs_od_tile = {1'b1, rs_od_tile_low[18:CW], alloc_count_q};
 
   // items hold while stalled
@@ -309,7 +309,9 @@ module fv_order #(
 
   wire             tl_ct_rd_valid = ct_pipe_q[1];
 
-  // shader model: tags at the shaders and their age
+  // Shader model: tags at the shaders and their age. The counters here stop
+  // at the bound they are checked against, which keeps the solver's state
+  // small.
   logic [NTAG-1:0] at_shader_q;
   logic [     7:0] shader_age_q                            [NTAG];
   wire             req_fire = sh_req_valid && sh_req_ready;
@@ -323,7 +325,7 @@ module fv_order #(
     end
     for (int t = 0; t < NTAG; t++) begin
       if (req_fire && sh_req_tag == 6'(t)) shader_age_q[t] <= '0;
-      else if (shader_age_q[t] != 8'hFF) shader_age_q[t] <= shader_age_q[t] + 1'b1;
+      else if (shader_age_q[t] != 8'(LAT)) shader_age_q[t] <= shader_age_q[t] + 1'b1;
     end
   end
 
@@ -333,9 +335,9 @@ module fv_order #(
   logic [7:0] tok_wait_q;
 
   always_ff @(posedge clk) begin
-    req_wait_q <= (sh_req_valid && !sh_req_ready) ? req_wait_q + 1'b1 : '0;
-    zo_wait_q  <= (od_zt_valid && !tl_zo_ready) ? zo_wait_q + 1'b1 : '0;
-    tok_wait_q <= (od_tok_valid && !tl_tok_ready) ? tok_wait_q + 1'b1 : '0;
+    req_wait_q <= !(sh_req_valid && !sh_req_ready) ? '0 : req_wait_q + 8'(req_wait_q != 8'(STALL));
+    zo_wait_q  <= !(od_zt_valid && !tl_zo_ready) ? '0 : zo_wait_q + 8'(zo_wait_q != 8'(STALL));
+    tok_wait_q <= !(od_tok_valid && !tl_tok_ready) ? '0 : tok_wait_q + 8'(tok_wait_q != 8'(STALL));
     if (!rst_n) begin
       req_wait_q <= '0;
       zo_wait_q  <= '0;

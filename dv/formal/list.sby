@@ -1,11 +1,14 @@
 # tn_list with a 102-granule pool and 16 tiles
 [tasks]
 granules
+owned
 reach
 
 [options]
 granules: mode bmc
 granules: depth 36
+owned: mode bmc
+owned: depth 21
 reach: mode cover
 reach: depth 46
 
@@ -13,7 +16,9 @@ reach: depth 46
 smtbmc yices
 
 [script]
-read_slang -I . -f files.f --top fv_list -G POOL=102
+granules: read_slang -I . -f files.f --top fv_list -G POOL=102
+reach: read_slang -I . -f files.f --top fv_list -G POOL=102
+owned: read_slang -I . -D FV_TABLE -f files.f --top fv_list -G POOL=102
 prep -top fv_list
 memory_map
 
