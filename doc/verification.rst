@@ -460,17 +460,18 @@ refused triangles. The flush that follows an overflow ends with
 ``ls_overflow`` at clock 44 (``c_overflow``).
 
 The step and bound proofs split the progress argument. The step property
-needs no assumption on returns or ports: once the oldest entry is ready
+needs no assumption on returns or ports. Once the oldest entry is ready
 (returned, marked invalid-but-ready, or a tile end), it leaves the queue
 within 20 clocks, not counting clocks in which ``od_zt_valid`` or
-``od_tok_valid`` waits for its ready. The head waits longest when the word
-buffer of the release back end is full of words that wait for depth answers
-and blends, and 12 clocks fail at clock 25 for that reason. The property
-speaks of the queue head and the back end only, whose sizes do not change
-with ``NSEQ`` or ``NTAG``, so the simulation checker runs it at full size
-with the same number. A quad's release time is then its own return plus
-one step for itself and for each entry ahead of it. The bound proof gives
-the end-to-end figure for the fair environment at the small size.
+``od_tok_valid`` waits for its ready. The head waits longest while the word
+buffer of the release back end has no space (``wf_space`` low), and 12
+clocks fail at clock 25 for that reason. The property speaks of the queue
+head and the back end only, and tn_order_release has no size parameter, so
+the simulation checker runs it at full size with the same number. A quad
+therefore leaves the queue at most one step per entry, counting itself and
+the entries ahead of it, after the last of their returns, stall clocks not
+counted. The bound proof gives the end-to-end figure for the fair
+environment at the small size.
 
 The bounded proofs are short, so note what they leave out:
 
@@ -478,7 +479,7 @@ The bounded proofs are short, so note what they leave out:
   the queue full or empty and with returns and stalls in any order that the
   fair environment allows. B = 16 fails at clock 25, for a quad accepted at
   clock 7. Unbounded runs with ``abc pdr`` did not finish. At B = 16, which
-  is false, PDR stalled at frame 19 for 20 minutes, and at B = 24 it stalled
+  is false, PDR stalled at frame 19 for 18 minutes, and at B = 24 it stalled
   at frame 26 for 14 minutes. The bound for quads accepted later, and at
   the real queue depth, is therefore not proved.
   In simulation ``a_release_progress`` is a watchdog of 4,096 clocks on the

@@ -1,4 +1,4 @@
-// tn_list proof: no granule handed out twice in a pass, records and chunks apart
+// tn_list proofs: no granule handed out twice in a pass, regions apart, chunks written only when owned
 
 module fv_list_check (
     input logic         clk,

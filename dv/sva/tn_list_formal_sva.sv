@@ -1,4 +1,4 @@
-// Chunk ownership across passes of tn_list, as proved in dv/formal/fv_list.sv
+// Chunk ownership in tn_list, also the owned task of dv/formal/list.sby
 
 // The checker samples rst_n in disable iff, which Verilator reports as a
 // synchronous use of the design's asynchronous reset.

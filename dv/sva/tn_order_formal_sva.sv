@@ -1,4 +1,4 @@
-// Release progress of tn_order, as proved in dv/formal/fv_order.sv
+// Release step of tn_order, also the release_step task of dv/formal/order.sby
 
 // The checker samples rst_n in disable iff, which Verilator reports as a
 // synchronous use of the design's asynchronous reset.
