@@ -427,33 +427,33 @@ the first few.
 =============  ======================================  ==============  ======================  ===========  ===========  ======  ========
 proof          property                                module          size                    method       depth        result  run time
 =============  ======================================  ==============  ======================  ===========  ===========  ======  ========
-tags           no tag lost or duplicated, the pool     tn_order_tags   8 tags                  k-induction  complete     pass    143 s
+tags           no tag lost or duplicated, the pool     tn_order_tags   8 tags                  k-induction  complete     pass    121 s
                never hands out a tag in flight, and                                            (yices)      (k = 4)
                a return frees its tag and steers to
                the entry it was taken for
-order          release in allocation order with the    tn_order        2 tags, 4 entries,      BMC          20 clocks    pass    225 s
+order          release in allocation order with the    tn_order        2 tags, 4 entries,      BMC          20 clocks    pass    134 s
                payload intact, so in order at every                    4 positions, 1x and 4x  (abc bmc3)
                position
-bound          every quad released within B = 24       tn_order        2 tags, 2 entries       BMC          36 clocks    pass    29 s
+bound          every quad released within B = 24       tn_order        2 tags, 2 entries       BMC          36 clocks    pass    23 s
                clocks of acceptance, in the fair                                               (abc bmc3)
                environment above
-step           a ready queue head leaves within 20     tn_order        2 tags, 2 entries       BMC          36 clocks    pass    32 s
+step           a ready queue head leaves within 20     tn_order        2 tags, 2 entries       BMC          36 clocks    pass    26 s
                clocks that are not port stalls                                                 (abc bmc3)
-scoreboard     no early depth write at P while an      tn_order and    2 tags, 2 entries,      BMC          16 clocks    pass    45 s
+scoreboard     no early depth write at P while an      tn_order and    2 tags, 2 entries,      BMC          16 clocks    pass    41 s
                older late quad at P is pending         an abstract     4 positions             (abc bmc3)
                                                        rasterizer
-granules       no granule handed out twice in a pass,  tn_list         102 granules, 16 tiles  BMC          36 clocks    pass    313 s
-               records stay below the chunks and                                               (yices)
+granules       no granule handed out twice in a pass,  tn_list         102 granules, 16 tiles  BMC          56 clocks    pass    338 s
+               records stay below the chunks and                                               (abc bmc3)
                draw-state records
-owned          list words are written only into        tn_list and     102 granules, 16 tiles  BMC          21 clocks    pass    78 s
+owned          list words are written only into        tn_list and     102 granules, 16 tiles  BMC          21 clocks    pass    59 s
                chunks taken in this pass               the tile table                          (yices)
 =============  ======================================  ==============  ======================  ===========  ===========  ======  ========
 
-Run times are from one ``make formal`` on a shared machine, about 17
+Run times are from one ``make formal`` on a shared machine, about 15
 minutes in all. The list pool of 102 granules is the smallest that the
 frame-start check accepts, so the admission limit is 4 granules and every
 triangle of more than 4 tiles is large. The list task ``reach`` is a cover
-run of 46 clocks (173 s). It refuses a triangle at clock 8
+run of 46 clocks (151 s). It refuses a triangle at clock 8
 (``c_overflow_declared``) and takes a chunk after two records at clock 18
 (``c_chunk_and_record``), so the granule proof reaches real allocations and
 refused triangles. The flush that follows an overflow ends with
@@ -495,13 +495,15 @@ The bounded proofs are short, so note what they leave out:
   sample words fails this proof only at clock 17, and clock 18 took more than
   five minutes. That fault is caught in the unit testbench by the
   scoreboard's underflow check.
-- The granule proof stops at 36 clocks and the ownership proof at 21. An
-  overflow completes only at clock 44, because the flush scans all 32 tail
-  lines, and the second pass takes its first chunk some 8 clocks later.
-  The resumed pass, the rewritten record of a large triangle and the second
-  pass's allocations are therefore not proved. The ownership proof with the
-  table model took 9 minutes to reach 23 clocks with yices. Across a pool
-  reset the same properties run in simulation in every overflow scene
+- The granule proof runs 56 clocks. That is past the flush after an
+  overflow, which ends with ``ls_overflow`` at clock 44 because it scans all
+  32 tail lines, past a resume and into the second pass, so the pool reset
+  and the first clocks of the new pass are judged. A cover run found no chunk
+  taken after a resume within 53 clocks, so the second pass's chunk
+  allocations are not proved.
+  The ownership proof stops at 21 clocks, inside the first pass, because the
+  table model is costly (23 clocks took 9 minutes with yices). Across a pool
+  reset both properties run in simulation in every overflow scene
   (``a_granule_once``, ``a_chunk_written_owned``, ``a_pool_left``,
   ``a_overflow_boundary``).
 - The list harness leaves record contents, draw-state contents and memory

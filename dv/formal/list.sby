@@ -6,14 +6,16 @@ reach
 
 [options]
 granules: mode bmc
-granules: depth 36
+granules: depth 56
 owned: mode bmc
 owned: depth 21
 reach: mode cover
 reach: depth 46
 
 [engines]
-smtbmc yices
+granules: abc bmc3
+owned: smtbmc yices
+reach: smtbmc yices
 
 [script]
 granules: read_slang -I . -f files.f --top fv_list -G POOL=102
