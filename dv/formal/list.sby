@@ -1,19 +1,26 @@
 # tn_list with a 102-granule pool and 16 tiles
 [tasks]
 granules
+owned
 reach
 
 [options]
 granules: mode bmc
-granules: depth 36
+granules: depth 56
+owned: mode bmc
+owned: depth 21
 reach: mode cover
 reach: depth 46
 
 [engines]
-smtbmc yices
+granules: abc bmc3
+owned: smtbmc yices
+reach: smtbmc yices
 
 [script]
-read_slang -I . -f files.f --top fv_list -G POOL=102
+granules: read_slang -I . -f files.f --top fv_list -G POOL=102
+reach: read_slang -I . -f files.f --top fv_list -G POOL=102
+owned: read_slang -I . -D FV_TABLE -f files.f --top fv_list -G POOL=102
 prep -top fv_list
 memory_map
 
