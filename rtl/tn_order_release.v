@@ -186,7 +186,10 @@ module tn_order_release #(
   assign od_zt_word = slot_word_q[test_slot];
   assign od_zt_mask = test_token ? {NLANE{1'b0}} : slot_lanes_q[test_slot];
   assign od_zt_depth = slot_depth_q[test_slot];
-  assign od_zt_zs = zs;
+  // A token's state index is held by no queued quad, so a state load can
+  // rewrite that entry while the handover waits. Zero the field for a token
+  // to keep the waiting request stable.
+  assign od_zt_zs = test_token ? {TN_ZS_W{1'b0}} : zs;
   assign od_zt_facing = slot_facing_q[test_slot];
   assign od_zt_tile = slot_depth_q[test_slot][TN_TD_W+:TN_TD_W];
 
