@@ -10,7 +10,7 @@ granules: depth 56
 owned: mode bmc
 owned: depth 21
 reach: mode cover
-reach: depth 46
+reach: depth 66
 
 [engines]
 granules: abc bmc3
@@ -31,6 +31,7 @@ memory_map
 ../../rtl/tn_list_combine.v
 ../../rtl/tn_list_mem.v
 ../../rtl/tn_fifo.v
+../../rtl/tn_ram_1r1w.v
 fv_list.sv
 
 [file files.f]
@@ -39,4 +40,5 @@ tn_list_tail.v
 tn_list_combine.v
 tn_list_mem.v
 tn_fifo.v
+tn_ram_1r1w.v
 fv_list.sv
