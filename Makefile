@@ -50,6 +50,7 @@ test-unit:
 	$(MAKE) -C dv/unit/setup BUILD=$(BUILD)/unit_setup run
 	$(MAKE) -C dv/unit/order BUILD=$(BUILD)/unit_order run
 	$(MAKE) -C dv/unit/tile BUILD=$(BUILD)/unit_tile run
+	$(MAKE) -C dv/unit/rast BUILD=$(BUILD)/unit_rast run
 
 test-top:
 	PYTHONPATH=$(ROOT)/dv/model $(PYTHON) dv/model/tests/test_arith.py

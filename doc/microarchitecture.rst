@@ -135,16 +135,72 @@ geometry has settled.
 The tile descriptor (``TN_TD_*``) holds the tile position, ``LAST`` for the
 last tile of the render, ``RELOAD``, ``SAVE`` and ``EMPTY``.
 
-tn_rast holds up to eight primitives in slots. Each slot's edge and depth
-values are moved from the anchor to the tile origin by a radix-4 shift-and-add
-loop in carry-save form, one or two clocks for a primitive near its anchor,
-overlapped with the previous primitive's quads. Traversal runs over segments
-of two quad rows by eight quads within the primitive's box, starting at the
-box's first quad column. A segment's conservative mask comes from the edge
-values at each quad's sample box (the bounding box of its sample positions),
-so few empty quads reach the exact test. The exact test then takes one quad
-per clock at 1x and one sample index per clock at 4x, and the primitive's last
-quad carries the flag that frees its slot.
+Rasterizer
+^^^^^^^^^^
+
+tn_rast works in five stages, each in its own module:
+
+================  ==============  =============================================
+stage             module          work per clock
+================  ==============  =============================================
+start values      tn_rast_start   one walker item, or one Horner digit
+block walk        tn_rast_block   one segment, two candidate quads
+coverage          tn_rast_cover   two quads at 1x, two sample indices at 4x
+depth             tn_rast_quad    one covered quad at 1x, one covered sample
+                                  index at 4x
+issue             tn_rast_issue   one item
+================  ==============  =============================================
+
+``rs_wk_ready`` comes straight from a flop. The start stage works on a walker
+item in the clock it arrives. An item that cannot finish in that clock (a
+primitive with more than one digit, an item behind a stalled stage, a draw
+state that the issue stage cannot take yet) stays in the start stage, and the
+ready flop is low until it has left. A primitive also needs one of eight
+slots, which it takes at intake and frees when its last quad leaves the issue
+stage, so ready is also low while every slot is busy. A slot holds the edge
+coefficients, the depth gradients, the handle, the facing bit and the box
+clipped to the tile, kept as pixel offsets within the tile (five bits per
+coordinate).
+
+Each primitive's edge and depth values are moved from its anchor to the first
+segment of its box in the tile by a radix-4 Horner loop over the quad-column
+and quad-row offsets, in carry-save form. The loop has two stages. The term
+stage forms the current digits' multiples of the quad-column and quad-row
+steps (with the anchor value added on the last digit), and the accumulation
+stage adds four times the running sum and resolves the low halves after the
+last digit. In the clock a
+record arrives, the term stage takes the coefficients from the record rather
+than from the slot, because the slot is written at that same edge. A primitive
+within four quads of its anchor therefore needs one clock, and such primitives
+follow each other with no gap while the previous one is still accumulating.
+
+``cfg_msaa`` and ``cfg_depth_fmt`` are copied into tn_rast when the walker's
+``TILE_BEGIN`` of tile (0, 0) is taken, which is the first tile of every
+render. tn_rast is empty at that point and the registers only change between
+frames, so every stage uses the copy.
+
+Traversal runs over segments of two quad rows by eight quads within the
+primitive's box, starting at the box's first quad column, one segment per
+clock. The walk takes the next primitive in the clock the last segment of the
+current one leaves. A segment's conservative mask comes from the edge values
+at each quad's sample box (the bounding box of its sample positions), and an
+empty segment is dropped.
+
+The coverage stage takes the candidates of a segment two at a time. At 1x
+these are the two lowest quads of the mask, each tested at its four pixel
+centres. At 4x one quad is tested twice, for sample indices 0 and 1 and then
+for 2 and 3. A result with no covered sample is dropped, and a two-entry queue
+hands the rest to the depth stage, one quad (at 4x one covered sample index)
+per clock. An empty quad or an empty sample index therefore never takes a
+depth-stage clock. For example, a 1x segment with the mask ``0x00f3`` (quads
+0, 1, 4, 5, 6 and 7) leaves the block walk in three clocks as the pairs (0, 1),
+(4, 5) and (6, 7). If quads 1 and 6 cover no sample, the depth stage sees
+quads 0, 4, 5 and 7 in four clocks.
+
+The primitive's last candidates carry the flag that frees its slot. When
+their result is empty, the flag moves to the newest queue entry of the same
+primitive if that entry is not leaving in the same clock, and otherwise it
+goes on as an item of its own that only frees the slot.
 
 tn_rast to tn_order (``rs_od_*``) carries four kinds:
 
@@ -169,7 +225,8 @@ tn_rast to tn_order (``rs_od_*``) carries four kinds:
 
 ``od_state_free[i]`` and ``od_grad_free[i]`` are high when no queue entry
 refers to table entry ``i``. tn_rast sends a ``STATE`` as soon as the walker
-delivers it, possibly while older quads are still on their way to tn_order.
+delivers it, ahead of any item waiting at its output, possibly while older
+quads are still on their way to tn_order.
 It therefore picks an entry that is free in tn_order and named by no draw
 state still in flight inside tn_rast. A ``GRAD`` entry is picked at the
 output stage, other than the one in use, so every older quad has already been

@@ -23,6 +23,7 @@ rtl/tn_order_zcalc.v
 rtl/tn_ram_1r1w.v
 rtl/tn_rast.v
 rtl/tn_rast_block.v
+rtl/tn_rast_cover.v
 rtl/tn_rast_depth_terms.v
 rtl/tn_rast_issue.v
 rtl/tn_rast_quad.v

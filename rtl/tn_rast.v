@@ -1,10 +1,11 @@
-// Rasterizer: start values, block traversal, quad coverage and depth, issue
+// Rasterizer: start values, block traversal, coverage, depth and issue
 //
 // Walker items enter tn_rast_start, which keeps the primitive slot table and
 // moves each primitive's start values to its first segment in the tile.
-// Primitives then run through the block walk and the quad stage at one quad
-// per clock, and tn_rast_issue decides early or late depth per quad and feeds
-// the order unit and the depth port.
+// The block walk sends candidate quads to the exact coverage test two per
+// clock, and only covered quads reach the depth stage at one per clock.
+// tn_rast_issue decides early or late depth per quad and feeds the order unit
+// and the depth port.
 
 module tn_rast (
     input wire clk,
@@ -64,20 +65,39 @@ module tn_rast (
   wire [   191:0] st_bk_edge;
   wire [    87:0] st_bk_z;
 
-  // block walk to quad stage
-  wire            bk_qd_valid;
-  wire            qd_bk_ready;
-  wire [     2:0] bk_qd_kind;
-  wire [     2:0] bk_qd_slot;
-  wire [    10:0] bk_qd_qx;
-  wire [    10:0] bk_qd_qy;
-  wire [     3:0] bk_qd_quad;
-  wire [     1:0] bk_qd_sample;
-  wire            bk_qd_last;
-  wire            bk_qd_end;
-  wire [    89:0] bk_qd_edge;
-  wire [    57:0] bk_qd_z;
-  wire [    19:0] bk_qd_tile;
+  // configuration taken at the first tile of a render
+  wire            st_cfg_msaa;
+  wire            st_cfg_depth_fmt;
+
+  // block walk to coverage
+  wire            bk_cv_valid;
+  wire            cv_bk_ready;
+  wire [     2:0] bk_cv_kind;
+  wire [     2:0] bk_cv_slot;
+  wire [    10:0] bk_cv_qx;
+  wire [    10:0] bk_cv_qy;
+  wire [     3:0] bk_cv_quad0;
+  wire [     3:0] bk_cv_quad1;
+  wire            bk_cv_two;
+  wire            bk_cv_pair;
+  wire            bk_cv_end;
+  wire [    89:0] bk_cv_edge;
+  wire [    57:0] bk_cv_z;
+
+  // coverage to depth stage
+  wire            cv_qd_valid;
+  wire            qd_cv_ready;
+  wire [     2:0] cv_qd_kind;
+  wire [     2:0] cv_qd_slot;
+  wire [    10:0] cv_qd_qx;
+  wire [    10:0] cv_qd_qy;
+  wire [     3:0] cv_qd_quad;
+  wire [     1:0] cv_qd_sample;
+  wire            cv_qd_first;
+  wire            cv_qd_last;
+  wire            cv_qd_end;
+  wire [     3:0] cv_qd_cover;
+  wire [    57:0] cv_qd_z;
 
   // quad stage to issue
   wire            qd_is_valid;
@@ -87,12 +107,12 @@ module tn_rast (
   wire [    10:0] qd_is_qx;
   wire [    10:0] qd_is_qy;
   wire [     1:0] qd_is_sample;
+  wire            qd_is_first;
   wire            qd_is_last;
   wire            qd_is_end;
   wire [     3:0] qd_is_cover;
   wire [    95:0] qd_is_depth;
   wire [    57:0] qd_is_zq;
-  wire [    19:0] qd_is_tile;
 
   // draw states and slot release
   wire            st_state_req;
@@ -102,7 +122,7 @@ module tn_rast (
   wire [     2:0] is_slot_release_idx;
 
   // slot table
-  wire [8*48-1:0] slot_box;
+  wire [8*20-1:0] slot_box;
   wire [8*66-1:0] slot_a;
   wire [8*66-1:0] slot_b;
   wire [8*39-1:0] slot_gx;
@@ -115,10 +135,13 @@ module tn_rast (
       .clk                (clk),
       .rst_n              (rst_n),
       .cfg_msaa           (cfg_msaa),
+      .cfg_depth_fmt      (cfg_depth_fmt),
       .wk_rs_valid        (wk_rs_valid),
       .rs_wk_ready        (rs_wk_ready),
       .wk_rs_kind         (wk_rs_kind),
       .wk_rs_data         (wk_rs_data),
+      .st_cfg_msaa        (st_cfg_msaa),
+      .st_cfg_depth_fmt   (st_cfg_depth_fmt),
       .st_bk_valid        (st_bk_valid),
       .bk_st_ready        (bk_st_ready),
       .st_bk_kind         (st_bk_kind),
@@ -142,58 +165,90 @@ module tn_rast (
   );
 
   tn_rast_block u_block (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg_msaa   (st_cfg_msaa),
+      .st_bk_valid(st_bk_valid),
+      .bk_st_ready(bk_st_ready),
+      .st_bk_kind (st_bk_kind),
+      .st_bk_slot (st_bk_slot),
+      .st_bk_tile (st_bk_tile),
+      .st_bk_edge (st_bk_edge),
+      .st_bk_z    (st_bk_z),
+      .slot_box   (slot_box),
+      .slot_a     (slot_a),
+      .slot_b     (slot_b),
+      .slot_gx    (slot_gx),
+      .slot_gy    (slot_gy),
+      .slot_empty (slot_empty),
+      .bk_cv_valid(bk_cv_valid),
+      .cv_bk_ready(cv_bk_ready),
+      .bk_cv_kind (bk_cv_kind),
+      .bk_cv_slot (bk_cv_slot),
+      .bk_cv_qx   (bk_cv_qx),
+      .bk_cv_qy   (bk_cv_qy),
+      .bk_cv_quad0(bk_cv_quad0),
+      .bk_cv_quad1(bk_cv_quad1),
+      .bk_cv_two  (bk_cv_two),
+      .bk_cv_pair (bk_cv_pair),
+      .bk_cv_end  (bk_cv_end),
+      .bk_cv_edge (bk_cv_edge),
+      .bk_cv_z    (bk_cv_z)
+  );
+
+  tn_rast_cover u_cover (
       .clk         (clk),
       .rst_n       (rst_n),
-      .cfg_msaa    (cfg_msaa),
-      .st_bk_valid (st_bk_valid),
-      .bk_st_ready (bk_st_ready),
-      .st_bk_kind  (st_bk_kind),
-      .st_bk_slot  (st_bk_slot),
-      .st_bk_tile  (st_bk_tile),
-      .st_bk_edge  (st_bk_edge),
-      .st_bk_z     (st_bk_z),
+      .cfg_msaa    (st_cfg_msaa),
+      .bk_cv_valid (bk_cv_valid),
+      .cv_bk_ready (cv_bk_ready),
+      .bk_cv_kind  (bk_cv_kind),
+      .bk_cv_slot  (bk_cv_slot),
+      .bk_cv_qx    (bk_cv_qx),
+      .bk_cv_qy    (bk_cv_qy),
+      .bk_cv_quad0 (bk_cv_quad0),
+      .bk_cv_quad1 (bk_cv_quad1),
+      .bk_cv_two   (bk_cv_two),
+      .bk_cv_pair  (bk_cv_pair),
+      .bk_cv_end   (bk_cv_end),
+      .bk_cv_edge  (bk_cv_edge),
+      .bk_cv_z     (bk_cv_z),
       .slot_box    (slot_box),
       .slot_a      (slot_a),
       .slot_b      (slot_b),
-      .slot_gx     (slot_gx),
-      .slot_gy     (slot_gy),
-      .slot_empty  (slot_empty),
-      .bk_qd_valid (bk_qd_valid),
-      .qd_bk_ready (qd_bk_ready),
-      .bk_qd_kind  (bk_qd_kind),
-      .bk_qd_slot  (bk_qd_slot),
-      .bk_qd_qx    (bk_qd_qx),
-      .bk_qd_qy    (bk_qd_qy),
-      .bk_qd_quad  (bk_qd_quad),
-      .bk_qd_sample(bk_qd_sample),
-      .bk_qd_last  (bk_qd_last),
-      .bk_qd_end   (bk_qd_end),
-      .bk_qd_edge  (bk_qd_edge),
-      .bk_qd_z     (bk_qd_z),
-      .bk_qd_tile  (bk_qd_tile)
+      .cv_qd_valid (cv_qd_valid),
+      .qd_cv_ready (qd_cv_ready),
+      .cv_qd_kind  (cv_qd_kind),
+      .cv_qd_slot  (cv_qd_slot),
+      .cv_qd_qx    (cv_qd_qx),
+      .cv_qd_qy    (cv_qd_qy),
+      .cv_qd_quad  (cv_qd_quad),
+      .cv_qd_sample(cv_qd_sample),
+      .cv_qd_first (cv_qd_first),
+      .cv_qd_last  (cv_qd_last),
+      .cv_qd_end   (cv_qd_end),
+      .cv_qd_cover (cv_qd_cover),
+      .cv_qd_z     (cv_qd_z)
   );
 
   tn_rast_quad u_quad (
       .clk          (clk),
       .rst_n        (rst_n),
-      .cfg_msaa     (cfg_msaa),
-      .cfg_depth_fmt(cfg_depth_fmt),
-      .bk_qd_valid  (bk_qd_valid),
-      .qd_bk_ready  (qd_bk_ready),
-      .bk_qd_kind   (bk_qd_kind),
-      .bk_qd_slot   (bk_qd_slot),
-      .bk_qd_qx     (bk_qd_qx),
-      .bk_qd_qy     (bk_qd_qy),
-      .bk_qd_quad   (bk_qd_quad),
-      .bk_qd_sample (bk_qd_sample),
-      .bk_qd_last   (bk_qd_last),
-      .bk_qd_end    (bk_qd_end),
-      .bk_qd_edge   (bk_qd_edge),
-      .bk_qd_z      (bk_qd_z),
-      .bk_qd_tile   (bk_qd_tile),
-      .slot_box     (slot_box),
-      .slot_a       (slot_a),
-      .slot_b       (slot_b),
+      .cfg_msaa     (st_cfg_msaa),
+      .cfg_depth_fmt(st_cfg_depth_fmt),
+      .cv_qd_valid  (cv_qd_valid),
+      .qd_cv_ready  (qd_cv_ready),
+      .cv_qd_kind   (cv_qd_kind),
+      .cv_qd_slot   (cv_qd_slot),
+      .cv_qd_qx     (cv_qd_qx),
+      .cv_qd_qy     (cv_qd_qy),
+      .cv_qd_quad   (cv_qd_quad),
+      .cv_qd_sample (cv_qd_sample),
+      .cv_qd_first  (cv_qd_first),
+      .cv_qd_last   (cv_qd_last),
+      .cv_qd_end    (cv_qd_end),
+      .cv_qd_cover  (cv_qd_cover),
+      .cv_qd_z      (cv_qd_z),
       .slot_gx      (slot_gx),
       .slot_gy      (slot_gy),
       .qd_is_valid  (qd_is_valid),
@@ -203,18 +258,18 @@ module tn_rast (
       .qd_is_qx     (qd_is_qx),
       .qd_is_qy     (qd_is_qy),
       .qd_is_sample (qd_is_sample),
+      .qd_is_first  (qd_is_first),
       .qd_is_last   (qd_is_last),
       .qd_is_end    (qd_is_end),
       .qd_is_cover  (qd_is_cover),
       .qd_is_depth  (qd_is_depth),
-      .qd_is_zq     (qd_is_zq),
-      .qd_is_tile   (qd_is_tile)
+      .qd_is_zq     (qd_is_zq)
   );
 
   tn_rast_issue u_issue (
       .clk                (clk),
       .rst_n              (rst_n),
-      .cfg_msaa           (cfg_msaa),
+      .cfg_msaa           (st_cfg_msaa),
       .qd_is_valid        (qd_is_valid),
       .is_qd_ready        (is_qd_ready),
       .qd_is_kind         (qd_is_kind),
@@ -222,12 +277,12 @@ module tn_rast (
       .qd_is_qx           (qd_is_qx),
       .qd_is_qy           (qd_is_qy),
       .qd_is_sample       (qd_is_sample),
+      .qd_is_first        (qd_is_first),
       .qd_is_last         (qd_is_last),
       .qd_is_end          (qd_is_end),
       .qd_is_cover        (qd_is_cover),
       .qd_is_depth        (qd_is_depth),
       .qd_is_zq           (qd_is_zq),
-      .qd_is_tile         (qd_is_tile),
       .slot_handle        (slot_handle),
       .slot_facing        (slot_facing),
       .slot_gx            (slot_gx),

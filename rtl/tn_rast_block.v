@@ -1,12 +1,13 @@
-// Rasterizer traversal: segments of the box, conservative quad mask, quad list
+// Rasterizer traversal: segments of the box, conservative quad mask, candidates
 //
 // A segment is two quad rows of an 8x8-quad block, eight quads wide. We walk
 // the segments of the primitive's box, stepping the edge and depth values by
-// one segment or two quad rows per clock. Each segment gets a
-// conservative mask from the corners of each quad's sample box, an empty one
-// is dropped while the emitter is busy, and the surviving quads leave one per
-// clock (four clocks per quad at 4x, one per sample index). The primitive's
-// last quad carries an end flag that frees its slot at the issue stage.
+// one segment or two quad rows per clock, and take the next primitive in the
+// clock its last segment leaves. Each segment gets a conservative mask from
+// the corners of each quad's sample box, an empty one is dropped, and the
+// candidates go to the exact test two quads per clock at 1x and one quad per
+// two clocks at 4x (two sample indices each). The primitive's last candidates
+// carry an end flag that frees its slot at the issue stage.
 
 module tn_rast_block (
     input wire clk,
@@ -21,26 +22,26 @@ module tn_rast_block (
     input  wire [191:0] st_bk_edge,
     input  wire [ 87:0] st_bk_z,
 
-    input wire [8*48-1:0] slot_box,
+    input wire [8*20-1:0] slot_box,
     input wire [8*66-1:0] slot_a,
     input wire [8*66-1:0] slot_b,
     input wire [8*39-1:0] slot_gx,
     input wire [8*39-1:0] slot_gy,
     input wire [     7:0] slot_empty,
 
-    output wire        bk_qd_valid,
-    input  wire        qd_bk_ready,
-    output wire [ 2:0] bk_qd_kind,
-    output wire [ 2:0] bk_qd_slot,
-    output wire [10:0] bk_qd_qx,
-    output wire [10:0] bk_qd_qy,
-    output wire [ 3:0] bk_qd_quad,
-    output wire [ 1:0] bk_qd_sample,
-    output wire        bk_qd_last,
-    output wire        bk_qd_end,
-    output wire [89:0] bk_qd_edge,
-    output wire [57:0] bk_qd_z,
-    output wire [19:0] bk_qd_tile
+    output wire        bk_cv_valid,
+    input  wire        cv_bk_ready,
+    output wire [ 2:0] bk_cv_kind,
+    output wire [ 2:0] bk_cv_slot,
+    output wire [10:0] bk_cv_qx,
+    output wire [10:0] bk_cv_qy,
+    output wire [ 3:0] bk_cv_quad0,
+    output wire [ 3:0] bk_cv_quad1,
+    output wire        bk_cv_two,
+    output wire        bk_cv_pair,
+    output wire        bk_cv_end,
+    output wire [89:0] bk_cv_edge,
+    output wire [57:0] bk_cv_z
 );
 
   // The shared include holds every unit's constants, most of them unused here.
@@ -49,6 +50,7 @@ module tn_rast_block (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam [2:0] IK_QUAD = 3'd0;
+  localparam [2:0] IK_TBEGIN = 3'd2;
   localparam [2:0] IK_PEND = 3'd4;
 
   localparam integer RW = 33;
@@ -65,6 +67,8 @@ module tn_rast_block (
   genvar gi;
 
   // traversal, edge and depth walked per segment and per row
+  reg [7:0] tile_x_q;
+  reg [7:0] tile_y_q;
   reg tr_busy_q;
   reg tr_pend_q;
   reg [2:0] tr_slot_q;
@@ -97,7 +101,6 @@ module tn_rast_block (
   reg [ZH-1:0] sg_in_zhi_q;
   reg [ZL-1:0] sg_in_zlo_q;
   reg sg_in_zcy_q;
-  reg [19:0] sg_in_tile_q;
 
   // segment values
   reg cm_in_valid_q;
@@ -109,7 +112,6 @@ module tn_rast_block (
   reg cm_in_end_q;
   reg [SW-1:0] cm_in_eseg_q[0:2];
   reg [ZW-1:0] cm_in_z_q;
-  reg [19:0] cm_in_tile_q;
 
   // next non-empty segment
   reg rd_valid_q;
@@ -121,7 +123,6 @@ module tn_rast_block (
   reg rd_end_q;
   reg [SW-1:0] rd_eseg_q[0:2];
   reg [ZW-1:0] rd_z_q;
-  reg [19:0] rd_tile_q;
 
   // held segment, emitted quad by quad
   reg en_valid_q;
@@ -131,16 +132,21 @@ module tn_rast_block (
   reg [10:0] en_qy_q;
   reg [10:0] en_qx_q;
   reg [15:0] en_mask_q;
-  reg [1:0] en_sample_q;
+  reg en_pair_q;
   reg [SW-1:0] en_eseg_q[0:2];
   reg [ZW-1:0] en_z_q;
-  reg [19:0] en_tile_q;
 
   // slot views
-  wire [10:0] tr_qx0 = slot_box[48*st_bk_slot+1+:11];
-  wire [3:0] tr_qx1 = slot_box[48*st_bk_slot+13+:4];
-  wire [10:0] tr_qy0 = slot_box[48*st_bk_slot+25+:11];
-  wire [10:0] tr_qy1 = slot_box[48*st_bk_slot+37+:11];
+  wire [3:0] box_qx0 = slot_box[20*st_bk_slot+1+:4];
+  wire [3:0] box_qx1 = slot_box[20*st_bk_slot+6+:4];
+  wire [3:0] box_qy0 = slot_box[20*st_bk_slot+11+:4];
+  wire [3:0] box_qy1 = slot_box[20*st_bk_slot+16+:4];
+  wire [10:0] tile_qx = cfg_msaa ? {tile_x_q, 3'd0} : {tile_x_q[6:0], 4'd0};
+  wire [10:0] tile_qy = cfg_msaa ? {tile_y_q, 3'd0} : {tile_y_q[6:0], 4'd0};
+  wire [10:0] tr_qx0 = tile_qx | {7'd0, box_qx0};
+  wire [3:0] tr_qx1 = tile_qx[3:0] | box_qx1;
+  wire [10:0] tr_qy0 = tile_qy | {7'd0, box_qy0};
+  wire [10:0] tr_qy1 = tile_qy | {7'd0, box_qy1};
   wire [65:0] st_a = slot_a[66*st_bk_slot+:66];
   wire [65:0] st_b = slot_b[66*st_bk_slot+:66];
   wire [65:0] tr_a = slot_a[66*tr_slot_q+:66];
@@ -150,9 +156,8 @@ module tn_rast_block (
   wire [65:0] sg_a = slot_a[66*sg_in_slot_q+:66];
 
   // pipeline handshakes
-  wire en_out_valid;
   wire en_last_out;
-  wire en_free = !en_valid_q || (en_last_out && qd_bk_ready);
+  wire en_free = !en_valid_q || (en_last_out && cv_bk_ready);
   wire rd_advance = !rd_valid_q || en_free;
   wire [15:0] cm_mask;
 
@@ -167,9 +172,14 @@ module tn_rast_block (
   wire cm_drop = cm_empty && (!cm_in_end_q || cm_merge_rd || cm_merge_en);
   wire cm_advance = !cm_in_valid_q || rd_advance || cm_drop;
   wire sg_advance = !sg_in_valid_q || cm_advance;
+  // A primitive is taken in the clock its predecessor's last segment
+  // leaves, a marker only when the walk is idle.
   wire tr_idle = !tr_busy_q && !tr_pend_q;
-  assign bk_st_ready = tr_idle && sg_advance;
+  wire tr_last;
+  wire tr_free = tr_idle || (tr_busy_q && tr_last && st_bk_kind == IK_QUAD);
+  assign bk_st_ready = tr_free && sg_advance;
   wire st_take = st_bk_valid && bk_st_ready;
+  wire st_prim = st_bk_kind == IK_QUAD;
 
   // start values, high halves resolved here
   wire [RW-1:0] st_erow[0:2];
@@ -243,7 +253,7 @@ module tn_rast_block (
   wire tr_row_end = tr_seg_q == tr_width_q[3];
   wire [7:0] tr_cols = (!tr_seg_q && tr_width_q[3]) ? 8'hff : 8'hff >> (3'd7 - tr_width_q[2:0]);
   wire tr_one_row = tr_qy_q == tr_qy_end_q;
-  wire tr_last = tr_row_end && (tr_one_row || (tr_qy_q + 11'd1 == tr_qy_end_q));
+  assign tr_last = tr_row_end && (tr_one_row || (tr_qy_q + 11'd1 == tr_qy_end_q));
   wire [RW-1:0] tr_erow_next[0:2];
   wire [RW-1:0] tr_eseg_next[0:2];
   generate
@@ -268,6 +278,8 @@ module tn_rast_block (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      tile_x_q      <= 8'd0;
+      tile_y_q      <= 8'd0;
       tr_busy_q     <= 1'b0;
       tr_pend_q     <= 1'b0;
       tr_slot_q     <= 3'd0;
@@ -276,17 +288,7 @@ module tn_rast_block (
       sg_in_slot_q  <= 3'd0;
     end else if (sg_advance) begin
       sg_in_valid_q <= 1'b0;
-      if (st_take) begin
-        if (st_bk_kind == IK_QUAD) begin
-          tr_slot_q <= st_bk_slot;
-          tr_busy_q <= !slot_empty[st_bk_slot];
-          tr_pend_q <= slot_empty[st_bk_slot];
-        end else begin
-          sg_in_valid_q <= 1'b1;
-          sg_in_kind_q  <= st_bk_kind;
-          sg_in_slot_q  <= st_bk_slot;
-        end
-      end else if (tr_busy_q) begin
+      if (tr_busy_q) begin
         sg_in_valid_q <= 1'b1;
         sg_in_kind_q  <= IK_QUAD;
         sg_in_slot_q  <= tr_slot_q;
@@ -297,32 +299,25 @@ module tn_rast_block (
         sg_in_slot_q  <= tr_slot_q;
         tr_pend_q     <= 1'b0;
       end
+      if (st_take && st_prim) begin
+        tr_slot_q <= st_bk_slot;
+        tr_busy_q <= !slot_empty[st_bk_slot];
+        tr_pend_q <= slot_empty[st_bk_slot];
+      end else if (st_take) begin
+        sg_in_valid_q <= 1'b1;
+        sg_in_kind_q  <= st_bk_kind;
+        sg_in_slot_q  <= st_bk_slot;
+      end
+      if (st_take && st_bk_kind == IK_TBEGIN) begin
+        tile_x_q <= st_bk_tile[TN_TD_TX+:TN_TILE_XY_W];
+        tile_y_q <= st_bk_tile[TN_TD_TY+:TN_TILE_XY_W];
+      end
     end
   end
 
   always @(posedge clk) begin
     if (sg_advance) begin
-      if (st_take) begin
-        sg_in_tile_q <= st_bk_tile;
-        tr_qy_q <= tr_qy0;
-        tr_qy_end_q <= tr_qy1;
-        tr_qx_q <= tr_qx0;
-        tr_qx0_q <= tr_qx0;
-        tr_width_q <= tr_width;
-        tr_seg_q <= 1'b0;
-        for (k = 0; k < 3; k = k + 1) begin
-          tr_erow_q[k] <= st_erow[k];
-          tr_eseg_q[k] <= st_erow[k];
-          tr_corner_q[k] <= st_corner[k];
-          tr_corner_q[k+3] <= st_corner[k+3];
-        end
-        tr_zrow_hi_q <= st_zhi;
-        tr_zrow_lo_q <= st_bk_z[ZL-1:0];
-        tr_zrow_cy_q <= 1'b0;
-        tr_zseg_hi_q <= st_zhi;
-        tr_zseg_lo_q <= st_bk_z[ZL-1:0];
-        tr_zseg_cy_q <= 1'b0;
-      end else if (tr_busy_q) begin
+      if (tr_busy_q) begin
         sg_in_qy_q   <= tr_qy_q;
         sg_in_qx_q   <= tr_qx_q;
         sg_in_cols_q <= {tr_one_row ? 8'd0 : tr_cols, tr_cols};
@@ -358,6 +353,34 @@ module tn_rast_block (
           tr_zseg_lo_q <= tr_zseg_lo_next[ZL-1:0];
           tr_zseg_cy_q <= tr_zseg_lo_next[ZL];
         end
+      end
+
+      // Markers carry their tile descriptor in the depth field.
+      if (st_take && !st_prim) begin
+        sg_in_zhi_q <= {ZH{1'b0}};
+        sg_in_zlo_q <= {{(ZL - TN_TD_W) {1'b0}}, st_bk_tile};
+        sg_in_zcy_q <= 1'b0;
+      end
+
+      if (st_take && st_prim) begin
+        tr_qy_q <= tr_qy0;
+        tr_qy_end_q <= tr_qy1;
+        tr_qx_q <= tr_qx0;
+        tr_qx0_q <= tr_qx0;
+        tr_width_q <= tr_width;
+        tr_seg_q <= 1'b0;
+        for (k = 0; k < 3; k = k + 1) begin
+          tr_erow_q[k] <= st_erow[k];
+          tr_eseg_q[k] <= st_erow[k];
+          tr_corner_q[k] <= st_corner[k];
+          tr_corner_q[k+3] <= st_corner[k+3];
+        end
+        tr_zrow_hi_q <= st_zhi;
+        tr_zrow_lo_q <= st_bk_z[ZL-1:0];
+        tr_zrow_cy_q <= 1'b0;
+        tr_zseg_hi_q <= st_zhi;
+        tr_zseg_lo_q <= st_bk_z[ZL-1:0];
+        tr_zseg_cy_q <= 1'b0;
       end
     end
   end
@@ -446,8 +469,7 @@ module tn_rast_block (
       for (k = 0; k < 3; k = k + 1) begin
         cm_in_eseg_q[k] <= saturate(sg_in_eseg_q[k]);
       end
-      cm_in_z_q    <= {sg_in_zhi_q + {{(ZH - 1) {1'b0}}, sg_in_zcy_q}, sg_in_zlo_q};
-      cm_in_tile_q <= sg_in_tile_q;
+      cm_in_z_q <= {sg_in_zhi_q + {{(ZH - 1) {1'b0}}, sg_in_zcy_q}, sg_in_zlo_q};
     end
   end
 
@@ -476,45 +498,56 @@ module tn_rast_block (
       rd_qy_q <= cm_in_qy_q;
       rd_qx_q <= cm_in_qx_q;
       for (k = 0; k < 3; k = k + 1) rd_eseg_q[k] <= cm_in_eseg_q[k];
-      rd_z_q    <= cm_in_z_q;
-      rd_tile_q <= cm_in_tile_q;
+      rd_z_q <= cm_in_z_q;
     end
   end
 
-  // quad emission
-  reg [3:0] en_quad;
+  // Candidate emission. At 1x the two lowest quads of the mask leave
+  // together. At 4x one quad leaves twice, for sample indices 0 and 1 and then
+  // 2 and 3.
+  reg [3:0] en_quad0;
+  reg [3:0] en_quad1;
+  reg en_has1;
   always @(*) begin
-    en_quad = 4'd0;
+    en_quad0 = 4'd0;
+    en_quad1 = 4'd0;
+    en_has1  = 1'b0;
     for (k = 15; k >= 0; k = k - 1) begin
-      if (en_mask_q[k]) en_quad = k[3:0];
+      if (en_mask_q[k]) en_quad0 = k[3:0];
+    end
+    for (k = 15; k >= 0; k = k - 1) begin
+      if (en_mask_q[k] && k[3:0] != en_quad0) begin
+        en_quad1 = k[3:0];
+        en_has1  = 1'b1;
+      end
     end
   end
-  wire [15:0] en_quad_bit = 16'd1 << en_quad;
-  wire en_sample_done = !cfg_msaa || (en_sample_q == 2'd3);
+  wire [15:0] en_bit0 = 16'd1 << en_quad0;
+  wire [15:0] en_bit1 = en_has1 ? (16'd1 << en_quad1) : 16'd0;
+  wire [15:0] en_taken = cfg_msaa ? (en_pair_q ? en_bit0 : 16'd0) : (en_bit0 | en_bit1);
   wire en_is_quad = en_kind_q == IK_QUAD;
-  assign en_last_out  = !en_is_quad || (en_sample_done && ((en_mask_q & ~en_quad_bit) == 16'd0));
-  assign en_out_valid = en_valid_q;
+  assign en_last_out = !en_is_quad || ((en_mask_q & ~en_taken) == 16'd0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      en_valid_q  <= 1'b0;
-      en_kind_q   <= IK_QUAD;
-      en_slot_q   <= 3'd0;
-      en_mask_q   <= 16'd0;
-      en_sample_q <= 2'd0;
-      en_end_q    <= 1'b0;
+      en_valid_q <= 1'b0;
+      en_kind_q  <= IK_QUAD;
+      en_slot_q  <= 3'd0;
+      en_mask_q  <= 16'd0;
+      en_pair_q  <= 1'b0;
+      en_end_q   <= 1'b0;
     end else begin
       if (en_free) begin
-        en_valid_q  <= rd_valid_q;
-        en_kind_q   <= rd_kind_q;
-        en_slot_q   <= rd_slot_q;
-        en_mask_q   <= rd_mask_q;
-        en_sample_q <= 2'd0;
-        en_end_q    <= rd_end_q || cm_merge_rd;
+        en_valid_q <= rd_valid_q;
+        en_kind_q  <= rd_kind_q;
+        en_slot_q  <= rd_slot_q;
+        en_mask_q  <= rd_mask_q;
+        en_pair_q  <= 1'b0;
+        en_end_q   <= rd_end_q || cm_merge_rd;
       end else begin
-        if (qd_bk_ready) begin
-          en_sample_q <= en_sample_done ? 2'd0 : en_sample_q + 2'd1;
-          if (en_sample_done) en_mask_q <= en_mask_q & ~en_quad_bit;
+        if (cv_bk_ready) begin
+          en_pair_q <= cfg_msaa && !en_pair_q;
+          en_mask_q <= en_mask_q & ~en_taken;
         end
         if (cm_merge_en) en_end_q <= 1'b1;
       end
@@ -526,22 +559,21 @@ module tn_rast_block (
       en_qy_q <= rd_qy_q;
       en_qx_q <= rd_qx_q;
       for (k = 0; k < 3; k = k + 1) en_eseg_q[k] <= rd_eseg_q[k];
-      en_z_q    <= rd_z_q;
-      en_tile_q <= rd_tile_q;
+      en_z_q <= rd_z_q;
     end
   end
 
-  assign bk_qd_valid  = en_out_valid;
-  assign bk_qd_kind   = en_kind_q;
-  assign bk_qd_slot   = en_slot_q;
-  assign bk_qd_qx     = en_qx_q + {8'd0, en_quad[2:0]};
-  assign bk_qd_qy     = en_qy_q + {10'd0, en_quad[3]};
-  assign bk_qd_quad   = en_quad;
-  assign bk_qd_sample = en_sample_q;
-  assign bk_qd_last   = en_sample_done;
-  assign bk_qd_end    = en_is_quad && en_last_out && (en_end_q || cm_merge_en);
-  assign bk_qd_edge   = {en_eseg_q[2], en_eseg_q[1], en_eseg_q[0]};
-  assign bk_qd_z      = en_z_q;
-  assign bk_qd_tile   = en_tile_q;
+  assign bk_cv_valid = en_valid_q;
+  assign bk_cv_kind  = en_kind_q;
+  assign bk_cv_slot  = en_slot_q;
+  assign bk_cv_qx    = en_qx_q;
+  assign bk_cv_qy    = en_qy_q;
+  assign bk_cv_quad0 = en_quad0;
+  assign bk_cv_quad1 = cfg_msaa ? en_quad0 : en_quad1;
+  assign bk_cv_two   = en_has1 && !cfg_msaa;
+  assign bk_cv_pair  = en_pair_q;
+  assign bk_cv_end   = en_is_quad && en_last_out && (en_end_q || cm_merge_en);
+  assign bk_cv_edge  = {en_eseg_q[2], en_eseg_q[1], en_eseg_q[0]};
+  assign bk_cv_z     = en_z_q;
 
 endmodule

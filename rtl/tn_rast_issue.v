@@ -19,12 +19,12 @@ module tn_rast_issue (
     input  wire [10:0] qd_is_qx,
     input  wire [10:0] qd_is_qy,
     input  wire [ 1:0] qd_is_sample,
+    input  wire        qd_is_first,
     input  wire        qd_is_last,
     input  wire        qd_is_end,
     input  wire [ 3:0] qd_is_cover,
     input  wire [95:0] qd_is_depth,
     input  wire [57:0] qd_is_zq,
-    input  wire [19:0] qd_is_tile,
 
     input wire [8*32-1:0] slot_handle,
     input wire [     7:0] slot_facing,
@@ -105,6 +105,7 @@ module tn_rast_issue (
   reg [10:0] la_qx_q[0:LOOK_DEPTH-1];
   reg [10:0] la_qy_q[0:LOOK_DEPTH-1];
   reg [1:0] la_sample_q[0:LOOK_DEPTH-1];
+  reg la_first_q[0:LOOK_DEPTH-1];
   reg la_last_q[0:LOOK_DEPTH-1];
   reg la_end_q[0:LOOK_DEPTH-1];
   reg [3:0] la_cover_q[0:LOOK_DEPTH-1];
@@ -133,17 +134,19 @@ module tn_rast_issue (
         la_qx_q[k]     <= qd_is_qx;
         la_qy_q[k]     <= qd_is_qy;
         la_sample_q[k] <= qd_is_sample;
+        la_first_q[k]  <= qd_is_first;
         la_last_q[k]   <= qd_is_last;
         la_end_q[k]    <= qd_is_end;
         la_cover_q[k]  <= qd_is_cover;
         la_depth_q[k]  <= qd_is_depth;
-        la_zq_q[k]     <= (qd_is_kind == IK_QUAD) ? qd_is_zq : {38'd0, qd_is_tile};
+        la_zq_q[k]     <= qd_is_zq;
       end else if (la_pop && k < LOOK_DEPTH - 1) begin
         la_kind_q[k]   <= la_kind_q[k+1];
         la_slot_q[k]   <= la_slot_q[k+1];
         la_qx_q[k]     <= la_qx_q[k+1];
         la_qy_q[k]     <= la_qy_q[k+1];
         la_sample_q[k] <= la_sample_q[k+1];
+        la_first_q[k]  <= la_first_q[k+1];
         la_last_q[k]   <= la_last_q[k+1];
         la_end_q[k]    <= la_end_q[k+1];
         la_cover_q[k]  <= la_cover_q[k+1];
@@ -196,7 +199,6 @@ module tn_rast_issue (
   reg dc_state_q;
   reg dc_has_state_q;
   reg dc_early_q;
-  reg [3:0] dc_cover_q;
   reg [19:0] dc_tile_q;
   reg dc_late_hit_q;
   reg [7:0] dc_late_pos_q;
@@ -210,7 +212,7 @@ module tn_rast_issue (
   wire [2:0] hd_kind = la_kind_q[0];
   wire hd_valid = la_valid_q[0];
   wire hd_quad = hd_kind == IK_QUAD;
-  wire hd_first = la_sample_q[0] == 2'd0;
+  wire hd_first = la_first_q[0];
   wire [7:0] hd_pos = cfg_msaa ? {2'b00, la_qy_q[0][2:0], la_qx_q[0][2:0]} :
       {la_qy_q[0][3:0], la_qx_q[0][3:0]};
   wire [7:0] hd_word = cfg_msaa ? {la_sample_q[0], la_qy_q[0][2:0], la_qx_q[0][2:0]} : hd_pos;
@@ -222,14 +224,9 @@ module tn_rast_issue (
   wire sb_any = od_sb_any || dc_late_hit_q;
   wire new_early = dc_early_ok && !hd_sb_busy && !dc_hand_q;
   wire hd_early = hd_first ? new_early : dc_early_q;
-  wire [3:0] hd_cover_all = hd_first ? la_cover_q[0] : (dc_cover_q | la_cover_q[0]);
 
-  // An empty quad is dropped at 1x. At 4x its sample indices still pass to
-  // the output stage, which drops a quad whose mask stays empty. A dropped
-  // quad that ends its primitive still goes on as a slot release.
-  wire hd_drop = !cfg_msaa && la_cover_q[0] == 4'd0;
-  wire hd_release = hd_quad && hd_drop && la_end_q[0];
-  wire hd_test = hd_early && dc_needs_test && (la_cover_q[0] != 4'd0);
+  // Every quad and sample index arriving here has a covered sample.
+  wire hd_test = hd_early && dc_needs_test;
 
   wire zt_free = !rs_zt_valid || tl_zr_ready;
 
@@ -251,10 +248,7 @@ module tn_rast_issue (
     dc_go = 1'b0;
     if (hd_valid) begin
       case (hd_kind)
-        IK_QUAD: begin
-          if (hd_drop) dc_go = !(la_end_q[0] && wt_full);
-          else dc_go = !wt_full && (hd_test ? zt_free : !first_reload_wait);
-        end
+        IK_QUAD:   dc_go = !wt_full && (hd_test ? zt_free : !first_reload_wait);
         IK_TBEGIN: dc_go = (tb_now && zt_free || tb_hand) && !(dc_tend_valid_q && wt_full);
         IK_TEND:   dc_go = tend_hold || !wt_full;
         default:   dc_go = !wt_full;
@@ -268,15 +262,14 @@ module tn_rast_issue (
   wire dc_test;
   wire dc_hand_end = dc_hand_q && !sb_any && zt_free && !dc_tile && !dc_test;
   wire push_tile = dc_tile && dc_tend_valid_q;
-  wire push_item = dc_go && !(hd_quad && hd_drop && !hd_release) && hd_kind != IK_TBEGIN &&
-      !(hd_kind == IK_TEND && tend_hold);
+  wire push_item = dc_go && hd_kind != IK_TBEGIN && !(hd_kind == IK_TEND && tend_hold);
   assign wt_push = push_item || push_tile;
-  assign dc_test = dc_go && hd_quad && !hd_drop && hd_test;
+  assign dc_test = dc_go && hd_quad && hd_test;
 
   // A pending handover holds one count at position 0 until tn_order has sent
   // its own TILE request, so an empty scoreboard means the buffer has moved
   // and a later TILE from tn_order can never move it back.
-  wire quad_inc = dc_go && hd_quad && la_last_q[0] && !hd_early && hd_cover_all != 4'd0;
+  wire quad_inc = dc_go && hd_quad && la_last_q[0] && !hd_early;
   wire hand_inc = dc_tile && !tb_now;
   assign rs_sb_query_pos = hd_pos;
   assign rs_sb_inc = quad_inc || hand_inc;
@@ -287,7 +280,6 @@ module tn_rast_issue (
       dc_state_q      <= 1'b0;
       dc_has_state_q  <= 1'b0;
       dc_early_q      <= 1'b0;
-      dc_cover_q      <= 4'd0;
       dc_tile_q       <= {TN_TD_W{1'b0}};
       dc_late_hit_q   <= 1'b0;
       dc_late_pos_q   <= 8'd0;
@@ -300,10 +292,7 @@ module tn_rast_issue (
       dc_late_hit_q <= rs_sb_inc;
       dc_late_pos_q <= rs_sb_inc_pos;
       if (rs_zt_valid && tl_zr_ready) rs_zt_valid <= 1'b0;
-      if (dc_go && hd_quad) begin
-        dc_cover_q <= hd_cover_all;
-        if (hd_first) dc_early_q <= new_early;
-      end
+      if (dc_go && hd_quad && hd_first) dc_early_q <= new_early;
       if (dc_go && hd_kind == IK_STATE) begin
         dc_state_q     <= dc_has_state_q ? !dc_state_q : dc_state_q;
         dc_has_state_q <= 1'b1;
@@ -340,7 +329,7 @@ module tn_rast_issue (
   // whether the handover is still pending and name the next tile.
   always @(posedge clk) begin
     if (wt_push) begin
-      wt_kind_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= push_tile ? IK_TEND : hd_release ? IK_PEND : hd_kind;
+      wt_kind_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= push_tile ? IK_TEND : hd_kind;
       wt_slot_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= la_slot_q[0];
       wt_qx_q[wt_wr_q[WAIT_PTR_W-1:0]]     <= push_tile ? 11'd0 : la_qx_q[0];
       wt_qy_q[wt_wr_q[WAIT_PTR_W-1:0]]     <= push_tile ? 11'd0 : la_qy_q[0];
@@ -396,11 +385,15 @@ module tn_rast_issue (
     end
   end
 
+  // A draw state waiting at the intake goes out ahead of the head, because
+  // the intake stalls behind it while the quads keep the output busy.
+  wire state_go;
+  wire head_free = out_free && !state_go;
   wire quad_final = wh_quad && wh_last && wh_mask != 16'd0;
-  wire send_grad = wh_ready && quad_final && wh_late && !ot_grad_sent_q && out_free &&
+  wire send_grad = wh_ready && quad_final && wh_late && !ot_grad_sent_q && head_free &&
       grad_pick_set != 8'd0;
-  wire send_quad = wh_ready && quad_final && (!wh_late || ot_grad_sent_q) && out_free;
-  wire send_tile = wh_ready && wh_kind == IK_TEND && out_free;
+  wire send_quad = wh_ready && quad_final && (!wh_late || ot_grad_sent_q) && head_free;
+  wire send_tile = wh_ready && wh_kind == IK_TEND && head_free;
   wire pass_quad = wh_ready && wh_quad && !quad_final;
   wire pass_other = wh_ready && (wh_kind == IK_STATE || wh_kind == IK_PEND);
 
@@ -411,8 +404,8 @@ module tn_rast_issue (
   assign is_slot_release_idx = wh_slot;
   wire state_release = wt_pop && wh_kind == IK_STATE && ot_has_state_q;
 
-  // Draw states leave as they arrive, in a clock the head leaves free. The
-  // entry must be free in tn_order and named by no state still live here.
+  // Draw states leave as they arrive. The entry must be free in tn_order and
+  // named by no state still live here.
   reg [3:0] state_live;
   always @(*) begin
     state_live = 4'd0;
@@ -429,8 +422,9 @@ module tn_rast_issue (
     end
   end
   wire head_sends = send_grad || send_quad || send_tile;
-  assign is_state_take = st_state_req && out_free && !head_sends && state_pick_set != 4'd0 &&
+  assign state_go = st_state_req && out_free && state_pick_set != 4'd0 &&
       rg_used_q != RING_DEPTH[1:0];
+  assign is_state_take = state_go;
 
   always @(posedge clk) begin
     if (is_state_take) begin

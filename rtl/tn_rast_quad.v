@@ -1,10 +1,9 @@
-// Rasterizer quad stage: exact sample coverage and sample depth
+// Rasterizer depth stage: sample depth of a covered quad
 //
-// One quad (one sample index at 4x) enters per clock. The edge value at the
-// sample of pixel 0 is formed in carry-save, the four pixels are tested from
-// it, and depth goes from the quad corner to the sample and then to each
-// pixel, with every long add split over two stages. All stages advance
-// together.
+// One quad (one sample index at 4x) enters per clock with its coverage
+// already known. Depth goes from the segment to the quad corner, to the
+// sample and then to each pixel, with every long add split over two stages.
+// All stages advance together.
 
 module tn_rast_quad (
     input wire clk,
@@ -12,23 +11,20 @@ module tn_rast_quad (
     input wire cfg_msaa,
     input wire cfg_depth_fmt,
 
-    input  wire        bk_qd_valid,
-    output wire        qd_bk_ready,
-    input  wire [ 2:0] bk_qd_kind,
-    input  wire [ 2:0] bk_qd_slot,
-    input  wire [10:0] bk_qd_qx,
-    input  wire [10:0] bk_qd_qy,
-    input  wire [ 3:0] bk_qd_quad,
-    input  wire [ 1:0] bk_qd_sample,
-    input  wire        bk_qd_last,
-    input  wire        bk_qd_end,
-    input  wire [89:0] bk_qd_edge,
-    input  wire [57:0] bk_qd_z,
-    input  wire [19:0] bk_qd_tile,
+    input  wire        cv_qd_valid,
+    output wire        qd_cv_ready,
+    input  wire [ 2:0] cv_qd_kind,
+    input  wire [ 2:0] cv_qd_slot,
+    input  wire [10:0] cv_qd_qx,
+    input  wire [10:0] cv_qd_qy,
+    input  wire [ 3:0] cv_qd_quad,
+    input  wire [ 1:0] cv_qd_sample,
+    input  wire        cv_qd_first,
+    input  wire        cv_qd_last,
+    input  wire        cv_qd_end,
+    input  wire [ 3:0] cv_qd_cover,
+    input  wire [57:0] cv_qd_z,
 
-    input wire [8*48-1:0] slot_box,
-    input wire [8*66-1:0] slot_a,
-    input wire [8*66-1:0] slot_b,
     input wire [8*39-1:0] slot_gx,
     input wire [8*39-1:0] slot_gy,
 
@@ -39,12 +35,12 @@ module tn_rast_quad (
     output wire [10:0] qd_is_qx,
     output wire [10:0] qd_is_qy,
     output wire [ 1:0] qd_is_sample,
+    output wire        qd_is_first,
     output wire        qd_is_last,
     output wire        qd_is_end,
     output wire [ 3:0] qd_is_cover,
     output wire [95:0] qd_is_depth,
-    output wire [57:0] qd_is_zq,
-    output wire [19:0] qd_is_tile
+    output wire [57:0] qd_is_zq
 );
 
   // The shared include holds every unit's constants, most of them unused here.
@@ -52,11 +48,8 @@ module tn_rast_quad (
   `include "tn_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam [2:0] IK_QUAD = 3'd0;
   localparam integer NST = 6;
 
-  localparam integer SW = 30;
-  localparam integer VW = 31;
   localparam integer ZW = TN_ZP_W;
   localparam integer ZL = 29;
   localparam integer ZH = ZW - ZL;
@@ -65,7 +58,6 @@ module tn_rast_quad (
   localparam integer PH = PW - PL;
 
   integer k;
-  genvar gi;
   genvar pi;
 
   // stage registers
@@ -75,40 +67,34 @@ module tn_rast_quad (
   reg [10:0] qx_q[1:NST];
   reg [10:0] qy_q[1:NST];
   reg [1:0] sample_q[1:NST];
+  reg first_q[1:NST];
   reg last_q[1:NST];
   reg end_q[1:NST];
-  reg [19:0] tile_q[1:NST];
+  reg [3:0] cover_q[1:NST];
 
   reg [3:0] s1_quad_q;
-  reg [SW-1:0] s1_edge_q[0:2];
   reg [ZW-1:0] s1_z_q;
 
-  reg [VW-1:0] s2_es_q[0:2];
-  reg [VW-1:0] s2_ec_q[0:2];
   reg [ZL:0] s2_zlo_q;
   reg [ZH-1:0] s2_zhs_q;
   reg [ZH-1:0] s2_zhc_q;
 
-  reg [3:0] s3_cover_q;
   reg [ZW-1:0] s3_zq_q;
 
-  reg [3:0] s4_cover_q;
   reg [ZW-1:0] s4_zq_q;
   reg [PW-1:0] s4_ps_q;
   reg [PW-1:0] s4_pc_q;
 
-  reg [3:0] s5_cover_q;
   reg [ZW-1:0] s5_zq_q;
   reg [PL:0] s5_lo_q[0:3];
   reg [PH-1:0] s5_hs_q[0:3];
   reg [PH-1:0] s5_hc_q[0:3];
 
-  reg [3:0] s6_cover_q;
   reg [ZW-1:0] s6_zq_q;
   reg [95:0] s6_depth_q;
 
   wire advance = !valid_q[NST-1] || is_qd_ready;
-  assign qd_bk_ready = advance;
+  assign qd_cv_ready = advance;
 
   function [PW-1:0] csa_sum;
     input [PW-1:0] a;
@@ -150,88 +136,40 @@ module tn_rast_quad (
     if (!rst_n) begin
       valid_q <= {NST{1'b0}};
     end else if (advance) begin
-      valid_q <= {valid_q[NST-2:0], bk_qd_valid};
+      valid_q <= {valid_q[NST-2:0], cv_qd_valid};
     end
   end
 
   always @(posedge clk) begin
     if (advance) begin
-      kind_q[1] <= bk_qd_kind;
-      slot_q[1] <= bk_qd_slot;
-      qx_q[1] <= bk_qd_qx;
-      qy_q[1] <= bk_qd_qy;
-      sample_q[1] <= bk_qd_sample;
-      last_q[1] <= bk_qd_last;
-      end_q[1] <= bk_qd_end;
-      tile_q[1] <= bk_qd_tile;
+      kind_q[1] <= cv_qd_kind;
+      slot_q[1] <= cv_qd_slot;
+      qx_q[1] <= cv_qd_qx;
+      qy_q[1] <= cv_qd_qy;
+      sample_q[1] <= cv_qd_sample;
+      first_q[1] <= cv_qd_first;
+      last_q[1] <= cv_qd_last;
+      end_q[1] <= cv_qd_end;
+      cover_q[1] <= cv_qd_cover;
       for (k = 2; k <= NST; k = k + 1) begin
         kind_q[k] <= kind_q[k-1];
         slot_q[k] <= slot_q[k-1];
         qx_q[k] <= qx_q[k-1];
         qy_q[k] <= qy_q[k-1];
         sample_q[k] <= sample_q[k-1];
+        first_q[k] <= first_q[k-1];
         last_q[k] <= last_q[k-1];
         end_q[k] <= end_q[k-1];
-        tile_q[k] <= tile_q[k-1];
+        cover_q[k] <= cover_q[k-1];
       end
-      s1_quad_q <= bk_qd_quad;
-      for (k = 0; k < 3; k = k + 1) s1_edge_q[k] <= bk_qd_edge[SW*k+:SW];
-      s1_z_q <= bk_qd_z;
+      s1_quad_q <= cv_qd_quad;
+      s1_z_q <= cv_qd_z;
     end
   end
 
-  // stage 1: edge at the sample of pixel 0 in carry-save, quad corner depth
-  wire [65:0] s1_a = slot_a[66*slot_q[1]+:66];
-  wire [65:0] s1_b = slot_b[66*slot_q[1]+:66];
+  // stage 1: quad corner depth in carry-save
   wire [38:0] s1_gx = slot_gx[39*slot_q[1]+:39];
   wire [38:0] s1_gy = slot_gy[39*slot_q[1]+:39];
-  wire [ 5:0] s1_offset = sample_offset(cfg_msaa, sample_q[1]);
-
-  generate
-    for (gi = 0; gi < 3; gi = gi + 1) begin : g_base
-      wire [  21:0] coef_a = s1_a[22*gi+:22];
-      wire [  21:0] coef_b = s1_b[22*gi+:22];
-      wire [PW-1:0] a1 = {{(PW - 22) {coef_a[21]}}, coef_a};
-      wire [PW-1:0] b1 = {{(PW - 22) {coef_b[21]}}, coef_b};
-      wire [PW-1:0] t0 = {{(PW - SW) {s1_edge_q[gi][SW-1]}}, s1_edge_q[gi]};
-      wire [PW-1:0] t1 = s1_quad_q[0] ? a1 << 4 : {PW{1'b0}};
-      wire [PW-1:0] t2 = s1_quad_q[1] ? a1 << 5 : {PW{1'b0}};
-      wire [PW-1:0] t3 = s1_offset[3] ? a1 : {PW{1'b0}};
-      wire [PW-1:0] t4 = s1_offset[4] ? a1 << 1 : {PW{1'b0}};
-      wire [PW-1:0] t5 = s1_offset[5] ? a1 << 2 : {PW{1'b0}};
-      wire [PW-1:0] t6 = s1_offset[0] ? b1 : {PW{1'b0}};
-      wire [PW-1:0] t7 = s1_offset[1] ? b1 << 1 : {PW{1'b0}};
-      wire [PW-1:0] t8 = s1_offset[2] ? b1 << 2 : {PW{1'b0}};
-      wire [PW-1:0] t9 = s1_quad_q[2] ? a1 << 6 : {PW{1'b0}};
-      wire [PW-1:0] t10 = s1_quad_q[3] ? b1 << 4 : {PW{1'b0}};
-      wire [PW-1:0] u0 = csa_sum(t0, t1, t2);
-      wire [PW-1:0] u1 = csa_carry(t0, t1, t2);
-      wire [PW-1:0] u2 = csa_sum(t3, t4, t5);
-      wire [PW-1:0] u3 = csa_carry(t3, t4, t5);
-      wire [PW-1:0] u4 = csa_sum(t6, t7, t8);
-      wire [PW-1:0] u5 = csa_carry(t6, t7, t8);
-      wire [PW-1:0] v0 = csa_sum(u0, u1, u2);
-      wire [PW-1:0] v1 = csa_carry(u0, u1, u2);
-      wire [PW-1:0] v2 = csa_sum(u3, u4, u5);
-      wire [PW-1:0] v3 = csa_carry(u3, u4, u5);
-      wire [PW-1:0] w0 = csa_sum(v0, v1, v2);
-      wire [PW-1:0] w1 = csa_carry(v0, v1, v2);
-      wire [PW-1:0] x0 = csa_sum(w0, w1, v3);
-      wire [PW-1:0] x1 = csa_carry(w0, w1, v3);
-      wire [PW-1:0] y0 = csa_sum(x0, x1, t9);
-      wire [PW-1:0] y1 = csa_carry(x0, x1, t9);
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [PW-1:0] z0 = csa_sum(y0, y1, t10);
-      wire [PW-1:0] z1 = csa_carry(y0, y1, t10);
-      /* verilator lint_on UNUSEDSIGNAL */
-      always @(posedge clk) begin
-        if (advance) begin
-          s2_es_q[gi] <= z0[VW-1:0];
-          s2_ec_q[gi] <= z1[VW-1:0];
-        end
-      end
-    end
-  endgenerate
 
   wire [ZW-1:0] s1_gq0 = s1_quad_q[0] ? {{(ZW - 43) {s1_gx[38]}}, s1_gx, 4'd0} : {ZW{1'b0}};
   wire [ZW-1:0] s1_gq1 = s1_quad_q[1] ? {{(ZW - 44) {s1_gx[38]}}, s1_gx, 5'd0} : {ZW{1'b0}};
@@ -264,54 +202,9 @@ module tn_rast_quad (
     end
   end
 
-  // stage 2: coverage of the four pixels, quad plane value resolved
-  wire [65:0] s2_a = slot_a[66*slot_q[2]+:66];
-  wire [65:0] s2_b = slot_b[66*slot_q[2]+:66];
-  wire [47:0] s2_box = slot_box[48*slot_q[2]+:48];
-  wire [3:0] s2_edge_ok[0:2];
-  wire [3:0] s2_in_box;
-  generate
-    for (gi = 0; gi < 3; gi = gi + 1) begin : g_cover
-      wire [21:0] coef_a = s2_a[22*gi+:22];
-      wire [21:0] coef_b = s2_b[22*gi+:22];
-      wire [VW-1:0] step_x = {{(VW - 25) {coef_a[21]}}, coef_a, 3'd0};
-      wire [VW-1:0] step_y = {{(VW - 25) {coef_b[21]}}, coef_b, 3'd0};
-      wire [VW-1:0] es = s2_es_q[gi];
-      wire [VW-1:0] ec = s2_ec_q[gi];
-      wire [VW-1:0] lane1_s = es ^ ec ^ step_x;
-      wire [VW-1:0] lane1_c = {
-        (es[VW-2:0] & ec[VW-2:0]) | (es[VW-2:0] & step_x[VW-2:0]) | (ec[VW-2:0] & step_x[VW-2:0]),
-        1'b0
-      };
-      wire [VW-1:0] lane2_s = es ^ ec ^ step_y;
-      wire [VW-1:0] lane2_c = {
-        (es[VW-2:0] & ec[VW-2:0]) | (es[VW-2:0] & step_y[VW-2:0]) | (ec[VW-2:0] & step_y[VW-2:0]),
-        1'b0
-      };
-      wire [VW-1:0] lane3_s = lane1_s ^ lane1_c ^ step_y;
-      wire [VW-1:0] lane3_c = {
-        (lane1_s[VW-2:0] & lane1_c[VW-2:0]) |
-          (lane1_s[VW-2:0] & step_y[VW-2:0]) | (lane1_c[VW-2:0] & step_y[VW-2:0]),
-        1'b0
-      };
-      wire [VW-1:0] lane0 = es + ec;
-      wire [VW-1:0] lane1 = lane1_s + lane1_c;
-      wire [VW-1:0] lane2 = lane2_s + lane2_c;
-      wire [VW-1:0] lane3 = lane3_s + lane3_c;
-      assign s2_edge_ok[gi] = {!lane3[VW-1], !lane2[VW-1], !lane1[VW-1], !lane0[VW-1]};
-    end
-    for (pi = 0; pi < 4; pi = pi + 1) begin : g_box
-      wire [11:0] px = {qx_q[2], pi[0]};
-      wire [11:0] py = {qy_q[2], pi[1]};
-      assign s2_in_box[pi] = (px >= s2_box[11:0]) && (px <= s2_box[23:12]) &&
-          (py >= s2_box[35:24]) && (py <= s2_box[47:36]);
-    end
-  endgenerate
-
+  // stage 2: quad plane value resolved
   always @(posedge clk) begin
     if (advance) begin
-      s3_cover_q <= (kind_q[2] == IK_QUAD) ?
-          (s2_in_box & s2_edge_ok[0] & s2_edge_ok[1] & s2_edge_ok[2]) : 4'd0;
       s3_zq_q <= {s2_zhs_q + s2_zhc_q + {{(ZH - 1) {1'b0}}, s2_zlo_q[ZL]}, s2_zlo_q[ZL-1:0]};
     end
   end
@@ -354,7 +247,6 @@ module tn_rast_quad (
 
   always @(posedge clk) begin
     if (advance) begin
-      s4_cover_q <= s3_cover_q;
       s4_zq_q <= s3_zq_q;
       s4_ps_q <= csa_sum(s3_w0, s3_w1, s3_v3);
       s4_pc_q <= csa_carry(s3_w0, s3_w1, s3_v3);
@@ -382,7 +274,6 @@ module tn_rast_quad (
 
   always @(posedge clk) begin
     if (advance) begin
-      s5_cover_q <= s4_cover_q;
       s5_zq_q <= s4_zq_q;
       for (k = 0; k < 4; k = k + 1) begin
         s5_lo_q[k] <= {1'b0, s4_lane_s[k][PL-1:0]} + {1'b0, s4_lane_c[k][PL-1:0]};
@@ -407,7 +298,6 @@ module tn_rast_quad (
 
   always @(posedge clk) begin
     if (advance) begin
-      s6_cover_q <= s5_cover_q;
       s6_zq_q <= s5_zq_q;
       for (k = 0; k < 4; k = k + 1) begin
         s6_depth_q[24*k+:24] <= clamp_depth(
@@ -426,11 +316,11 @@ module tn_rast_quad (
   assign qd_is_qx     = qx_q[NST];
   assign qd_is_qy     = qy_q[NST];
   assign qd_is_sample = sample_q[NST];
+  assign qd_is_first  = first_q[NST];
   assign qd_is_last   = last_q[NST];
   assign qd_is_end    = end_q[NST];
-  assign qd_is_cover  = s6_cover_q;
+  assign qd_is_cover  = cover_q[NST];
   assign qd_is_depth  = s6_depth_q;
   assign qd_is_zq     = s6_zq_q;
-  assign qd_is_tile   = tile_q[NST];
 
 endmodule

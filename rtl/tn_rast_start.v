@@ -4,18 +4,23 @@
 // are written straight from the walker record. Its edge and depth values are
 // then moved from the anchor to the first segment of its box in this tile by
 // a radix-4 Horner loop over the quad-column and quad-row offsets, kept in
-// carry-save form, so a primitive near its anchor needs one or two clocks.
-// Draw states go straight to the issue stage, which sends them to tn_order.
+// carry-save form. The loop has two stages, digit terms and accumulation, and
+// the term stage works on a record in the clock it arrives, so a primitive
+// near its anchor passes at one per clock.
 
 module tn_rast_start (
     input wire clk,
     input wire rst_n,
     input wire cfg_msaa,
+    input wire cfg_depth_fmt,
 
     input  wire         wk_rs_valid,
     output wire         rs_wk_ready,
     input  wire [  1:0] wk_rs_kind,
     input  wire [511:0] wk_rs_data,
+
+    output reg st_cfg_msaa,
+    output reg st_cfg_depth_fmt,
 
     output reg          st_bk_valid,
     input  wire         bk_st_ready,
@@ -32,7 +37,7 @@ module tn_rast_start (
     input wire       is_slot_release,
     input wire [2:0] is_slot_release_idx,
 
-    output wire [8*48-1:0] slot_box,
+    output wire [8*20-1:0] slot_box,
     output wire [8*66-1:0] slot_a,
     output wire [8*66-1:0] slot_b,
     output wire [8*39-1:0] slot_gx,
@@ -62,21 +67,40 @@ module tn_rast_start (
   localparam integer ZH = ZW - ZL;
   localparam integer EPACK = EL + 1 + 2 * EH;
 
+  // held item: anchor values of a primitive, or a marker's data
+  localparam integer HW = 3 * EW + ZW;
+
   integer k;
   genvar gi;
 
   reg [7:0] slot_busy_q;
   reg [7:0] tile_x_q;
   reg [7:0] tile_y_q;
+  reg ready_q;
 
-  // Horner loop
+  // term stage, holding what is left of an item
   reg lp_busy_q;
+  reg [1:0] lp_kind_q;
   reg [2:0] lp_slot_q;
   reg [2:0] lp_idx_q;
+  reg lp_first_q;
   reg [11:0] lp_colx_q;
   reg [11:0] lp_rowy_q;
-  reg [EW-1:0] lp_e_q[0:2];
-  reg [ZW-1:0] lp_za_q;
+  reg [HW-1:0] lp_data_q;
+
+  // digit terms of one Horner step
+  reg tm_valid_q;
+  reg tm_first_q;
+  reg tm_last_q;
+  reg [2:0] tm_kind_q;
+  reg [2:0] tm_slot_q;
+  reg [19:0] tm_tile_q;
+  reg [EW-1:0] tm_es_q[0:2];
+  reg [EW-1:0] tm_ec_q[0:2];
+  reg [ZW-1:0] tm_zs_q;
+  reg [ZW-1:0] tm_zc_q;
+
+  // accumulators
   reg [EW-1:0] acc_es_q[0:2];
   reg [EW-1:0] acc_ec_q[0:2];
   reg [ZW-1:0] acc_zs_q;
@@ -91,7 +115,7 @@ module tn_rast_start (
   reg [ZH-1:0] out_zhc_q;
 
   // slot table
-  reg [47:0] tab_box_q[0:7];
+  reg [19:0] tab_box_q[0:7];
   reg [65:0] tab_a_q[0:7];
   reg [65:0] tab_b_q[0:7];
   reg [38:0] tab_gx_q[0:7];
@@ -115,53 +139,60 @@ module tn_rast_start (
     wk_rs_data[TN_REC_B1+:TN_DELTA_W],
     wk_rs_data[TN_REC_B0+:TN_DELTA_W]
   };
+  wire [TN_GRAD_W-1:0] in_gx = wk_rs_data[TN_REC_GX+:TN_GRAD_W];
+  wire [TN_GRAD_W-1:0] in_gy = wk_rs_data[TN_REC_GY+:TN_GRAD_W];
   wire [TN_PIX_W-1:0] in_xmin = wk_rs_data[TN_REC_XMIN+:TN_PIX_W];
   wire [TN_PIX_W-1:0] in_ymin = wk_rs_data[TN_REC_YMIN+:TN_PIX_W];
   wire [TN_PIX_W-1:0] in_xmax = wk_rs_data[TN_REC_XMAX+:TN_PIX_W];
   wire [TN_PIX_W-1:0] in_ymax = wk_rs_data[TN_REC_YMAX+:TN_PIX_W];
+  wire [EW-1:0] in_anchor_e[0:2];
+  generate
+    for (gi = 0; gi < 3; gi = gi + 1) begin : g_in_anchor
+      assign in_anchor_e[gi] = {
+        {(EW - TN_EDGE_W + 5) {in_e[gi][TN_EDGE_W-1]}}, in_e[gi][TN_EDGE_W-1:5]
+      };
+    end
+  endgenerate
+  wire [HW-1:0] in_anchor = {
+    wk_rs_data[TN_REC_ZA+:ZW], in_anchor_e[2], in_anchor_e[1], in_anchor_e[0]
+  };
+  wire [HW-1:0] in_data = (wk_rs_kind == TN_WK_PRIM) ? in_anchor :
+      {{(HW - TN_DS_USED_W) {1'b0}}, wk_rs_data[TN_DS_USED_W-1:0]};
 
   // box inside the current tile
-  wire [TN_PIX_W-1:0] tile_px0 = cfg_msaa ? {tile_x_q, 4'd0} : {tile_x_q[6:0], 5'd0};
-  wire [TN_PIX_W-1:0] tile_py0 = cfg_msaa ? {tile_y_q, 4'd0} : {tile_y_q[6:0], 5'd0};
-  wire [TN_PIX_W-1:0] tile_px1 = tile_px0 | (cfg_msaa ? 12'd15 : 12'd31);
-  wire [TN_PIX_W-1:0] tile_py1 = tile_py0 | (cfg_msaa ? 12'd15 : 12'd31);
+  wire [TN_PIX_W-1:0] tile_px0 = st_cfg_msaa ? {tile_x_q, 4'd0} : {tile_x_q[6:0], 5'd0};
+  wire [TN_PIX_W-1:0] tile_py0 = st_cfg_msaa ? {tile_y_q, 4'd0} : {tile_y_q[6:0], 5'd0};
+  wire [TN_PIX_W-1:0] tile_px1 = tile_px0 | (st_cfg_msaa ? 12'd15 : 12'd31);
+  wire [TN_PIX_W-1:0] tile_py1 = tile_py0 | (st_cfg_msaa ? 12'd15 : 12'd31);
   wire [TN_PIX_W-1:0] box_x0 = (in_xmin > tile_px0) ? in_xmin : tile_px0;
   wire [TN_PIX_W-1:0] box_x1 = (in_xmax < tile_px1) ? in_xmax : tile_px1;
   wire [TN_PIX_W-1:0] box_y0 = (in_ymin > tile_py0) ? in_ymin : tile_py0;
   wire [TN_PIX_W-1:0] box_y1 = (in_ymax < tile_py1) ? in_ymax : tile_py1;
   wire box_empty = (box_x0 > box_x1) || (box_y0 > box_y1);
 
+  // The slot keeps the box relative to the tile.
+  function [4:0] box_rel;
+    input [4:0] value;
+    begin
+      box_rel = st_cfg_msaa ? {1'b0, value[3:0]} : value;
+    end
+  endfunction
+
   // Offsets from the anchor in quad columns and quad rows
-  wire [10:0] anchor_col = cfg_msaa ? {in_xmin[11:4], 3'd0} : {in_xmin[11:5], 4'd0};
-  wire [10:0] anchor_row = cfg_msaa ? {in_ymin[11:4], 3'd0} : {in_ymin[11:5], 4'd0};
+  wire [10:0] anchor_col = st_cfg_msaa ? {in_xmin[11:4], 3'd0} : {in_xmin[11:5], 4'd0};
+  wire [10:0] anchor_row = st_cfg_msaa ? {in_ymin[11:4], 3'd0} : {in_ymin[11:5], 4'd0};
   wire [10:0] off_x = box_empty ? 11'd0 : box_x0[11:1] - anchor_col;
   wire [10:0] off_y = box_empty ? 11'd0 : box_y0[11:1] - anchor_row;
 
   // highest radix-4 digit of either offset
   wire [11:0] off_any = {1'b0, off_x} | {1'b0, off_y};
-  reg [2:0] top_digit;
+  reg  [ 2:0] top_digit;
   always @(*) begin
     top_digit = 3'd0;
     for (k = 1; k < 6; k = k + 1) begin
       if (off_any[2*k+:2] != 2'd0) top_digit = k[2:0];
     end
   end
-
-  // handshakes
-  wire out_free = !st_bk_valid || bk_st_ready;
-  wire have_slot = ~&slot_busy_q;
-  wire is_prim = wk_rs_kind == TN_WK_PRIM;
-  wire is_state = wk_rs_kind == TN_WK_STATE;
-  wire lp_final = lp_idx_q == 3'd0;
-  wire lp_done = lp_busy_q && lp_final && out_free;
-  wire marker_ok = !lp_busy_q && out_free;
-  assign st_state_req  = wk_rs_valid && is_state && marker_ok;
-  assign st_state_data = wk_rs_data[TN_DS_USED_W-1:0];
-  wire take_marker = !is_prim && marker_ok && (!is_state || is_state_take);
-  wire take_prim = is_prim && have_slot && (!lp_busy_q || lp_done);
-  assign rs_wk_ready = take_marker || take_prim;
-  wire accept = wk_rs_valid && rs_wk_ready;
-  wire prim_go = accept && is_prim;
 
   reg [2:0] free_slot;
   always @(*) begin
@@ -170,6 +201,40 @@ module tn_rast_start (
       if (!slot_busy_q[k]) free_slot = k[2:0];
     end
   end
+
+  // Current item: the one held in the term stage, else the walker's. Ready
+  // comes from a flop that says the term stage will hold nothing, so an item
+  // that cannot finish in its first clock is kept there.
+  wire accept = wk_rs_valid && ready_q;
+  assign rs_wk_ready = ready_q;
+  wire cur_valid = lp_busy_q || accept;
+  wire [1:0] cur_kind = lp_busy_q ? lp_kind_q : wk_rs_kind;
+  wire [2:0] cur_slot = lp_busy_q ? lp_slot_q : free_slot;
+  wire [2:0] cur_idx = lp_busy_q ? lp_idx_q : top_digit;
+  wire [11:0] cur_colx = lp_busy_q ? lp_colx_q : {1'b0, off_x};
+  wire [11:0] cur_rowy = lp_busy_q ? lp_rowy_q : {1'b0, off_y};
+  wire [HW-1:0] cur_data = lp_busy_q ? lp_data_q : in_data;
+  wire cur_prim = cur_kind == TN_WK_PRIM;
+  wire cur_state = cur_kind == TN_WK_STATE;
+  wire cur_final = cur_idx == 3'd0;
+  wire prim_go = accept && wk_rs_kind == TN_WK_PRIM;
+
+  // handshakes
+  wire out_free = !st_bk_valid || bk_st_ready;
+  wire acc_go = tm_valid_q && (!tm_last_q || out_free);
+  wire tm_free = !tm_valid_q || acc_go;
+  assign st_state_req  = cur_valid && cur_state && tm_free;
+  assign st_state_data = cur_data[TN_DS_USED_W-1:0];
+  wire cur_step = cur_valid && tm_free && (!cur_state || is_state_take);
+  wire cur_done = cur_step && (!cur_prim || cur_final);
+  wire lp_busy_next = cur_valid && !cur_done;
+
+  // Coefficients come from the record in its arrival clock, because the
+  // slot table is written at that same edge, and from the table after that.
+  wire [65:0] cur_a = lp_busy_q ? tab_a_q[lp_slot_q] : in_a;
+  wire [65:0] cur_b = lp_busy_q ? tab_b_q[lp_slot_q] : in_b;
+  wire [38:0] cur_gx = lp_busy_q ? tab_gx_q[lp_slot_q] : in_gx;
+  wire [38:0] cur_gy = lp_busy_q ? tab_gy_q[lp_slot_q] : in_gy;
 
   // carry-save helpers at the widest accumulator
   function [ZW-1:0] csa_sum;
@@ -190,180 +255,231 @@ module tn_rast_start (
     end
   endfunction
 
-  // One Horner step: acc * 4 + dx * X + dy * Y, plus the anchor value on the
-  // last digit. Seven terms reduce to a carry-save pair in four levels.
-  function [2*ZW-1:0] horner;
-    input [ZW-1:0] acc_s;
-    input [ZW-1:0] acc_c;
+  // Digit terms dx * X + dy * Y, plus the anchor value on the last digit
+  function [2*ZW-1:0] digit_terms;
     input [ZW-1:0] step_x;
     input [ZW-1:0] step_y;
     input [1:0] digit_x;
     input [1:0] digit_y;
     input [ZW-1:0] anchor;
-    reg [ZW-1:0] t0, t1, t2, t3, t4, t5;
-    reg [ZW-1:0] s1, c1, s2, c2, s3, c3, s4, c4;
+    reg [ZW-1:0] t0, t1, t2, t3;
+    reg [ZW-1:0] s1, c1, s2, c2;
     begin
-      t0 = acc_s << 2;
-      t1 = acc_c << 2;
-      t2 = digit_x[0] ? step_x : {ZW{1'b0}};
-      t3 = digit_x[1] ? step_x << 1 : {ZW{1'b0}};
-      t4 = digit_y[0] ? step_y : {ZW{1'b0}};
-      t5 = digit_y[1] ? step_y << 1 : {ZW{1'b0}};
+      t0 = digit_x[0] ? step_x : {ZW{1'b0}};
+      t1 = digit_x[1] ? step_x << 1 : {ZW{1'b0}};
+      t2 = digit_y[0] ? step_y : {ZW{1'b0}};
+      t3 = digit_y[1] ? step_y << 1 : {ZW{1'b0}};
       s1 = csa_sum(t0, t1, t2);
       c1 = csa_carry(t0, t1, t2);
-      s2 = csa_sum(t3, t4, t5);
-      c2 = csa_carry(t3, t4, t5);
-      s3 = csa_sum(s1, c1, s2);
-      c3 = csa_carry(s1, c1, s2);
-      s4 = csa_sum(s3, c3, c2);
-      c4 = csa_carry(s3, c3, c2);
-      horner = {csa_sum(s4, c4, anchor), csa_carry(s4, c4, anchor)};
+      s2 = csa_sum(s1, c1, t3);
+      c2 = csa_carry(s1, c1, t3);
+      digit_terms = {csa_sum(s2, c2, anchor), csa_carry(s2, c2, anchor)};
     end
   endfunction
 
-  wire [1:0] digit_x = lp_colx_q[2*lp_idx_q+:2];
-  wire [1:0] digit_y = lp_rowy_q[2*lp_idx_q+:2];
+  // One accumulation: acc * 4 + terms
+  function [2*ZW-1:0] accumulate;
+    input [ZW-1:0] acc_s;
+    input [ZW-1:0] acc_c;
+    input [ZW-1:0] term_s;
+    input [ZW-1:0] term_c;
+    reg [ZW-1:0] s1, c1;
+    begin
+      s1 = csa_sum(acc_s << 2, acc_c << 2, term_s);
+      c1 = csa_carry(acc_s << 2, acc_c << 2, term_s);
+      accumulate = {csa_sum(s1, c1, term_c), csa_carry(s1, c1, term_c)};
+    end
+  endfunction
 
-  wire [EW-1:0] step_es[0:2];
-  wire [EW-1:0] step_ec[0:2];
+  wire [1:0] digit_x = cur_colx[2*cur_idx+:2];
+  wire [1:0] digit_y = cur_rowy[2*cur_idx+:2];
+
+  // term stage
+  wire [EW-1:0] term_es[0:2];
+  wire [EW-1:0] term_ec[0:2];
   generate
-    for (gi = 0; gi < 3; gi = gi + 1) begin : g_edge
-      wire [21:0] coef_a = tab_a_q[lp_slot_q][22*gi+:22];
-      wire [21:0] coef_b = tab_b_q[lp_slot_q][22*gi+:22];
+    for (gi = 0; gi < 3; gi = gi + 1) begin : g_edge_terms
+      wire [21:0] coef_a = cur_a[22*gi+:22];
+      wire [21:0] coef_b = cur_b[22*gi+:22];
+      wire [EW-1:0] anchor_e = cur_data[EW*gi+:EW];
       wire [ZW-1:0] step_x = {{(ZW - 26) {coef_a[21]}}, coef_a, 4'd0};
       wire [ZW-1:0] step_y = {{(ZW - 26) {coef_b[21]}}, coef_b, 4'd0};
-      wire [ZW-1:0] anchor = lp_final ? {{(ZW - EW) {lp_e_q[gi][EW-1]}}, lp_e_q[gi]} : {ZW{1'b0}};
+      wire [ZW-1:0] anchor = cur_final ? {{(ZW - EW) {anchor_e[EW-1]}}, anchor_e} : {ZW{1'b0}};
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [2*ZW-1:0] step = horner(
-          {
-            {(ZW - EW) {1'b0}}, acc_es_q[gi]
-          },
-          {
-            {(ZW - EW) {1'b0}}, acc_ec_q[gi]
-          },
-          step_x,
-          step_y,
-          digit_x,
-          digit_y,
-          anchor
-      );
+      wire [2*ZW-1:0] terms = digit_terms(step_x, step_y, digit_x, digit_y, anchor);
       /* verilator lint_on UNUSEDSIGNAL */
-      assign step_es[gi] = step[ZW+:EW];
-      assign step_ec[gi] = step[0+:EW];
+      assign term_es[gi] = terms[ZW+:EW];
+      assign term_ec[gi] = terms[0+:EW];
     end
   endgenerate
 
-  wire [38:0] lp_gx = tab_gx_q[lp_slot_q];
-  wire [38:0] lp_gy = tab_gy_q[lp_slot_q];
-  wire [2*ZW-1:0] step_z = horner(
-      acc_zs_q,
-      acc_zc_q,
+  wire [ZW-1:0] anchor_z = cur_data[3*EW+:ZW];
+  wire [2*ZW-1:0] term_z = digit_terms(
       {
-        {(ZW - 43) {lp_gx[38]}}, lp_gx, 4'd0
+        {(ZW - 43) {cur_gx[38]}}, cur_gx, 4'd0
       },
       {
-        {(ZW - 43) {lp_gy[38]}}, lp_gy, 4'd0
+        {(ZW - 43) {cur_gy[38]}}, cur_gy, 4'd0
       },
       digit_x,
       digit_y,
-      lp_final ? lp_za_q : {ZW{1'b0}}
+      cur_final ? anchor_z : {ZW{1'b0}}
   );
-  wire [ZW-1:0] step_zs = step_z[ZW+:ZW];
-  wire [ZW-1:0] step_zc = step_z[0+:ZW];
+
+  // accumulation stage
+  wire [EW-1:0] sum_es[0:2];
+  wire [EW-1:0] sum_ec[0:2];
+  generate
+    for (gi = 0; gi < 3; gi = gi + 1) begin : g_edge_acc
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [2*ZW-1:0] sum = accumulate(
+          tm_first_q ? {ZW{1'b0}} : {{(ZW - EW) {1'b0}}, acc_es_q[gi]},
+          tm_first_q ? {ZW{1'b0}} : {{(ZW - EW) {1'b0}}, acc_ec_q[gi]},
+          {
+            {(ZW - EW) {1'b0}}, tm_es_q[gi]
+          },
+          {
+            {(ZW - EW) {1'b0}}, tm_ec_q[gi]
+          }
+      );
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign sum_es[gi] = sum[ZW+:EW];
+      assign sum_ec[gi] = sum[0+:EW];
+    end
+  endgenerate
+
+  wire [2*ZW-1:0] sum_z = accumulate(
+      tm_first_q ? {ZW{1'b0}} : acc_zs_q, tm_first_q ? {ZW{1'b0}} : acc_zc_q, tm_zs_q, tm_zc_q
+  );
+  wire [ZW-1:0] sum_zs = sum_z[ZW+:ZW];
+  wire [ZW-1:0] sum_zc = sum_z[0+:ZW];
+
+  // next ready: the term stage empty and a slot free for a primitive
+  wire [7:0] release_bit = is_slot_release ? (8'd1 << is_slot_release_idx) : 8'd0;
+  wire [7:0] alloc_bit = prim_go ? (8'd1 << free_slot) : 8'd0;
+  wire [7:0] slot_busy_next = (slot_busy_q & ~release_bit) | alloc_bit;
 
   // control
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_busy_q <= 8'd0;
-      tile_x_q    <= 8'd0;
-      tile_y_q    <= 8'd0;
-      lp_busy_q   <= 1'b0;
-      lp_slot_q   <= 3'd0;
-      lp_idx_q    <= 3'd0;
+      tile_x_q <= 8'd0;
+      tile_y_q <= 8'd0;
+      st_cfg_msaa <= 1'b0;
+      st_cfg_depth_fmt <= 1'b0;
+      ready_q <= 1'b0;
+      lp_busy_q <= 1'b0;
+      lp_kind_q <= TN_WK_TILE_BEGIN;
+      lp_slot_q <= 3'd0;
+      lp_idx_q <= 3'd0;
+      lp_first_q <= 1'b0;
+      tm_valid_q <= 1'b0;
+      tm_first_q <= 1'b0;
+      tm_last_q <= 1'b0;
+      tm_kind_q <= IK_QUAD;
+      tm_slot_q <= 3'd0;
       st_bk_valid <= 1'b0;
-      st_bk_kind  <= IK_QUAD;
-      st_bk_slot  <= 3'd0;
-      st_bk_tile  <= {TN_TD_W{1'b0}};
+      st_bk_kind <= IK_QUAD;
+      st_bk_slot <= 3'd0;
+      st_bk_tile <= {TN_TD_W{1'b0}};
     end else begin
-      if (st_bk_valid && bk_st_ready) st_bk_valid <= 1'b0;
+      slot_busy_q <= slot_busy_next;
+      ready_q <= !lp_busy_next && !(&slot_busy_next);
 
-      // slot ownership
-      if (is_slot_release) slot_busy_q[is_slot_release_idx] <= 1'b0;
-      if (prim_go) slot_busy_q[free_slot] <= 1'b1;
-
-      // markers
-      if (accept && !is_prim) begin
-        st_bk_valid <= 1'b1;
-        st_bk_slot  <= 3'd0;
-        st_bk_tile  <= wk_rs_data[TN_TD_W-1:0];
-        case (wk_rs_kind)
-          TN_WK_TILE_BEGIN: st_bk_kind <= IK_TBEGIN;
-          TN_WK_STATE: st_bk_kind <= IK_STATE;
-          default: st_bk_kind <= IK_TEND;
-        endcase
-        if (wk_rs_kind == TN_WK_TILE_BEGIN) begin
-          tile_x_q <= wk_rs_data[TN_TD_TX+:TN_TILE_XY_W];
-          tile_y_q <= wk_rs_data[TN_TD_TY+:TN_TILE_XY_W];
+      // Configuration is taken when a render begins, at its first tile.
+      if (accept && wk_rs_kind == TN_WK_TILE_BEGIN) begin
+        tile_x_q <= wk_rs_data[TN_TD_TX+:TN_TILE_XY_W];
+        tile_y_q <= wk_rs_data[TN_TD_TY+:TN_TILE_XY_W];
+        if (wk_rs_data[TN_TD_TX+:2*TN_TILE_XY_W] == 16'd0) begin
+          st_cfg_msaa <= cfg_msaa;
+          st_cfg_depth_fmt <= cfg_depth_fmt;
         end
       end
 
-      // loop
-      if (lp_busy_q && !lp_final) lp_idx_q <= lp_idx_q - 3'd1;
-      if (lp_done) begin
-        lp_busy_q   <= 1'b0;
-        st_bk_valid <= 1'b1;
-        st_bk_kind  <= IK_QUAD;
-        st_bk_slot  <= lp_slot_q;
-      end
-      if (prim_go) begin
-        lp_busy_q <= 1'b1;
+      // term stage
+      lp_busy_q <= lp_busy_next;
+      if (accept) begin
+        lp_kind_q <= wk_rs_kind;
         lp_slot_q <= free_slot;
-        lp_idx_q  <= top_digit;
+      end
+      if (cur_step && !cur_done) lp_idx_q <= cur_idx - 3'd1;
+      else if (accept) lp_idx_q <= top_digit;
+      if (cur_step) lp_first_q <= 1'b0;
+      else if (accept) lp_first_q <= 1'b1;
+
+      if (acc_go) tm_valid_q <= 1'b0;
+      if (cur_step) begin
+        tm_valid_q <= 1'b1;
+        tm_first_q <= !lp_busy_q || lp_first_q;
+        tm_last_q  <= cur_done;
+        tm_slot_q  <= cur_slot;
+        case (cur_kind)
+          TN_WK_PRIM: tm_kind_q <= IK_QUAD;
+          TN_WK_TILE_BEGIN: tm_kind_q <= IK_TBEGIN;
+          TN_WK_STATE: tm_kind_q <= IK_STATE;
+          default: tm_kind_q <= IK_TEND;
+        endcase
+      end
+
+      // output
+      if (st_bk_valid && bk_st_ready) st_bk_valid <= 1'b0;
+      if (acc_go && tm_last_q) begin
+        st_bk_valid <= 1'b1;
+        st_bk_kind  <= tm_kind_q;
+        st_bk_slot  <= (tm_kind_q == IK_QUAD) ? tm_slot_q : 3'd0;
+        st_bk_tile  <= tm_tile_q;
       end
     end
   end
 
   // datapath
   always @(posedge clk) begin
-    if (prim_go) begin
-      for (k = 0; k < 3; k = k + 1) begin
-        lp_e_q[k]   <= {{(EW - TN_EDGE_W + 5) {in_e[k][TN_EDGE_W-1]}}, in_e[k][TN_EDGE_W-1:5]};
-        acc_es_q[k] <= {EW{1'b0}};
-        acc_ec_q[k] <= {EW{1'b0}};
-      end
-      lp_za_q   <= wk_rs_data[TN_REC_ZA+:TN_ZP_W];
-      acc_zs_q  <= {ZW{1'b0}};
-      acc_zc_q  <= {ZW{1'b0}};
+    if (accept) begin
       lp_colx_q <= {1'b0, off_x};
       lp_rowy_q <= {1'b0, off_y};
-    end else if (lp_busy_q && !lp_final) begin
+      lp_data_q <= in_data;
+    end
+
+    if (cur_step) begin
       for (k = 0; k < 3; k = k + 1) begin
-        acc_es_q[k] <= step_es[k];
-        acc_ec_q[k] <= step_ec[k];
+        tm_es_q[k] <= term_es[k];
+        tm_ec_q[k] <= term_ec[k];
       end
-      acc_zs_q <= step_zs;
-      acc_zc_q <= step_zc;
+      tm_zs_q   <= term_z[ZW+:ZW];
+      tm_zc_q   <= term_z[0+:ZW];
+      tm_tile_q <= cur_data[TN_TD_W-1:0];
+    end
+
+    if (acc_go && !tm_last_q) begin
+      for (k = 0; k < 3; k = k + 1) begin
+        acc_es_q[k] <= sum_es[k];
+        acc_ec_q[k] <= sum_ec[k];
+      end
+      acc_zs_q <= sum_zs;
+      acc_zc_q <= sum_zc;
     end
 
     // low halves resolved here, high halves at the block walk
-    if (lp_done) begin
+    if (acc_go && tm_last_q) begin
       for (k = 0; k < 3; k = k + 1) begin
-        out_elo_q[k] <= {1'b0, step_es[k][EL-1:0]} + {1'b0, step_ec[k][EL-1:0]};
-        out_ehs_q[k] <= step_es[k][EW-1:EL];
-        out_ehc_q[k] <= step_ec[k][EW-1:EL];
+        out_elo_q[k] <= {1'b0, sum_es[k][EL-1:0]} + {1'b0, sum_ec[k][EL-1:0]};
+        out_ehs_q[k] <= sum_es[k][EW-1:EL];
+        out_ehc_q[k] <= sum_ec[k][EW-1:EL];
       end
-      out_zlo_q <= {1'b0, step_zs[ZL-1:0]} + {1'b0, step_zc[ZL-1:0]};
-      out_zhs_q <= step_zs[ZW-1:ZL];
-      out_zhc_q <= step_zc[ZW-1:ZL];
+      out_zlo_q <= {1'b0, sum_zs[ZL-1:0]} + {1'b0, sum_zc[ZL-1:0]};
+      out_zhs_q <= sum_zs[ZW-1:ZL];
+      out_zhc_q <= sum_zc[ZW-1:ZL];
     end
 
     // slot write
     if (prim_go) begin
-      tab_box_q[free_slot] <= {box_y1, box_y0, box_x1, box_x0};
+      tab_box_q[free_slot] <= {
+        box_rel(box_y1[4:0]), box_rel(box_y0[4:0]), box_rel(box_x1[4:0]), box_rel(box_x0[4:0])
+      };
       tab_a_q[free_slot] <= in_a;
       tab_b_q[free_slot] <= in_b;
-      tab_gx_q[free_slot] <= wk_rs_data[TN_REC_GX+:TN_GRAD_W];
-      tab_gy_q[free_slot] <= wk_rs_data[TN_REC_GY+:TN_GRAD_W];
+      tab_gx_q[free_slot] <= in_gx;
+      tab_gy_q[free_slot] <= in_gy;
       tab_handle_q[free_slot] <= wk_rs_data[TN_REC_HANDLE+:TN_HANDLE_W];
     end
   end
@@ -385,7 +501,7 @@ module tn_rast_start (
       assign st_bk_edge[EPACK*gi+:EPACK] = {out_ehc_q[gi], out_ehs_q[gi], out_elo_q[gi]};
     end
     for (gi = 0; gi < 8; gi = gi + 1) begin : g_view
-      assign slot_box[48*gi+:48]    = tab_box_q[gi];
+      assign slot_box[20*gi+:20]    = tab_box_q[gi];
       assign slot_a[66*gi+:66]      = tab_a_q[gi];
       assign slot_b[66*gi+:66]      = tab_b_q[gi];
       assign slot_gx[39*gi+:39]     = tab_gx_q[gi];

@@ -132,8 +132,8 @@ module tn_rast_sva (
 
   // primitive end flag and the held segment
   a_end_last :
-  assert property (u_block.bk_qd_valid && u_block.bk_qd_end |-> u_block.bk_qd_last &&
-                   u_block.bk_qd_kind == 3'd0);
+  assert property (u_cover.cv_qd_valid && u_cover.cv_qd_end |-> u_cover.cv_qd_last &&
+                   u_cover.cv_qd_kind == 3'd0);
   a_end_merge_one :
   assert property (!(u_block.cm_merge_rd && u_block.cm_merge_en));
   a_held_slot_busy :
@@ -147,9 +147,11 @@ module tn_rast_sva (
   a_loop_digit :
   assert property (u_start.lp_busy_q |-> u_start.lp_idx_q <= 3'd5);
   a_loop_hold :
-  assert property (u_start.lp_busy_q && !u_start.lp_done |=> u_start.lp_busy_q && $stable(
+  assert property (u_start.lp_busy_q && !u_start.cur_done |=> u_start.lp_busy_q && $stable(
       u_start.lp_slot_q
   ));
+  a_ready_idle :
+  assert property (rs_wk_ready |-> !u_start.lp_busy_q && !(&u_start.slot_busy_q));
   a_slot_alloc :
   assert property (u_start.prim_go |-> !u_start.slot_busy_q[u_start.free_slot]);
   a_slot_release :
@@ -164,7 +166,44 @@ module tn_rast_sva (
   a_grad_free :
   assert property (u_issue.send_grad |-> od_grad_free[u_issue.grad_pick]);
 
+  // Empty quads. Candidates found empty by the exact test are dropped before
+  // the depth stage, so none takes a clock there or reaches tn_order.
+  wire depth_take = u_cover.cv_qd_valid && u_cover.qd_cv_ready && u_cover.cv_qd_kind == 3'd0;
+  wire order_quad = rs_od_valid && od_rs_ready && rs_od_kind == RO_QUAD;
+  wire lane0_tested = u_cover.advance && u_cover.t2_valid_q && u_cover.t2_quad;
+  wire lane1_tested = lane0_tested && (u_cover.t2_two_q || cfg_msaa);
+  int empty_dropped;
+  int empty_at_depth;
+  int empty_at_order;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      empty_dropped  <= 0;
+      empty_at_depth <= 0;
+      empty_at_order <= 0;
+    end else begin
+      empty_dropped <= empty_dropped + int'(lane0_tested && u_cover.lane_cover0 == 4'd0) +
+          int'(lane1_tested && u_cover.lane_cover1 == 4'd0);
+      if (depth_take && u_cover.cv_qd_cover == 4'd0) empty_at_depth <= empty_at_depth + 1;
+      if (order_quad && rs_od_mask == 16'd0) empty_at_order <= empty_at_order + 1;
+    end
+  end
+  final begin
+    $display("tn_rast: %0d empty candidates dropped, %0d empty quads at the depth stage, %0d at tn_order",
+             empty_dropped, empty_at_depth, empty_at_order);
+  end
+  a_depth_covered :
+  assert property (u_cover.cv_qd_valid && u_cover.cv_qd_kind == 3'd0 |-> u_cover.cv_qd_cover != 4'd0);
+  a_order_covered :
+  assert property (order_quad |-> rs_od_mask != 16'd0);
+
   // coverage
+  c_empty_dropped :
+  cover property (lane0_tested && u_cover.lane_cover0 == 4'd0);
+  c_end_to_tail :
+  cover property (u_cover.rs_merge);
+  c_start_bypass :
+  cover property (u_start.cur_step && !u_start.lp_busy_q && u_start.cur_prim && u_start.tm_valid_q &&
+                  u_start.tm_last_q && u_start.acc_go);
   c_late :
   cover property (rs_sb_inc);
   c_early_test :
@@ -175,8 +214,6 @@ module tn_rast_sva (
   cover property (u_issue.dc_hand_end);
   c_end_merged :
   cover property (u_block.cm_merge_rd || u_block.cm_merge_en);
-  c_end_release_item :
-  cover property (u_issue.dc_go && u_issue.hd_release);
   c_drop :
   cover property (u_issue.wt_pop && u_issue.wh_quad && u_issue.wh_last && !u_issue.quad_final);
 

@@ -1,8 +1,12 @@
 #!/usr/bin/env python3
 """Walker streams for the tn_rast testbench and the check of its log."""
 
+import os
 import random
 import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', '..', 'model'))
+from tnref.patterns import small_triangle  # noqa: E402
 
 TILE_BEGIN, STATE, PRIM, TILE_END = 0, 1, 2, 3
 EDGES = ((1, 2), (2, 0), (0, 1))
@@ -107,7 +111,35 @@ def quads(tri, tile_x, tile_y, tile, msaa, d16):
     return out
 
 
+def rate_case(seed, msaa, count, width, height):
+    """The quad_rate scene's mix: bursts of eight 8 to 16-pixel triangles per tile, each
+    nearer than the last, so every covered quad passes the depth test."""
+    rng = random.Random(seed)
+    tile = 16 if msaa else 32
+    tiles_x = (width + tile - 1) // tile
+    tiles_y = (height + tile - 1) // tile
+    tris = []
+    while len(tris) < count:
+        for ty in range(tiles_y):
+            for tx in range(tiles_x):
+                for _ in range(8):
+                    box = rng.randint(8, 16)
+                    x = min(tile * tx + rng.randint(0, tile - 1), width - 1 - box)
+                    y = min(tile * ty + rng.randint(0, tile - 1), height - 1 - box)
+                    near = 0xF00000 - 16 * len(tris)
+                    verts = small_triangle(rng, x, y, box, z_range=(near - 8, near))
+                    tri = Triangle(verts, 0x1000 + len(tris), rng.getrandbits(1), width, height,
+                                   tile)
+                    if tri.area == 0:
+                        continue
+                    tri.early = 1
+                    tris.append(tri)
+    return tris[:count], tile
+
+
 def make_case(seed, msaa, d16, count, width, height, small):
+    if small == 2:
+        return rate_case(seed, msaa, count, width, height)
     rng = random.Random(seed)
     tile = 16 if msaa else 32
     tris = []

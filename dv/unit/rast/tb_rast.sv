@@ -127,6 +127,9 @@ module tb_rast;
   integer i;
   reg [7:0] quad_pos;
   integer handovers;
+  integer quads_sent;
+  integer first_quad;
+  integer last_quad;
 
   genvar gi;
   generate
@@ -155,6 +158,9 @@ module tb_rast;
       pend_head = 0;
       pend_tail = 0;
       handovers = 0;
+      quads_sent = 0;
+      first_quad = 0;
+      last_quad = 0;
       cycles = 0;
       idle_cycles = 0;
     end else begin
@@ -169,6 +175,9 @@ module tb_rast;
           2'd0: begin
             $fwrite(log_fd, "Q %h %h %h %h %h %h %h %h\n", rs_od_x, rs_od_y, rs_od_mask,
                     rs_od_late, rs_od_handle, rs_od_state_idx, rs_od_grad_idx, rs_od_zq);
+            if (quads_sent == 0) first_quad = cycles;
+            last_quad  = cycles;
+            quads_sent = quads_sent + 1;
             state_refs[rs_od_state_idx] = state_refs[rs_od_state_idx] + 1;
             if (rs_od_late) grad_refs[rs_od_grad_idx] = grad_refs[rs_od_grad_idx] + 1;
             pend_time[pend_tail%PENDING] = cycles + 5 + ($urandom % olat);
@@ -293,13 +302,20 @@ module tb_rast;
   integer idle_now;
   integer prims;
   integer start_clocks;
+  // A primitive whose first digit is formed from the walker record in its
+  // arrival clock, while the previous one's last digit is accumulated
+  integer back_to_back;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prims <= 0;
       start_clocks <= 0;
+      back_to_back <= 0;
     end else begin
+      if (dut.u_start.cur_step && dut.u_start.cur_prim && !dut.u_start.lp_busy_q &&
+          dut.u_start.acc_go && dut.u_start.tm_last_q && dut.u_start.tm_kind_q == 3'd0)
+        back_to_back <= back_to_back + 1;
       if (dut.u_start.prim_go) prims <= prims + 1;
-      if (dut.u_start.lp_busy_q && !(dut.u_start.lp_final && !dut.u_start.out_free))
+      if (dut.u_start.cur_step && dut.u_start.cur_prim)
         start_clocks <= start_clocks + 1;
     end
   end
@@ -325,6 +341,43 @@ module tb_rast;
     end
   end
 
+  // Clocks of the depth stage's input from the first quad until the walker
+  // stand-in runs dry, by what it saw: a quad, a marker, a stall from behind,
+  // or nothing
+  integer at_quad;
+  integer at_marker;
+  integer at_stall;
+  integer at_empty;
+  integer at_empty_walk;
+  integer at_no_start;
+  integer at_no_slot;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      at_quad <= 0;
+      at_marker <= 0;
+      at_stall <= 0;
+      at_empty <= 0;
+      at_empty_walk <= 0;
+      at_no_start <= 0;
+      at_no_slot <= 0;
+    end else if (quads_sent != 0 && item_next < item_count) begin
+      if (dut.cv_qd_valid && dut.qd_cv_ready && dut.cv_qd_kind == 3'd0) at_quad <= at_quad + 1;
+      else if (dut.cv_qd_valid && dut.qd_cv_ready) at_marker <= at_marker + 1;
+      else if (dut.cv_qd_valid) at_stall <= at_stall + 1;
+      else begin
+        at_empty <= at_empty + 1;
+        if (!dut.bk_cv_valid && !dut.u_cover.t1_valid_q && !dut.u_cover.t2_valid_q) begin
+          at_empty_walk <= at_empty_walk + 1;
+          if (!dut.u_block.tr_busy_q && !dut.u_block.sg_in_valid_q && !dut.u_block.cm_in_valid_q &&
+              !dut.u_block.rd_valid_q) begin
+            at_no_start <= at_no_start + 1;
+            if (&dut.u_start.slot_busy_q) at_no_slot <= at_no_slot + 1;
+          end
+        end
+      end
+    end
+  end
+
   // finish when the stream is consumed and everything has drained
   integer quiet;
   always @(posedge clk) begin
@@ -334,6 +387,12 @@ module tb_rast;
     else quiet <= 0;
     if (quiet == 200 || cycles > 2000000) begin
       $display("cycles %0d idle %0d", cycles, idle_cycles);
+      $display("rate %0d quads in %0d clocks", quads_sent, last_quad - first_quad + 1);
+      $display("depth stage input: %0d quads, %0d markers, %0d stalled, %0d empty (%0d with the walk empty)",
+               at_quad, at_marker, at_stall, at_empty, at_empty_walk);
+      $display("  with the block walk empty %0d, of which all slots busy %0d", at_no_start,
+               at_no_slot);
+      $display("start %0d primitives, %0d back to back from the record", prims, back_to_back);
       $display("tiles %0d tile-change idle total %0d max %0d handovers %0d start %0d/%0d",
                tile_changes, idle_total, idle_max, handovers, start_clocks, prims);
       $fclose(log_fd);
