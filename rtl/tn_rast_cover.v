@@ -2,8 +2,8 @@
 //
 // Each clock tests two lanes of four pixels: two quads at one sample each at
 // 1x, or one quad at two sample indices at 4x. The edge value at the lane's
-// pixel-0 sample is formed in carry-save, the four pixels are resolved from
-// it, and a result with no covered sample is dropped before the queue. The
+// pixel-0 sample is formed first, the four pixels are stepped from it, and a
+// result with no covered sample is dropped before the queue. The
 // queue side hands one quad (one sample index at 4x) per clock to the depth
 // stage, so an empty quad or sample index never takes a clock there.
 
@@ -76,7 +76,7 @@ module tn_rast_cover (
   reg [SW-1:0] t1_edge_q[0:2];
   reg [ZW-1:0] t1_z_q;
 
-  // stage 2: lane bases in carry-save
+  // stage 2: lane bases
   reg t2_valid_q;
   reg [2:0] t2_kind_q;
   reg [2:0] t2_slot_q;
@@ -87,8 +87,7 @@ module tn_rast_cover (
   reg t2_pair_q;
   reg t2_end_q;
   reg [ZW-1:0] t2_z_q;
-  reg [VW-1:0] t2_es_q[0:5];
-  reg [VW-1:0] t2_ec_q[0:5];
+  reg [VW-1:0] t2_base_q[0:5];
 
   // stage 3: resolved coverage, one entry ahead of the queue
   reg rs_valid_q;
@@ -169,8 +168,7 @@ module tn_rast_cover (
 
   wire [65:0] t1_a = slot_a[66*t1_slot_q+:66];
   wire [65:0] t1_b = slot_b[66*t1_slot_q+:66];
-  wire [VW-1:0] base_s[0:5];
-  wire [VW-1:0] base_c[0:5];
+  wire [VW-1:0] base[0:5];
 
   generate
     for (li = 0; li < 2; li = li + 1) begin : g_lane
@@ -208,8 +206,7 @@ module tn_rast_cover (
         wire [VW-1:0] x1 = csa_carry(w0, w1, v3);
         wire [VW-1:0] y0 = csa_sum(x0, x1, t9);
         wire [VW-1:0] y1 = csa_carry(x0, x1, t9);
-        assign base_s[3*li+gi] = csa_sum(y0, y1, t10);
-        assign base_c[3*li+gi] = csa_carry(y0, y1, t10);
+        assign base[3*li+gi] = csa_sum(y0, y1, t10) + csa_carry(y0, y1, t10);
       end
     end
   endgenerate
@@ -230,18 +227,10 @@ module tn_rast_cover (
         wire [  21:0] coef_b = t2_b[22*gi+:22];
         wire [VW-1:0] step_x = {{(VW - 25) {coef_a[21]}}, coef_a, 3'd0};
         wire [VW-1:0] step_y = {{(VW - 25) {coef_b[21]}}, coef_b, 3'd0};
-        wire [VW-1:0] es = t2_es_q[3*li+gi];
-        wire [VW-1:0] ec = t2_ec_q[3*li+gi];
-        wire [VW-1:0] lane1_s = csa_sum(es, ec, step_x);
-        wire [VW-1:0] lane1_c = csa_carry(es, ec, step_x);
-        wire [VW-1:0] lane2_s = csa_sum(es, ec, step_y);
-        wire [VW-1:0] lane2_c = csa_carry(es, ec, step_y);
-        wire [VW-1:0] lane3_s = csa_sum(lane1_s, lane1_c, step_y);
-        wire [VW-1:0] lane3_c = csa_carry(lane1_s, lane1_c, step_y);
-        wire [VW-1:0] lane0 = es + ec;
-        wire [VW-1:0] lane1 = lane1_s + lane1_c;
-        wire [VW-1:0] lane2 = lane2_s + lane2_c;
-        wire [VW-1:0] lane3 = lane3_s + lane3_c;
+        wire [VW-1:0] lane0 = t2_base_q[3*li+gi];
+        wire [VW-1:0] lane1 = lane0 + step_x;
+        wire [VW-1:0] lane2 = lane0 + step_y;
+        wire [VW-1:0] lane3 = csa_sum(lane0, step_x, step_y) + csa_carry(lane0, step_x, step_y);
         assign edge_ok[3*li+gi] = {!lane3[VW-1], !lane2[VW-1], !lane1[VW-1], !lane0[VW-1]};
       end
       for (pi = 0; pi < 4; pi = pi + 1) begin : g_box
@@ -310,10 +299,7 @@ module tn_rast_cover (
       t2_two_q <= t1_two_q;
       t2_end_q <= t1_end_q;
       t2_z_q <= t1_z_q;
-      for (k = 0; k < 6; k = k + 1) begin
-        t2_es_q[k] <= base_s[k];
-        t2_ec_q[k] <= base_c[k];
-      end
+      for (k = 0; k < 6; k = k + 1) t2_base_q[k] <= base[k];
 
       if (t2_first_half) rs_half_q <= {lane_cover1, lane_cover0};
       rs_qx_q <= t2_qx_q;

@@ -4,9 +4,9 @@
 // are written straight from the walker record. Its edge and depth values are
 // then moved from the anchor to the first segment of its box in this tile by
 // a radix-4 Horner loop over the quad-column and quad-row offsets, kept in
-// carry-save form. The loop has two stages, digit terms and accumulation, and
-// the term stage works on a record in the clock it arrives, so a primitive
-// near its anchor passes at one per clock.
+// carry-save form. The loop has two stages, the Horner step and the resolve
+// of the low halves, and the step works on a record in the clock it arrives,
+// so a primitive near its anchor needs one clock.
 
 module tn_rast_start (
     input wire clk,
@@ -88,19 +88,12 @@ module tn_rast_start (
   reg [11:0] lp_rowy_q;
   reg [HW-1:0] lp_data_q;
 
-  // digit terms of one Horner step
-  reg tm_valid_q;
-  reg tm_first_q;
-  reg tm_last_q;
-  reg [2:0] tm_kind_q;
-  reg [2:0] tm_slot_q;
-  reg [19:0] tm_tile_q;
-  reg [EW-1:0] tm_es_q[0:2];
-  reg [EW-1:0] tm_ec_q[0:2];
-  reg [ZW-1:0] tm_zs_q;
-  reg [ZW-1:0] tm_zc_q;
-
-  // accumulators
+  // accumulators, holding a finished sum until it is resolved
+  reg ac_valid_q;
+  reg ac_done_q;
+  reg [2:0] ac_kind_q;
+  reg [2:0] ac_slot_q;
+  reg [19:0] ac_tile_q;
   reg [EW-1:0] acc_es_q[0:2];
   reg [EW-1:0] acc_ec_q[0:2];
   reg [ZW-1:0] acc_zs_q;
@@ -178,15 +171,23 @@ module tn_rast_start (
     end
   endfunction
 
-  // Offsets from the anchor in quad columns and quad rows
-  wire [10:0] anchor_col = st_cfg_msaa ? {in_xmin[11:4], 3'd0} : {in_xmin[11:5], 4'd0};
-  wire [10:0] anchor_row = st_cfg_msaa ? {in_ymin[11:4], 3'd0} : {in_ymin[11:5], 4'd0};
-  wire [10:0] off_x = box_empty ? 11'd0 : box_x0[11:1] - anchor_col;
-  wire [10:0] off_y = box_empty ? 11'd0 : box_y0[11:1] - anchor_row;
+  // Offsets from the anchor in quad columns and quad rows. The anchor is the
+  // corner of the tile that holds the box minimum, so a box that starts in
+  // this tile is offset by the minimum's low bits, and one that starts in an
+  // earlier tile by whole tiles. Only tile indices are subtracted here,
+  // because this feeds the first Horner step in the record's arrival clock.
+  wire [7:0] xmin_tile = st_cfg_msaa ? in_xmin[11:4] : {1'b0, in_xmin[11:5]};
+  wire [7:0] ymin_tile = st_cfg_msaa ? in_ymin[11:4] : {1'b0, in_ymin[11:5]};
+  wire [7:0] tiles_x = tile_x_q - xmin_tile;
+  wire [7:0] tiles_y = tile_y_q - ymin_tile;
+  wire [10:0] off_x = (tile_x_q != xmin_tile) ? (st_cfg_msaa ? {tiles_x, 3'd0} : {tiles_x[6:0], 4'd0}) :
+      (st_cfg_msaa ? {8'd0, in_xmin[3:1]} : {7'd0, in_xmin[4:1]});
+  wire [10:0] off_y = (tile_y_q != ymin_tile) ? (st_cfg_msaa ? {tiles_y, 3'd0} : {tiles_y[6:0], 4'd0}) :
+      (st_cfg_msaa ? {8'd0, in_ymin[3:1]} : {7'd0, in_ymin[4:1]});
 
   // highest radix-4 digit of either offset
   wire [11:0] off_any = {1'b0, off_x} | {1'b0, off_y};
-  reg  [ 2:0] top_digit;
+  reg [2:0] top_digit;
   always @(*) begin
     top_digit = 3'd0;
     for (k = 1; k < 6; k = k + 1) begin
@@ -220,12 +221,14 @@ module tn_rast_start (
   wire prim_go = accept && wk_rs_kind == TN_WK_PRIM;
 
   // handshakes
-  wire out_free = !st_bk_valid || bk_st_ready;
-  wire acc_go = tm_valid_q && (!tm_last_q || out_free);
-  wire tm_free = !tm_valid_q || acc_go;
-  assign st_state_req  = cur_valid && cur_state && tm_free;
+  // The resolve waits for an empty output register rather than for the
+  // block walk's ready, which keeps that long ready chain out of this unit.
+  wire resolve_go = ac_valid_q && ac_done_q && !st_bk_valid;
+  wire ac_free = !ac_valid_q || !ac_done_q || resolve_go;
+  assign st_state_req  = cur_valid && cur_state && ac_free;
   assign st_state_data = cur_data[TN_DS_USED_W-1:0];
-  wire cur_step = cur_valid && tm_free && (!cur_state || is_state_take);
+  wire cur_step = cur_valid && ac_free && (!cur_state || is_state_take);
+  wire cur_first = !lp_busy_q || lp_first_q;
   wire cur_done = cur_step && (!cur_prim || cur_final);
   wire lp_busy_next = cur_valid && !cur_done;
 
@@ -294,7 +297,7 @@ module tn_rast_start (
   wire [1:0] digit_x = cur_colx[2*cur_idx+:2];
   wire [1:0] digit_y = cur_rowy[2*cur_idx+:2];
 
-  // term stage
+  // digit terms
   wire [EW-1:0] term_es[0:2];
   wire [EW-1:0] term_ec[0:2];
   generate
@@ -326,20 +329,20 @@ module tn_rast_start (
       cur_final ? anchor_z : {ZW{1'b0}}
   );
 
-  // accumulation stage
+  // accumulation, restarted on a primitive's first digit
   wire [EW-1:0] sum_es[0:2];
   wire [EW-1:0] sum_ec[0:2];
   generate
     for (gi = 0; gi < 3; gi = gi + 1) begin : g_edge_acc
       /* verilator lint_off UNUSEDSIGNAL */
       wire [2*ZW-1:0] sum = accumulate(
-          tm_first_q ? {ZW{1'b0}} : {{(ZW - EW) {1'b0}}, acc_es_q[gi]},
-          tm_first_q ? {ZW{1'b0}} : {{(ZW - EW) {1'b0}}, acc_ec_q[gi]},
+          cur_first ? {ZW{1'b0}} : {{(ZW - EW) {1'b0}}, acc_es_q[gi]},
+          cur_first ? {ZW{1'b0}} : {{(ZW - EW) {1'b0}}, acc_ec_q[gi]},
           {
-            {(ZW - EW) {1'b0}}, tm_es_q[gi]
+            {(ZW - EW) {1'b0}}, term_es[gi]
           },
           {
-            {(ZW - EW) {1'b0}}, tm_ec_q[gi]
+            {(ZW - EW) {1'b0}}, term_ec[gi]
           }
       );
       /* verilator lint_on UNUSEDSIGNAL */
@@ -349,7 +352,10 @@ module tn_rast_start (
   endgenerate
 
   wire [2*ZW-1:0] sum_z = accumulate(
-      tm_first_q ? {ZW{1'b0}} : acc_zs_q, tm_first_q ? {ZW{1'b0}} : acc_zc_q, tm_zs_q, tm_zc_q
+      cur_first ? {ZW{1'b0}} : acc_zs_q,
+      cur_first ? {ZW{1'b0}} : acc_zc_q,
+      term_z[ZW+:ZW],
+      term_z[0+:ZW]
   );
   wire [ZW-1:0] sum_zs = sum_z[ZW+:ZW];
   wire [ZW-1:0] sum_zc = sum_z[0+:ZW];
@@ -373,11 +379,10 @@ module tn_rast_start (
       lp_slot_q <= 3'd0;
       lp_idx_q <= 3'd0;
       lp_first_q <= 1'b0;
-      tm_valid_q <= 1'b0;
-      tm_first_q <= 1'b0;
-      tm_last_q <= 1'b0;
-      tm_kind_q <= IK_QUAD;
-      tm_slot_q <= 3'd0;
+      ac_valid_q <= 1'b0;
+      ac_done_q <= 1'b0;
+      ac_kind_q <= IK_QUAD;
+      ac_slot_q <= 3'd0;
       st_bk_valid <= 1'b0;
       st_bk_kind <= IK_QUAD;
       st_bk_slot <= 3'd0;
@@ -407,27 +412,27 @@ module tn_rast_start (
       if (cur_step) lp_first_q <= 1'b0;
       else if (accept) lp_first_q <= 1'b1;
 
-      if (acc_go) tm_valid_q <= 1'b0;
+      // accumulation
+      if (resolve_go) ac_valid_q <= 1'b0;
       if (cur_step) begin
-        tm_valid_q <= 1'b1;
-        tm_first_q <= !lp_busy_q || lp_first_q;
-        tm_last_q  <= cur_done;
-        tm_slot_q  <= cur_slot;
+        ac_valid_q <= 1'b1;
+        ac_done_q  <= cur_done;
+        ac_slot_q  <= cur_slot;
         case (cur_kind)
-          TN_WK_PRIM: tm_kind_q <= IK_QUAD;
-          TN_WK_TILE_BEGIN: tm_kind_q <= IK_TBEGIN;
-          TN_WK_STATE: tm_kind_q <= IK_STATE;
-          default: tm_kind_q <= IK_TEND;
+          TN_WK_PRIM: ac_kind_q <= IK_QUAD;
+          TN_WK_TILE_BEGIN: ac_kind_q <= IK_TBEGIN;
+          TN_WK_STATE: ac_kind_q <= IK_STATE;
+          default: ac_kind_q <= IK_TEND;
         endcase
       end
 
       // output
       if (st_bk_valid && bk_st_ready) st_bk_valid <= 1'b0;
-      if (acc_go && tm_last_q) begin
+      if (resolve_go) begin
         st_bk_valid <= 1'b1;
-        st_bk_kind  <= tm_kind_q;
-        st_bk_slot  <= (tm_kind_q == IK_QUAD) ? tm_slot_q : 3'd0;
-        st_bk_tile  <= tm_tile_q;
+        st_bk_kind  <= ac_kind_q;
+        st_bk_slot  <= (ac_kind_q == IK_QUAD) ? ac_slot_q : 3'd0;
+        st_bk_tile  <= ac_tile_q;
       end
     end
   end
@@ -442,33 +447,24 @@ module tn_rast_start (
 
     if (cur_step) begin
       for (k = 0; k < 3; k = k + 1) begin
-        tm_es_q[k] <= term_es[k];
-        tm_ec_q[k] <= term_ec[k];
-      end
-      tm_zs_q   <= term_z[ZW+:ZW];
-      tm_zc_q   <= term_z[0+:ZW];
-      tm_tile_q <= cur_data[TN_TD_W-1:0];
-    end
-
-    if (acc_go && !tm_last_q) begin
-      for (k = 0; k < 3; k = k + 1) begin
         acc_es_q[k] <= sum_es[k];
         acc_ec_q[k] <= sum_ec[k];
       end
-      acc_zs_q <= sum_zs;
-      acc_zc_q <= sum_zc;
+      acc_zs_q  <= sum_zs;
+      acc_zc_q  <= sum_zc;
+      ac_tile_q <= cur_data[TN_TD_W-1:0];
     end
 
     // low halves resolved here, high halves at the block walk
-    if (acc_go && tm_last_q) begin
+    if (resolve_go) begin
       for (k = 0; k < 3; k = k + 1) begin
-        out_elo_q[k] <= {1'b0, sum_es[k][EL-1:0]} + {1'b0, sum_ec[k][EL-1:0]};
-        out_ehs_q[k] <= sum_es[k][EW-1:EL];
-        out_ehc_q[k] <= sum_ec[k][EW-1:EL];
+        out_elo_q[k] <= {1'b0, acc_es_q[k][EL-1:0]} + {1'b0, acc_ec_q[k][EL-1:0]};
+        out_ehs_q[k] <= acc_es_q[k][EW-1:EL];
+        out_ehc_q[k] <= acc_ec_q[k][EW-1:EL];
       end
-      out_zlo_q <= {1'b0, sum_zs[ZL-1:0]} + {1'b0, sum_zc[ZL-1:0]};
-      out_zhs_q <= sum_zs[ZW-1:ZL];
-      out_zhc_q <= sum_zc[ZW-1:ZL];
+      out_zlo_q <= {1'b0, acc_zs_q[ZL-1:0]} + {1'b0, acc_zc_q[ZL-1:0]};
+      out_zhs_q <= acc_zs_q[ZW-1:ZL];
+      out_zhc_q <= acc_zc_q[ZW-1:ZL];
     end
 
     // slot write

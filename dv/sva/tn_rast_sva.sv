@@ -202,8 +202,8 @@ module tn_rast_sva (
   c_end_to_tail :
   cover property (u_cover.rs_merge);
   c_start_bypass :
-  cover property (u_start.cur_step && !u_start.lp_busy_q && u_start.cur_prim && u_start.tm_valid_q &&
-                  u_start.tm_last_q && u_start.acc_go);
+  cover property (u_start.cur_step && !u_start.lp_busy_q && u_start.cur_prim &&
+                  u_start.resolve_go && u_start.ac_kind_q == 3'd0);
   c_late :
   cover property (rs_sb_inc);
   c_early_test :

@@ -303,7 +303,7 @@ module tb_rast;
   integer prims;
   integer start_clocks;
   // A primitive whose first digit is formed from the walker record in its
-  // arrival clock, while the previous one's last digit is accumulated
+  // arrival clock, while the previous one's sum is resolved
   integer back_to_back;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -312,7 +312,7 @@ module tb_rast;
       back_to_back <= 0;
     end else begin
       if (dut.u_start.cur_step && dut.u_start.cur_prim && !dut.u_start.lp_busy_q &&
-          dut.u_start.acc_go && dut.u_start.tm_last_q && dut.u_start.tm_kind_q == 3'd0)
+          dut.u_start.resolve_go && dut.u_start.ac_kind_q == 3'd0)
         back_to_back <= back_to_back + 1;
       if (dut.u_start.prim_go) prims <= prims + 1;
       if (dut.u_start.cur_step && dut.u_start.cur_prim)
