@@ -49,6 +49,16 @@ module tn_rast_block (
   `include "tn_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Local copy of the render's configuration, to keep its fanout here
+  reg msaa_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msaa_q <= 1'b0;
+    end else begin
+      msaa_q <= cfg_msaa;
+    end
+  end
+
   localparam [2:0] IK_QUAD = 3'd0;
   localparam [2:0] IK_TBEGIN = 3'd2;
   localparam [2:0] IK_PEND = 3'd4;
@@ -141,8 +151,8 @@ module tn_rast_block (
   wire [3:0] box_qx1 = slot_box[20*st_bk_slot+6+:4];
   wire [3:0] box_qy0 = slot_box[20*st_bk_slot+11+:4];
   wire [3:0] box_qy1 = slot_box[20*st_bk_slot+16+:4];
-  wire [10:0] tile_qx = cfg_msaa ? {tile_x_q, 3'd0} : {tile_x_q[6:0], 4'd0};
-  wire [10:0] tile_qy = cfg_msaa ? {tile_y_q, 3'd0} : {tile_y_q[6:0], 4'd0};
+  wire [10:0] tile_qx = msaa_q ? {tile_x_q, 3'd0} : {tile_x_q[6:0], 4'd0};
+  wire [10:0] tile_qy = msaa_q ? {tile_y_q, 3'd0} : {tile_y_q[6:0], 4'd0};
   wire [10:0] tr_qx0 = tile_qx | {7'd0, box_qx0};
   wire [3:0] tr_qx1 = tile_qx[3:0] | box_qx1;
   wire [10:0] tr_qy0 = tile_qy | {7'd0, box_qy0};
@@ -206,21 +216,21 @@ module tn_rast_block (
       wire up_b = !coef_b[21];
       wire [KW-1:0] a1 = {{(KW - 22) {coef_a[21]}}, coef_a};
       wire [KW-1:0] b1 = {{(KW - 22) {coef_b[21]}}, coef_b};
-      wire [KW-1:0] ta_low = cfg_msaa ? (up_a ? ~a1 : a1) : a1 << 2;
-      wire [KW-1:0] ta_high = up_a ? (cfg_msaa ? a1 << 4 : a1 << 3) : {KW{1'b0}};
-      wire [KW-1:0] tb_low = cfg_msaa ? (up_b ? ~b1 : b1) : b1 << 2;
-      wire [KW-1:0] tb_high = up_b ? (cfg_msaa ? b1 << 4 : b1 << 3) : {KW{1'b0}};
+      wire [KW-1:0] ta_low = msaa_q ? (up_a ? ~a1 : a1) : a1 << 2;
+      wire [KW-1:0] ta_high = up_a ? (msaa_q ? a1 << 4 : a1 << 3) : {KW{1'b0}};
+      wire [KW-1:0] tb_low = msaa_q ? (up_b ? ~b1 : b1) : b1 << 2;
+      wire [KW-1:0] tb_high = up_b ? (msaa_q ? b1 << 4 : b1 << 3) : {KW{1'b0}};
       wire [KW-1:0] sum1 = ta_low ^ ta_high ^ tb_low;
       wire [KW-1:0] carry1 = {
         (ta_low[KW-2:0] & ta_high[KW-2:0]) | (ta_low[KW-2:0] & tb_low[KW-2:0]) |
             (ta_high[KW-2:0] & tb_low[KW-2:0]),
-        cfg_msaa && up_a
+        msaa_q && up_a
       };
       wire [KW-1:0] sum2 = sum1 ^ carry1 ^ tb_high;
       wire [KW-1:0] carry2 = {
         (sum1[KW-2:0] & carry1[KW-2:0]) | (sum1[KW-2:0] & tb_high[KW-2:0]) |
             (carry1[KW-2:0] & tb_high[KW-2:0]),
-        cfg_msaa && up_b
+        msaa_q && up_b
       };
       wire [KW-1:0] b16 = b1 << 4;
       wire [KW-1:0] sum3 = sum2 ^ carry2 ^ b16;
@@ -524,7 +534,7 @@ module tn_rast_block (
   end
   wire [15:0] en_bit0 = 16'd1 << en_quad0;
   wire [15:0] en_bit1 = en_has1 ? (16'd1 << en_quad1) : 16'd0;
-  wire [15:0] en_taken = cfg_msaa ? (en_pair_q ? en_bit0 : 16'd0) : (en_bit0 | en_bit1);
+  wire [15:0] en_taken = msaa_q ? (en_pair_q ? en_bit0 : 16'd0) : (en_bit0 | en_bit1);
   wire en_is_quad = en_kind_q == IK_QUAD;
   assign en_last_out = !en_is_quad || ((en_mask_q & ~en_taken) == 16'd0);
 
@@ -546,7 +556,7 @@ module tn_rast_block (
         en_end_q   <= rd_end_q || cm_merge_rd;
       end else begin
         if (cv_bk_ready) begin
-          en_pair_q <= cfg_msaa && !en_pair_q;
+          en_pair_q <= msaa_q && !en_pair_q;
           en_mask_q <= en_mask_q & ~en_taken;
         end
         if (cm_merge_en) en_end_q <= 1'b1;
@@ -569,8 +579,8 @@ module tn_rast_block (
   assign bk_cv_qx    = en_qx_q;
   assign bk_cv_qy    = en_qy_q;
   assign bk_cv_quad0 = en_quad0;
-  assign bk_cv_quad1 = cfg_msaa ? en_quad0 : en_quad1;
-  assign bk_cv_two   = en_has1 && !cfg_msaa;
+  assign bk_cv_quad1 = msaa_q ? en_quad0 : en_quad1;
+  assign bk_cv_two   = en_has1 && !msaa_q;
   assign bk_cv_pair  = en_pair_q;
   assign bk_cv_end   = en_is_quad && en_last_out && (en_end_q || cm_merge_en);
   assign bk_cv_edge  = {en_eseg_q[2], en_eseg_q[1], en_eseg_q[0]};

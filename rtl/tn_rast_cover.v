@@ -50,6 +50,16 @@ module tn_rast_cover (
   `include "tn_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Local copy of the render's configuration, to keep its fanout here
+  reg msaa_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msaa_q <= 1'b0;
+    end else begin
+      msaa_q <= cfg_msaa;
+    end
+  end
+
   localparam [2:0] IK_QUAD = 3'd0;
   localparam [2:0] IK_PEND = 3'd4;
 
@@ -173,7 +183,7 @@ module tn_rast_cover (
   generate
     for (li = 0; li < 2; li = li + 1) begin : g_lane
       wire [3:0] quad = t1_quad_q[li];
-      wire [5:0] offset = sample_offset(cfg_msaa, {t1_pair_q, li[0]});
+      wire [5:0] offset = sample_offset(msaa_q, {t1_pair_q, li[0]});
       for (gi = 0; gi < 3; gi = gi + 1) begin : g_edge
         wire [  21:0] coef_a = t1_a[22*gi+:22];
         wire [  21:0] coef_b = t1_b[22*gi+:22];
@@ -234,8 +244,8 @@ module tn_rast_cover (
         assign edge_ok[3*li+gi] = {!lane3[VW-1], !lane2[VW-1], !lane1[VW-1], !lane0[VW-1]};
       end
       for (pi = 0; pi < 4; pi = pi + 1) begin : g_box
-        wire [4:0] px = cfg_msaa ? {1'b0, qx[2:0], pi[0]} : {qx[3:0], pi[0]};
-        wire [4:0] py = cfg_msaa ? {1'b0, qy[2:0], pi[1]} : {qy[3:0], pi[1]};
+        wire [4:0] px = msaa_q ? {1'b0, qx[2:0], pi[0]} : {qx[3:0], pi[0]};
+        wire [4:0] py = msaa_q ? {1'b0, qy[2:0], pi[1]} : {qy[3:0], pi[1]};
         assign in_box[li][pi] = (px >= t2_box[4:0]) && (px <= t2_box[9:5]) &&
             (py >= t2_box[14:10]) && (py <= t2_box[19:15]);
       end
@@ -244,12 +254,12 @@ module tn_rast_cover (
 
   wire t2_quad = t2_kind_q == IK_QUAD;
   wire [3:0] lane_cover0 = t2_quad ? (in_box[0] & edge_ok[0] & edge_ok[1] & edge_ok[2]) : 4'd0;
-  wire [3:0] lane_cover1 = (t2_quad && (t2_two_q || cfg_msaa)) ?
+  wire [3:0] lane_cover1 = (t2_quad && (t2_two_q || msaa_q)) ?
       (in_box[1] & edge_ok[3] & edge_ok[4] & edge_ok[5]) : 4'd0;
 
   // At 4x the first pair of sample indices waits in rs_half_q for the second.
-  wire t2_first_half = cfg_msaa && t2_valid_q && t2_quad && !t2_pair_q;
-  wire [15:0] t2_cover = !t2_quad ? 16'd0 : cfg_msaa ? {lane_cover1, lane_cover0, rs_half_q} :
+  wire t2_first_half = msaa_q && t2_valid_q && t2_quad && !t2_pair_q;
+  wire [15:0] t2_cover = !t2_quad ? 16'd0 : msaa_q ? {lane_cover1, lane_cover0, rs_half_q} :
       {8'd0, lane_cover1, lane_cover0};
 
   always @(posedge clk or negedge rst_n) begin
@@ -328,7 +338,7 @@ module tn_rast_cover (
   wire qu_valid = qu_count_q != 2'd0;
   assign qu_pop = qu_valid && hd_last && qd_cv_ready;
   wire [3:0] hd_quad_idx = !hd_quad ? 4'd0 :
-      (!cfg_msaa && hd_lane[0]) ? qu_quad1_q[qu_head] : qu_quad0_q[qu_head];
+      (!msaa_q && hd_lane[0]) ? qu_quad1_q[qu_head] : qu_quad0_q[qu_head];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -368,9 +378,9 @@ module tn_rast_cover (
   assign cv_qd_qx     = qu_qx_q[qu_head] + {8'd0, hd_quad_idx[2:0]};
   assign cv_qd_qy     = qu_qy_q[qu_head] + {10'd0, hd_quad_idx[3]};
   assign cv_qd_quad   = hd_quad_idx;
-  assign cv_qd_sample = cfg_msaa ? hd_lane : 2'd0;
-  assign cv_qd_first  = !cfg_msaa || qu_done_q == 4'd0;
-  assign cv_qd_last   = !cfg_msaa || hd_last;
+  assign cv_qd_sample = msaa_q ? hd_lane : 2'd0;
+  assign cv_qd_first  = !msaa_q || qu_done_q == 4'd0;
+  assign cv_qd_last   = !msaa_q || hd_last;
   assign cv_qd_end    = qu_end_q[qu_head] && hd_last && hd_quad;
   assign cv_qd_cover  = hd_cover[4*hd_lane+:4];
   assign cv_qd_z      = qu_z_q[qu_head];

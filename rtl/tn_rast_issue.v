@@ -81,6 +81,16 @@ module tn_rast_issue (
   `include "tn_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Local copy of the render's configuration, to keep its fanout here
+  reg msaa_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msaa_q <= 1'b0;
+    end else begin
+      msaa_q <= cfg_msaa;
+    end
+  end
+
   localparam [2:0] IK_QUAD = 3'd0;
   localparam [2:0] IK_STATE = 3'd1;
   localparam [2:0] IK_TBEGIN = 3'd2;
@@ -213,9 +223,9 @@ module tn_rast_issue (
   wire hd_valid = la_valid_q[0];
   wire hd_quad = hd_kind == IK_QUAD;
   wire hd_first = la_first_q[0];
-  wire [7:0] hd_pos = cfg_msaa ? {2'b00, la_qy_q[0][2:0], la_qx_q[0][2:0]} :
+  wire [7:0] hd_pos = msaa_q ? {2'b00, la_qy_q[0][2:0], la_qx_q[0][2:0]} :
       {la_qy_q[0][3:0], la_qx_q[0][3:0]};
-  wire [7:0] hd_word = cfg_msaa ? {la_sample_q[0], la_qy_q[0][2:0], la_qx_q[0][2:0]} : hd_pos;
+  wire [7:0] hd_word = msaa_q ? {la_sample_q[0], la_qy_q[0][2:0], la_qx_q[0][2:0]} : hd_pos;
   wire [19:0] hd_desc = la_zq_q[0][TN_TD_W-1:0];
 
   // A late decision of the previous clock may not be visible in the
@@ -371,7 +381,7 @@ module tn_rast_issue (
     wh_spread = 16'd0;
     for (k = 0; k < 4; k = k + 1) wh_spread[4*k+{30'd0, wh_sample}] = wh_cover[k];
   end
-  wire [15:0] wh_mask = cfg_msaa ? (ot_mask_q | wh_spread) : {12'd0, wh_cover};
+  wire [15:0] wh_mask = msaa_q ? (ot_mask_q | wh_spread) : {12'd0, wh_cover};
 
   wire out_free = !rs_od_valid || od_rs_ready;
 

@@ -48,6 +48,19 @@ module tn_rast_quad (
   `include "tn_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Local copy of the render's configuration, to keep its fanout here
+  reg msaa_q;
+  reg d16_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msaa_q <= 1'b0;
+      d16_q  <= 1'b0;
+    end else begin
+      msaa_q <= cfg_msaa;
+      d16_q  <= cfg_depth_fmt;
+    end
+  end
+
   localparam integer NST = 6;
 
   localparam integer ZW = TN_ZP_W;
@@ -224,7 +237,7 @@ module tn_rast_quad (
 
   wire [38:0] s3_gx = slot_gx[39*slot_q[3]+:39];
   wire [38:0] s3_gy = slot_gy[39*slot_q[3]+:39];
-  wire [5:0] s3_offset = sample_offset(cfg_msaa, sample_q[3]);
+  wire [5:0] s3_offset = sample_offset(msaa_q, sample_q[3]);
   wire [PW-1:0] s3_gx1 = {{(PW - 39) {s3_gx[38]}}, s3_gx};
   wire [PW-1:0] s3_gy1 = {{(PW - 39) {s3_gy[38]}}, s3_gy};
   wire [PW-1:0] s3_t1 = s3_offset[3] ? s3_gx1 : {PW{1'b0}};
@@ -304,7 +317,7 @@ module tn_rast_quad (
             {
               s5_hs_q[k] + s5_hc_q[k] + {{(PH - 1) {1'b0}}, s5_lo_q[k][PL]}, s5_lo_q[k][PL-1:0]
             },
-            cfg_depth_fmt
+            d16_q
         );
       end
     end

@@ -329,15 +329,20 @@ module tn_rast_start (
       cur_final ? anchor_z : {ZW{1'b0}}
   );
 
-  // accumulation, restarted on a primitive's first digit
+  // Accumulation. A first digit bypasses it, which keeps the record's
+  // arrival path two carry-save levels shorter.
   wire [EW-1:0] sum_es[0:2];
   wire [EW-1:0] sum_ec[0:2];
   generate
     for (gi = 0; gi < 3; gi = gi + 1) begin : g_edge_acc
       /* verilator lint_off UNUSEDSIGNAL */
       wire [2*ZW-1:0] sum = accumulate(
-          cur_first ? {ZW{1'b0}} : {{(ZW - EW) {1'b0}}, acc_es_q[gi]},
-          cur_first ? {ZW{1'b0}} : {{(ZW - EW) {1'b0}}, acc_ec_q[gi]},
+          {
+            {(ZW - EW) {1'b0}}, acc_es_q[gi]
+          },
+          {
+            {(ZW - EW) {1'b0}}, acc_ec_q[gi]
+          },
           {
             {(ZW - EW) {1'b0}}, term_es[gi]
           },
@@ -346,19 +351,14 @@ module tn_rast_start (
           }
       );
       /* verilator lint_on UNUSEDSIGNAL */
-      assign sum_es[gi] = sum[ZW+:EW];
-      assign sum_ec[gi] = sum[0+:EW];
+      assign sum_es[gi] = cur_first ? term_es[gi] : sum[ZW+:EW];
+      assign sum_ec[gi] = cur_first ? term_ec[gi] : sum[0+:EW];
     end
   endgenerate
 
-  wire [2*ZW-1:0] sum_z = accumulate(
-      cur_first ? {ZW{1'b0}} : acc_zs_q,
-      cur_first ? {ZW{1'b0}} : acc_zc_q,
-      term_z[ZW+:ZW],
-      term_z[0+:ZW]
-  );
-  wire [ZW-1:0] sum_zs = sum_z[ZW+:ZW];
-  wire [ZW-1:0] sum_zc = sum_z[0+:ZW];
+  wire [2*ZW-1:0] sum_z = accumulate(acc_zs_q, acc_zc_q, term_z[ZW+:ZW], term_z[0+:ZW]);
+  wire [ZW-1:0] sum_zs = cur_first ? term_z[ZW+:ZW] : sum_z[ZW+:ZW];
+  wire [ZW-1:0] sum_zc = cur_first ? term_z[0+:ZW] : sum_z[0+:ZW];
 
   // next ready: the term stage empty and a slot free for a primitive
   wire [7:0] release_bit = is_slot_release ? (8'd1 << is_slot_release_idx) : 8'd0;
