@@ -165,11 +165,10 @@ coordinate).
 Each primitive's edge and depth values are moved from its anchor to the first
 segment of its box in the tile by a radix-4 Horner loop over the quad-column
 and quad-row offsets, in carry-save form. The loop has two stages. The first
-forms the current digits' multiples of the quad-column and quad-row steps
-(with the anchor value added on the last digit) and adds four times the
-running sum. The second resolves the low halves of the finished sum into the
-output register, and it only does so when that register is empty, so the
-block walk's ready never reaches the loop. In the clock a record arrives, the
+forms the current digits' multiples of the quad-column and quad-row steps and
+adds four times the running sum. The second adds the anchor value and
+resolves the low halves into the output register, and it only does so when
+that register is empty, so the block walk's ready never reaches the loop. In the clock a record arrives, the
 first stage takes the coefficients from the record rather than from the slot,
 because the slot is written at that same edge. A primitive within four quads
 of its anchor therefore needs one clock in the loop, and its first digit is

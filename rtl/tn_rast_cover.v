@@ -3,9 +3,9 @@
 // Each clock tests two lanes of four pixels: two quads at one sample each at
 // 1x, or one quad at two sample indices at 4x. The edge value at the lane's
 // pixel-0 sample is formed first, the four pixels are stepped from it, and a
-// result with no covered sample is dropped before the queue. The
-// queue side hands one quad (one sample index at 4x) per clock to the depth
-// stage, so an empty quad or sample index never takes a clock there.
+// result with no covered sample is dropped before the queue. The queue side
+// hands one quad (one sample index at 4x) per clock to the depth stage, so an
+// empty quad or sample index never takes a clock there.
 
 module tn_rast_cover (
     input wire clk,
@@ -98,6 +98,9 @@ module tn_rast_cover (
   reg t2_end_q;
   reg [ZW-1:0] t2_z_q;
   reg [VW-1:0] t2_base_q[0:5];
+  reg [65:0] t2_a_q;
+  reg [65:0] t2_b_q;
+  reg [3:0] t2_in_box_q[0:1];
 
   // stage 3: resolved coverage, one entry ahead of the queue
   reg rs_valid_q;
@@ -221,20 +224,31 @@ module tn_rast_cover (
     end
   endgenerate
 
-  // stage 2: four pixels per lane, box test
-  wire [65:0] t2_a = slot_a[66*t2_slot_q+:66];
-  wire [65:0] t2_b = slot_b[66*t2_slot_q+:66];
-  wire [19:0] t2_box = slot_box[20*t2_slot_q+:20];
-  wire [3:0] edge_ok[0:5];
+  // box test of each lane's pixels, registered with the bases
+  wire [19:0] t1_box = slot_box[20*t1_slot_q+:20];
   wire [3:0] in_box[0:1];
   generate
+    for (li = 0; li < 2; li = li + 1) begin : g_box
+      wire [3:0] quad = t1_quad_q[li];
+      wire [3:0] qx = t1_qx_q[3:0] + {1'b0, quad[2:0]};
+      wire [3:0] qy = t1_qy_q[3:0] + {3'd0, quad[3]};
+      for (pi = 0; pi < 4; pi = pi + 1) begin : g_pixel
+        wire [4:0] px = msaa_q ? {1'b0, qx[2:0], pi[0]} : {qx[3:0], pi[0]};
+        wire [4:0] py = msaa_q ? {1'b0, qy[2:0], pi[1]} : {qy[3:0], pi[1]};
+        assign in_box[li][pi] = (px >= t1_box[4:0]) && (px <= t1_box[9:5]) &&
+            (py >= t1_box[14:10]) && (py <= t1_box[19:15]);
+      end
+    end
+  endgenerate
+
+  // Stage 2: four pixels per lane. The coefficients come from stage-1
+  // registers, because the slot select has too much fanout to lead an add.
+  wire [3:0] edge_ok[0:5];
+  generate
     for (li = 0; li < 2; li = li + 1) begin : g_cover
-      wire [3:0] quad = t2_quad_q[li];
-      wire [3:0] qx = t2_qx_q[3:0] + {1'b0, quad[2:0]};
-      wire [3:0] qy = t2_qy_q[3:0] + {3'd0, quad[3]};
       for (gi = 0; gi < 3; gi = gi + 1) begin : g_edge
-        wire [  21:0] coef_a = t2_a[22*gi+:22];
-        wire [  21:0] coef_b = t2_b[22*gi+:22];
+        wire [  21:0] coef_a = t2_a_q[22*gi+:22];
+        wire [  21:0] coef_b = t2_b_q[22*gi+:22];
         wire [VW-1:0] step_x = {{(VW - 25) {coef_a[21]}}, coef_a, 3'd0};
         wire [VW-1:0] step_y = {{(VW - 25) {coef_b[21]}}, coef_b, 3'd0};
         wire [VW-1:0] lane0 = t2_base_q[3*li+gi];
@@ -243,19 +257,13 @@ module tn_rast_cover (
         wire [VW-1:0] lane3 = csa_sum(lane0, step_x, step_y) + csa_carry(lane0, step_x, step_y);
         assign edge_ok[3*li+gi] = {!lane3[VW-1], !lane2[VW-1], !lane1[VW-1], !lane0[VW-1]};
       end
-      for (pi = 0; pi < 4; pi = pi + 1) begin : g_box
-        wire [4:0] px = msaa_q ? {1'b0, qx[2:0], pi[0]} : {qx[3:0], pi[0]};
-        wire [4:0] py = msaa_q ? {1'b0, qy[2:0], pi[1]} : {qy[3:0], pi[1]};
-        assign in_box[li][pi] = (px >= t2_box[4:0]) && (px <= t2_box[9:5]) &&
-            (py >= t2_box[14:10]) && (py <= t2_box[19:15]);
-      end
     end
   endgenerate
 
   wire t2_quad = t2_kind_q == IK_QUAD;
-  wire [3:0] lane_cover0 = t2_quad ? (in_box[0] & edge_ok[0] & edge_ok[1] & edge_ok[2]) : 4'd0;
+  wire [3:0] lane_cover0 = t2_quad ? (t2_in_box_q[0] & edge_ok[0] & edge_ok[1] & edge_ok[2]) : 4'd0;
   wire [3:0] lane_cover1 = (t2_quad && (t2_two_q || msaa_q)) ?
-      (in_box[1] & edge_ok[3] & edge_ok[4] & edge_ok[5]) : 4'd0;
+      (t2_in_box_q[1] & edge_ok[3] & edge_ok[4] & edge_ok[5]) : 4'd0;
 
   // At 4x the first pair of sample indices waits in rs_half_q for the second.
   wire t2_first_half = msaa_q && t2_valid_q && t2_quad && !t2_pair_q;
@@ -310,6 +318,10 @@ module tn_rast_cover (
       t2_end_q <= t1_end_q;
       t2_z_q <= t1_z_q;
       for (k = 0; k < 6; k = k + 1) t2_base_q[k] <= base[k];
+      t2_a_q <= t1_a;
+      t2_b_q <= t1_b;
+      t2_in_box_q[0] <= in_box[0];
+      t2_in_box_q[1] <= in_box[1];
 
       if (t2_first_half) rs_half_q <= {lane_cover1, lane_cover0};
       rs_qx_q <= t2_qx_q;

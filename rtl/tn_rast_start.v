@@ -4,9 +4,9 @@
 // are written straight from the walker record. Its edge and depth values are
 // then moved from the anchor to the first segment of its box in this tile by
 // a radix-4 Horner loop over the quad-column and quad-row offsets, kept in
-// carry-save form. The loop has two stages, the Horner step and the resolve
-// of the low halves, and the step works on a record in the clock it arrives,
-// so a primitive near its anchor needs one clock.
+// carry-save form. The loop has two stages, the Horner step and then the
+// anchor add with the resolve of the low halves. The step works on a record
+// in the clock it arrives, so a primitive near its anchor needs one clock.
 
 module tn_rast_start (
     input wire clk,
@@ -93,7 +93,7 @@ module tn_rast_start (
   reg ac_done_q;
   reg [2:0] ac_kind_q;
   reg [2:0] ac_slot_q;
-  reg [19:0] ac_tile_q;
+  reg [HW-1:0] ac_data_q;
   reg [EW-1:0] acc_es_q[0:2];
   reg [EW-1:0] acc_ec_q[0:2];
   reg [ZW-1:0] acc_zs_q;
@@ -258,15 +258,14 @@ module tn_rast_start (
     end
   endfunction
 
-  // Digit terms dx * X + dy * Y, plus the anchor value on the last digit
+  // Digit terms dx * X + dy * Y
   function [2*ZW-1:0] digit_terms;
     input [ZW-1:0] step_x;
     input [ZW-1:0] step_y;
     input [1:0] digit_x;
     input [1:0] digit_y;
-    input [ZW-1:0] anchor;
     reg [ZW-1:0] t0, t1, t2, t3;
-    reg [ZW-1:0] s1, c1, s2, c2;
+    reg [ZW-1:0] s1, c1;
     begin
       t0 = digit_x[0] ? step_x : {ZW{1'b0}};
       t1 = digit_x[1] ? step_x << 1 : {ZW{1'b0}};
@@ -274,9 +273,7 @@ module tn_rast_start (
       t3 = digit_y[1] ? step_y << 1 : {ZW{1'b0}};
       s1 = csa_sum(t0, t1, t2);
       c1 = csa_carry(t0, t1, t2);
-      s2 = csa_sum(s1, c1, t3);
-      c2 = csa_carry(s1, c1, t3);
-      digit_terms = {csa_sum(s2, c2, anchor), csa_carry(s2, c2, anchor)};
+      digit_terms = {csa_sum(s1, c1, t3), csa_carry(s1, c1, t3)};
     end
   endfunction
 
@@ -304,19 +301,16 @@ module tn_rast_start (
     for (gi = 0; gi < 3; gi = gi + 1) begin : g_edge_terms
       wire [21:0] coef_a = cur_a[22*gi+:22];
       wire [21:0] coef_b = cur_b[22*gi+:22];
-      wire [EW-1:0] anchor_e = cur_data[EW*gi+:EW];
       wire [ZW-1:0] step_x = {{(ZW - 26) {coef_a[21]}}, coef_a, 4'd0};
       wire [ZW-1:0] step_y = {{(ZW - 26) {coef_b[21]}}, coef_b, 4'd0};
-      wire [ZW-1:0] anchor = cur_final ? {{(ZW - EW) {anchor_e[EW-1]}}, anchor_e} : {ZW{1'b0}};
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [2*ZW-1:0] terms = digit_terms(step_x, step_y, digit_x, digit_y, anchor);
+      wire [2*ZW-1:0] terms = digit_terms(step_x, step_y, digit_x, digit_y);
       /* verilator lint_on UNUSEDSIGNAL */
       assign term_es[gi] = terms[ZW+:EW];
       assign term_ec[gi] = terms[0+:EW];
     end
   endgenerate
 
-  wire [ZW-1:0] anchor_z = cur_data[3*EW+:ZW];
   wire [2*ZW-1:0] term_z = digit_terms(
       {
         {(ZW - 43) {cur_gx[38]}}, cur_gx, 4'd0
@@ -325,12 +319,11 @@ module tn_rast_start (
         {(ZW - 43) {cur_gy[38]}}, cur_gy, 4'd0
       },
       digit_x,
-      digit_y,
-      cur_final ? anchor_z : {ZW{1'b0}}
+      digit_y
   );
 
-  // Accumulation. A first digit bypasses it, which keeps the record's
-  // arrival path two carry-save levels shorter.
+  // Accumulation. A first digit bypasses it, and the anchor value joins at
+  // the resolve, which keeps the record's arrival path short.
   wire [EW-1:0] sum_es[0:2];
   wire [EW-1:0] sum_ec[0:2];
   generate
@@ -359,6 +352,24 @@ module tn_rast_start (
   wire [2*ZW-1:0] sum_z = accumulate(acc_zs_q, acc_zc_q, term_z[ZW+:ZW], term_z[0+:ZW]);
   wire [ZW-1:0] sum_zs = cur_first ? term_z[ZW+:ZW] : sum_z[ZW+:ZW];
   wire [ZW-1:0] sum_zc = cur_first ? term_z[0+:ZW] : sum_z[0+:ZW];
+
+  // finished sum plus the anchor value
+  wire [EW-1:0] fin_es[0:2];
+  wire [EW-1:0] fin_ec[0:2];
+  generate
+    for (gi = 0; gi < 3; gi = gi + 1) begin : g_edge_fin
+      wire [EW-1:0] anchor_e = ac_data_q[EW*gi+:EW];
+      assign fin_es[gi] = acc_es_q[gi] ^ acc_ec_q[gi] ^ anchor_e;
+      assign fin_ec[gi] = {
+        (acc_es_q[gi][EW-2:0] & acc_ec_q[gi][EW-2:0]) | (acc_es_q[gi][EW-2:0] & anchor_e[EW-2:0]) |
+            (acc_ec_q[gi][EW-2:0] & anchor_e[EW-2:0]),
+        1'b0
+      };
+    end
+  endgenerate
+  wire [ZW-1:0] anchor_z = ac_data_q[3*EW+:ZW];
+  wire [ZW-1:0] fin_zs = csa_sum(acc_zs_q, acc_zc_q, anchor_z);
+  wire [ZW-1:0] fin_zc = csa_carry(acc_zs_q, acc_zc_q, anchor_z);
 
   // next ready: the term stage empty and a slot free for a primitive
   wire [7:0] release_bit = is_slot_release ? (8'd1 << is_slot_release_idx) : 8'd0;
@@ -432,7 +443,7 @@ module tn_rast_start (
         st_bk_valid <= 1'b1;
         st_bk_kind  <= ac_kind_q;
         st_bk_slot  <= (ac_kind_q == IK_QUAD) ? ac_slot_q : 3'd0;
-        st_bk_tile  <= ac_tile_q;
+        st_bk_tile  <= ac_data_q[TN_TD_W-1:0];
       end
     end
   end
@@ -452,19 +463,19 @@ module tn_rast_start (
       end
       acc_zs_q  <= sum_zs;
       acc_zc_q  <= sum_zc;
-      ac_tile_q <= cur_data[TN_TD_W-1:0];
+      ac_data_q <= cur_data;
     end
 
-    // low halves resolved here, high halves at the block walk
+    // anchor added and low halves resolved here, high halves at the block walk
     if (resolve_go) begin
       for (k = 0; k < 3; k = k + 1) begin
-        out_elo_q[k] <= {1'b0, acc_es_q[k][EL-1:0]} + {1'b0, acc_ec_q[k][EL-1:0]};
-        out_ehs_q[k] <= acc_es_q[k][EW-1:EL];
-        out_ehc_q[k] <= acc_ec_q[k][EW-1:EL];
+        out_elo_q[k] <= {1'b0, fin_es[k][EL-1:0]} + {1'b0, fin_ec[k][EL-1:0]};
+        out_ehs_q[k] <= fin_es[k][EW-1:EL];
+        out_ehc_q[k] <= fin_ec[k][EW-1:EL];
       end
-      out_zlo_q <= {1'b0, acc_zs_q[ZL-1:0]} + {1'b0, acc_zc_q[ZL-1:0]};
-      out_zhs_q <= acc_zs_q[ZW-1:ZL];
-      out_zhc_q <= acc_zc_q[ZW-1:ZL];
+      out_zlo_q <= {1'b0, fin_zs[ZL-1:0]} + {1'b0, fin_zc[ZL-1:0]};
+      out_zhs_q <= fin_zs[ZW-1:ZL];
+      out_zhc_q <= fin_zc[ZW-1:ZL];
     end
 
     // slot write
