@@ -166,13 +166,16 @@ Each primitive's edge and depth values are moved from its anchor to the first
 segment of its box in the tile by a radix-4 Horner loop over the quad-column
 and quad-row offsets, in carry-save form. The loop has two stages. The first
 forms the current digits' multiples of the quad-column and quad-row steps and
-adds four times the running sum. The second adds the anchor value and
-resolves the low halves into the output register, and it only does so when
-that register is empty, so the block walk's ready never reaches the loop. In the clock a record arrives, the
-first stage takes the coefficients from the record rather than from the slot,
-because the slot is written at that same edge. A primitive within four quads
-of its anchor therefore needs one clock in the loop, and its first digit is
-summed while the previous primitive's sum is being resolved.
+adds four times the running sum. The second adds the anchor value and resolves
+the low halves into the output register, and it only does so when that
+register is empty, so the block walk's ready never reaches the loop. A record
+whose box starts in the current tile takes its first step in the clock it
+arrives, with the coefficients taken from the record rather than from the
+slot, because the slot is written at that same edge. A primitive within four
+quads of its anchor therefore needs one clock in the loop, and its first digit
+is summed while the previous primitive's sum is being resolved. A record whose
+box starts in an earlier tile waits one clock, which keeps the tile compare
+off the step's data path.
 
 ``cfg_msaa`` and ``cfg_depth_fmt`` are copied into tn_rast when the walker's
 ``TILE_BEGIN`` of tile (0, 0) is taken, which is the first tile of every
@@ -192,7 +195,9 @@ centres. At 4x one quad is tested twice, for sample indices 0 and 1 and then
 for 2 and 3. A result with no covered sample is dropped, and a two-entry queue
 hands the rest to the depth stage, one quad (at 4x one covered sample index)
 per clock. An empty quad or an empty sample index therefore never takes a
-depth-stage clock. For example, a 1x segment with the mask ``0x00f3`` (quads
+depth-stage clock. Note that at 4x the coverage stage needs two clocks per
+quad, so quads with one covered sample index each run at half the depth
+stage's rate. For example, a 1x segment with the mask ``0x00f3`` (quads
 0, 1, 4, 5, 6 and 7) leaves the block walk in three clocks as the pairs (0, 1),
 (4, 5) and (6, 7). If quads 1 and 6 cover no sample, the depth stage sees
 quads 0, 4, 5 and 7 in four clocks.

@@ -174,8 +174,7 @@ module tn_rast_start (
   // Offsets from the anchor in quad columns and quad rows. The anchor is the
   // corner of the tile that holds the box minimum, so a box that starts in
   // this tile is offset by the minimum's low bits, and one that starts in an
-  // earlier tile by whole tiles. Only tile indices are subtracted here,
-  // because this feeds the first Horner step in the record's arrival clock.
+  // earlier tile by whole tiles.
   wire [7:0] xmin_tile = st_cfg_msaa ? in_xmin[11:4] : {1'b0, in_xmin[11:5]};
   wire [7:0] ymin_tile = st_cfg_msaa ? in_ymin[11:4] : {1'b0, in_ymin[11:5]};
   wire [7:0] tiles_x = tile_x_q - xmin_tile;
@@ -184,6 +183,15 @@ module tn_rast_start (
       (st_cfg_msaa ? {8'd0, in_xmin[3:1]} : {7'd0, in_xmin[4:1]});
   wire [10:0] off_y = (tile_y_q != ymin_tile) ? (st_cfg_msaa ? {tiles_y, 3'd0} : {tiles_y[6:0], 4'd0}) :
       (st_cfg_msaa ? {8'd0, in_ymin[3:1]} : {7'd0, in_ymin[4:1]});
+
+  // A record whose box starts in this tile takes its first Horner step in
+  // its arrival clock, with offsets straight from the box minimum's low bits
+  // (two digits at most). Any other record waits a clock in the term stage,
+  // which keeps the tile compare off the step's data path.
+  wire box_near = tile_x_q == xmin_tile && tile_y_q == ymin_tile;
+  wire [3:0] near_x = st_cfg_msaa ? {1'b0, in_xmin[3:1]} : in_xmin[4:1];
+  wire [3:0] near_y = st_cfg_msaa ? {1'b0, in_ymin[3:1]} : in_ymin[4:1];
+  wire near_top = near_x[3:2] != 2'd0 || near_y[3:2] != 2'd0;
 
   // highest radix-4 digit of either offset
   wire [11:0] off_any = {1'b0, off_x} | {1'b0, off_y};
@@ -211,9 +219,9 @@ module tn_rast_start (
   wire cur_valid = lp_busy_q || accept;
   wire [1:0] cur_kind = lp_busy_q ? lp_kind_q : wk_rs_kind;
   wire [2:0] cur_slot = lp_busy_q ? lp_slot_q : free_slot;
-  wire [2:0] cur_idx = lp_busy_q ? lp_idx_q : top_digit;
-  wire [11:0] cur_colx = lp_busy_q ? lp_colx_q : {1'b0, off_x};
-  wire [11:0] cur_rowy = lp_busy_q ? lp_rowy_q : {1'b0, off_y};
+  wire [2:0] cur_idx = lp_busy_q ? lp_idx_q : {2'd0, near_top};
+  wire [11:0] cur_colx = lp_busy_q ? lp_colx_q : {8'd0, near_x};
+  wire [11:0] cur_rowy = lp_busy_q ? lp_rowy_q : {8'd0, near_y};
   wire [HW-1:0] cur_data = lp_busy_q ? lp_data_q : in_data;
   wire cur_prim = cur_kind == TN_WK_PRIM;
   wire cur_state = cur_kind == TN_WK_STATE;
@@ -227,7 +235,8 @@ module tn_rast_start (
   wire ac_free = !ac_valid_q || !ac_done_q || resolve_go;
   assign st_state_req  = cur_valid && cur_state && ac_free;
   assign st_state_data = cur_data[TN_DS_USED_W-1:0];
-  wire cur_step = cur_valid && ac_free && (!cur_state || is_state_take);
+  wire cur_step = cur_valid && ac_free && (!cur_state || is_state_take) &&
+      (lp_busy_q || !cur_prim || box_near);
   wire cur_first = !lp_busy_q || lp_first_q;
   wire cur_done = cur_step && (!cur_prim || cur_final);
   wire lp_busy_next = cur_valid && !cur_done;
