@@ -413,10 +413,12 @@ overflow_tile_edges      128x96                        eight layers of shared
                                                        140 granules
 overflow_tile_edges_4x   64x48, 4x                     the same layers on 16x16
                                                        tiles
-late_blend_4x_short      64x48, 4x                     short case of the depth-port
-                                                       hold failure in the known
-                                                       issues: five triangles, the
-                                                       last three late
+late_blend_4x_short      64x48, 4x                     short case of a depth-port
+                                                       hold failure, where a waiting
+                                                       handover from tn_order
+                                                       changed its draw-state field:
+                                                       five triangles, the last
+                                                       three late
 late_partial_1x_short    128x80                        short case of the same
                                                        failure at 1x, 26 triangles
                                                        of late draws reduced from
