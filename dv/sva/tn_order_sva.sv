@@ -242,7 +242,10 @@ module tn_order_sva (
   longint  head_since;
   logic    late_there;
 
-  localparam longint RELEASE_LIMIT = 4096;
+  // Up to four tile tokens can sit ahead of the oldest entry, and in a
+  // reloading 4x render under AXI backpressure each waits out one tile's save
+  // and reload, about 1,730 clocks at worst in the random frames.
+  localparam longint RELEASE_LIMIT = 8192;
 
   // pending late quads per position, and late depth words still to answer.
   // A pending depth handover counts at position 0 until tn_tile takes it.
