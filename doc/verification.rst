@@ -704,8 +704,10 @@ The bounded proofs are short, so note what they leave out:
   is false, PDR stalled at frame 19 for 18 minutes, and at B = 24 it stalled
   at frame 26 for 14 minutes. The bound for quads accepted later, and at
   the real queue depth, is therefore not proved.
-  In simulation ``a_release_progress`` is a watchdog of 4,096 clocks on the
-  oldest entry, and ``a_release_step`` holds the step.
+  In simulation ``a_release_progress`` is a watchdog of 8,192 clocks on the
+  oldest entry (four tile periods of a reloading 4x render under AXI
+  backpressure, about 1,730 clocks each at worst in ``random_frames``; this
+  figure is measured, not proved), and ``a_release_step`` holds the step.
 - The scoreboard proof follows the first late quad at the watched position
   and assumes that no second late quad is decided there until the first one
   has its last depth answer. That is the case of the design review's first
