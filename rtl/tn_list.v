@@ -788,7 +788,7 @@ module tn_list (
       .lm_rec_granule   (ls_rec_next),
       .lm_rec_data      (bn_lst_record),
       .lm_ds_valid      (draw_alloc),
-      .lm_ds_slot       (bn_lst_slot),
+      .lm_ds_slot       (ls_d_slot),
       .lm_ds_granule    (draw_granule),
       .lm_ds_pending    (lm_ds_pending),
       .ls_slot_sel      (ls_slot_sel),

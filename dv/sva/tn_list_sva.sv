@@ -67,6 +67,8 @@ module tn_list_sva (
     input wire         lm_idle,
     input wire         lt_alloc,
     input wire         draw_alloc,
+    input wire [  3:0] ls_slot_known,
+    input wire [  3:0] lm_ds_pending,
     input wire [ 23:0] top_less_one,
     input wire [ 23:0] draw_granule
 );
@@ -258,6 +260,11 @@ module tn_list_sva (
 
   a_one_release :
   assert property (@(posedge clk) disable iff (!rst_n) !(end_now && replay_end));
+
+  // A slot whose draw-state record waits to go out has its granule, so the
+  // record goes to the slot that the append in the D register allocated for.
+  a_ds_pending_known :
+  assert property (@(posedge clk) disable iff (!rst_n) (lm_ds_pending & ~ls_slot_known) == 4'd0);
 
   c_end_mark :
   cover property (@(posedge clk) disable iff (!rst_n) end_mark);
