@@ -5,9 +5,7 @@ Every value that reaches memory or decides coverage, depth or color is defined
 here as integer arithmetic, so the reference model and the RTL agree bit for
 bit. ``floor`` is the mathematical floor (toward minus infinity), ``>>`` on a
 signed value is an arithmetic shift (the same as ``floor`` of a division by a
-power of two), and ``bitlen(n)`` is the number of bits of a positive integer
-(``bitlen(1) = 1``). All products and sums are exact unless a step says
-otherwise.
+power of two). All products and sums are exact unless a step says otherwise.
 
 Coordinates
 -----------
@@ -131,98 +129,100 @@ is missed.
 Depth plane
 -----------
 
-The depth gradients in units of one depth LSB per 1/8 pixel, before rounding,
-are::
+The plane is kept as a depth at the anchor and two gradients, all signed
+fixed point with 18 fraction bits, and every sample's depth follows from them
+by addition. We take the gradients as exact quotients, correctly rounded, and
+we keep only their low bits. The high bits of the two gradient terms cancel at
+every sample inside the triangle, so dropping them never changes a covered
+sample.
+
+Gradients
+^^^^^^^^^
+
+In units of one depth LSB per 1/8 pixel, the exact gradients are::
 
   Nx = (Z1 - Z0)*dy2 - (Z2 - Z0)*dy1
   Ny = dx1*(Z2 - Z0) - dx2*(Z1 - Z0)
   gx = 32 * Nx / D
   gy = 32 * Ny / D
 
-The hardware keeps each gradient as a signed fixed-point integer ``G`` with 18
-fraction bits (``G ~ gx * 2**18``), computed from a reciprocal of ``|D|`` as
-follows. The same steps give ``Gx`` from ``Nx`` and ``Gy`` from ``Ny``.
+Each is rounded to 18 fraction bits, to nearest, ties away from zero. With
+``n = |N|`` and ``a = |D|`` (``N`` is ``Nx`` or ``Ny``)::
 
-Reciprocal
-^^^^^^^^^^
+  Q = floor((n * 2**24 + a) / (2 * a))
+  G = Q    when N and D have the same sign
+  G = -Q   otherwise
 
-With ``a = |D|`` and ``La = bitlen(a)``::
-
-  M  = floor(a * 2**17 / 2**La)            normalized, 2**16 <= M < 2**17
-  i  = floor(M / 2**9) - 128               seed index, 0..127
-  R0 = SEED[i]
-  e  = 2**33 - M*R0
-  R1 = R0 + floor(R0 * floor(e / 2**8) / 2**25)
-  R1 = min(R1, 2**17 - 1)
-
-The seed table is::
-
-  SEED[i] = floor(2**33 / (2**16 + 512*i + 256) + 1/2)
-
-``R1`` approximates ``2**33 / M``, so ``1/a ~ R1 * 2**(-16-La)``. The table has
-128 entries of 17 bits and is generated (rtl/tn_setup_seed.v, by
-scripts/gen_seed.py).
-
-Gradient
-^^^^^^^^
-
-With ``n = |N|`` (``N`` is ``Nx`` or ``Ny``); when ``n = 0`` the gradient is 0.
-``top17`` normalizes a positive integer to exactly 17 bits, shifting left when
-it is shorter, and ``shl(x, k)`` is ``floor(x * 2**k)`` for either sign of
-``k`` (an arithmetic right shift when ``k < 0``)::
-
-  top17(t) = (shl(t, 17 - bitlen(t)), bitlen(t) - 17)
-
-  (nh, sn) = top17(n)
-  q1 = shl(floor(nh * R1 / 2**17), sn + 24 - La)    first estimate of n * 2**23 / a
-  r  = n * 2**23 - q1 * a                           exact residual, signed
-  (th, st) = top17(|r|)                             corr = 0 when r = 0
-  corr = shl(th * R1, st - 16 - La)
-  q2 = q1 + corr   when r >= 0
-  q2 = q1 - corr   when r < 0
-  G  = q2 with the sign of N times the sign of D
-
-``G`` is then saturated to the 39-bit signed field, ``|G| <= 2**38 - 1``,
-which bounds the gradient to about 2**20 depth LSBs per 1/8 pixel. The estimate
-``q1`` keeps only 17 significant bits, so ``q1 * a`` needs one 17-bit limb of
-``q1``. The residual correction brings the relative error of ``q2`` to about
-2**-29.
+so ``G = 0`` when ``N = 0``, and ``|G - gx * 2**18| <= 1/2``. ``G`` itself is
+not bounded. Because ``|Nx| < 2**46`` and ``a >= 1``, a sliver can need 70
+bits.
 
 Depth at the anchor
 ^^^^^^^^^^^^^^^^^^^
 
-::
+With the exact ``Gx`` and ``Gy``::
 
-  ZA = Z0 * 2**18 + floor((Gx*(AX - X0) + Gy*(AY - Y0)) / 32)
+  ZA = wrap(Z0 * 2**18 + floor((Gx*(AX - X0) + Gy*(AY - Y0)) / 32))
 
-``ZA`` is a 58-bit signed value with 18 fraction bits.
+where ``wrap(v)`` keeps the low 43 bits of ``v`` as a two's complement value,
+``wrap(v) = ((v + 2**42) mod 2**43) - 2**42``. Because the floor divides by
+32, ``ZA`` depends on the low 48 bits of ``Gx`` and ``Gy`` only. The record
+carries ``ZA``, ``wrap(Gx)`` and ``wrap(Gy)``, each 43 bits.
 
 Sample depth
 ^^^^^^^^^^^^
 
 A sample at ``(X, Y)`` has the plane value::
 
-  P = ZA + Gx*(X - AX)/32 + Gy*(Y - AY)/32
+  P = wrap(ZA + Gx*(X - AX)/32 + Gy*(Y - AY)/32)
 
-Both divisions are exact because sample positions and the anchor are
-multiples of 1/8 pixel. Because the sum is exact, the order of evaluation
-never changes ``P``. The sample depth is::
+Both divisions are exact because sample positions and the anchor are whole
+multiples of 1/8 pixel. ``wrap`` of a sum is the sum of the wrapped terms,
+wrapped again, so ``P`` can be formed from the record's 43-bit fields with
+43-bit adders in any order and any grouping, and every partial sum (a tile
+origin, a block, a quad) can be held in 43 bits. The sample depth is::
 
   z = clamp(floor((P + 2**17) / 2**18), 0, 2**24 - 1)
 
 In D16 mode the stored and compared depth is ``z >> 8``.
 
+``P`` of a sample outside the triangle can be any value, because its true
+plane value may not fit 43 bits. Nothing may depend on the depth of a sample
+that is not covered.
+
+For example, take vertex 0 at (0.5, 0.5) and vertex 1 at (96.5, 32.5), both
+at depth 0, and vertex 2 at (48.5 + 3/256, 16.5) at depth ``2**24 - 2``. Here
+``D = -24576``, ``Nx = -(2**24 - 2) * 8192`` and
+``Gx = 46912490526037`` (178956949.33 LSB per 1/8 pixel, about 2**45.4 in
+the 2**-18 units), which the record keeps as ``wrap(Gx) = 2932025414997``.
+The sample at (93.5, 31.5) lies on the left edge from vertex 0 to vertex 1,
+is covered, and gets ``z = 0``, its exact depth.
+
 Accuracy
 ^^^^^^^^
 
-``z`` is within one LSB of the float64 evaluation of the exact plane through
-the three vertices (``Z0 + gx*(X-X0)/32 + gy*(Y-Y0)/32``, rounded to nearest)
-for every covered sample, provided each plane term ``|gx*(X - X0)/32|`` and
-``|gy*(Y - Y0)/32|`` stays below 2**29 and no gradient saturates. The bound
-covers the gradient rounding (2**-18 per 1/8 pixel over at most 2**15 eighths
-of the target), the floor in ``ZA`` and the reciprocal's relative error.
-Slivers and planes outside these limits are drawn with the hardware's value
-above, which the reference model reproduces exactly.
+At a covered sample the exact plane value lies between the smallest and the
+largest vertex depth, because it is a weighted mean of them with the
+sample's edge functions ``F_k`` as weights. The rounding of ``G`` adds at most
+``(|X - X0| + |Y - Y0|) / 2**24`` LSB, which is below 1/4 LSB for any
+position below the coordinate limit, and the floor in ``ZA`` adds less than
+2**-18 LSB. So for every covered sample of every triangle the interface
+admits:
+
+- ``P / 2**18`` is within 1/4 + 2**-18 LSB of the exact plane value, and it
+  lies in ``[-2**16, 2**42)``, so ``wrap`` never changes a covered sample's
+  ``P``.
+- ``z`` is within 3/4 + 2**-18 LSB of the exact plane value.
+
+The requirement compares ``z`` with a float64 evaluation of the plane,
+``Z0 + gx*(X - X0)/32 + gy*(Y - Y0)/32`` rounded to nearest. That
+evaluation has its own rounding error of a few parts in 2**53 of its largest
+term. While both terms stay below 2**48 LSB its error is below 1/4 LSB, and
+``z`` differs from it by at most one. Larger terms occur only on slivers with
+gradients above 2**35 LSB per pixel, where the float64 value itself can be
+many LSBs from the exact plane. There the exact plane value, computed with
+integers and rounded to nearest, is the reference, and ``z`` differs from it
+by at most one.
 
 Color
 -----

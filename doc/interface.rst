@@ -349,9 +349,10 @@ bits        field
 222:201     B1
 244:223     A2
 266:245     B2
-324:267     ZA, signed, 18 fraction bits
-363:325     Gx, signed, 18 fraction bits
-402:364     Gy
+309:267     ZA, signed, 18 fraction bits, low 43 bits
+352:310     Gx, signed, 18 fraction bits, low 43 bits
+395:353     Gy
+402:396     zero
 414:403     xmin (clamped pixel bounding box)
 426:415     ymin
 438:427     xmax
