@@ -31,6 +31,8 @@ rtl/tn_reset_sync.v
 rtl/tn_setup.v
 rtl/tn_setup_abn.v
 rtl/tn_setup_core.v
+rtl/tn_setup_grad.v
+rtl/tn_setup_sched.v
 rtl/tn_setup_lane.v
 rtl/tn_setup_seed.v
 rtl/tn_tile.v

@@ -146,4 +146,16 @@ module tn_setup_core_sva (
 endmodule
 
 bind tn_setup tn_setup_sva u_sva (.*);
-bind tn_setup_core tn_setup_core_sva u_sva (.*);
+bind tn_setup_core tn_setup_core_sva u_sva (
+    .*,
+    .rshift_x_q(u_grad.rshift_x_q),
+    .rshift_y_q(u_grad.rshift_y_q),
+    .rzero_x_q (u_grad.rzero_x_q),
+    .rzero_y_q (u_grad.rzero_y_q),
+    .q2_s2     (u_grad.q2_s2),
+    .satx_ph   (u_grad.satx_ph),
+    .saty_ph   (u_grad.saty_ph),
+    .nzx_ph    (u_grad.nzx_ph),
+    .nzy_ph    (u_grad.nzy_ph),
+    .dzero_ph  (u_grad.dzero_ph)
+);

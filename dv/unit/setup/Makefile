@@ -5,7 +5,7 @@ BUILD ?= $(ROOT)/build/unit_setup
 SEED  ?= 1
 COUNT ?= 300
 
-RTL := $(addprefix $(ROOT)/rtl/,tn_setup.v tn_setup_core.v tn_setup_lane.v tn_setup_abn.v \
+RTL := $(addprefix $(ROOT)/rtl/,tn_setup.v tn_setup_core.v tn_setup_grad.v tn_setup_sched.v tn_setup_lane.v tn_setup_abn.v \
          tn_setup_seed.v tn_mul18.v)
 SVA := $(ROOT)/dv/sva/tn_setup_sva.sv
 
@@ -18,6 +18,6 @@ run: $(BUILD)/obj/Vtb_setup
 
 $(BUILD)/obj/Vtb_setup: $(RTL) $(SVA) tb_setup.sv
 	mkdir -p $(BUILD)
-	verilator --binary --timing --assert -j 0 -Wno-fatal -O2 -I$(ROOT)/rtl/include \
+	verilator --binary --timing --assert -j 2 -Wno-fatal -O2 -I$(ROOT)/rtl/include \
 	  --top-module tb_setup -Mdir $(BUILD)/obj $(RTL) $(SVA) tb_setup.sv >$(BUILD)/build.log 2>&1 \
 	  || (cat $(BUILD)/build.log; exit 1)

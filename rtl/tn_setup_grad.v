@@ -1,0 +1,408 @@
+// Setup gradient path: magnitudes, reciprocal, first quotient, residual correction and sign
+
+module tn_setup_grad (
+    input wire       clk,
+    input wire [3:0] pos,
+    input wire       slot_tick,
+    input wire       boundary,
+
+    input wire [21:0] dx1_ph0,
+    input wire [21:0] dy1_ph0,
+    input wire [21:0] dx2_ph0,
+    input wire [21:0] dy2_ph0,
+    input wire [21:0] ex0_ph0,
+    input wire [21:0] ey0_ph0,
+
+    input wire [44:0] area_q,
+    input wire [47:0] nx_q,
+    input wire [47:0] ny_q,
+    input wire [17:0] r1_raw_q,
+    input wire [16:0] q1_raw_x_q,
+    input wire [16:0] q1_raw_y_q,
+    input wire [47:0] resid_x_q,
+    input wire [47:0] resid_y_q,
+    input wire [33:0] th_r1_x_q,
+    input wire [33:0] th_r1_y_q,
+
+    output wire [16:0] abn_mant,
+    output reg  [16:0] mant_q,
+    output reg  [16:0] r0_q,
+    output wire [16:0] r1_ph1,
+    output wire [16:0] r1_ph3,
+    output reg  [16:0] nh_x_q,
+    output reg  [16:0] nh_y_q,
+    output reg  [16:0] q1m_x_q,
+    output reg  [16:0] q1m_y_q,
+    output wire [43:0] area_ph2,
+    output reg  [63:0] ninit_x_q,
+    output reg  [63:0] ninit_y_q,
+    output reg         bias0_q,
+    output reg         bias1_q,
+    output reg         bias2_q,
+    output reg  [38:0] gx_q,
+    output reg  [38:0] gy_q,
+    output wire        sd_ph0,
+    output wire        sd_ph1,
+    output wire        sd_ph5,
+    output wire        dzero_ph5
+);
+
+  localparam integer NPHASE = 6;
+  localparam integer LAST_PHASE = NPHASE - 1;
+  localparam [37:0] GRAD_MAX = {38{1'b1}};
+
+  reg            sd_ph    [0:LAST_PHASE];
+  reg            dzero_ph [0:LAST_PHASE];
+  integer        phase;
+
+  //--------------------------------------------------------------------------
+  // Magnitude unit, shared by D, Nx, Ny and both residuals
+  //--------------------------------------------------------------------------
+
+  reg     [47:0] abn_in;
+  wire           abn_sign;
+  wire    [46:0] abn_mag;
+  wire    [ 5:0] abn_len;
+
+  always @(*) begin
+    case (pos)
+      4'd6:    abn_in = {{3{area_q[44]}}, area_q};
+      4'd8:    abn_in = nx_q;
+      4'd4:    abn_in = ny_q;
+      4'd10:   abn_in = resid_x_q;
+      default: abn_in = resid_y_q;
+    endcase
+  end
+
+  tn_setup_abn u_abn (
+      .clk    (clk),
+      .en     (slot_tick),
+      .value  (abn_in),
+      .sign_s1(abn_sign),
+      .mag_s2 (abn_mag),
+      .len_s3 (abn_len),
+      .mant_s4(abn_mant)
+  );
+
+  //--------------------------------------------------------------------------
+  // Slot-timed captures
+  //--------------------------------------------------------------------------
+
+  wire              area_neg = area_q[44];
+  wire              area_zero = (area_q == 45'd0);
+  wire       [16:0] seed;
+
+  reg        [43:0] area_ph                       [0:2];
+  reg        [ 5:0] la_ph                         [0:3];
+  reg               snx_ph                        [0:3];
+  reg        [46:0] nmag_x_ph                     [0:2];
+  reg signed [ 6:0] kx_ph                         [1:3];
+  reg               nzx_ph                        [1:3];
+  reg               sny_ph                        [1:3];
+  reg        [46:0] nmag_y_ph                     [1:2];
+  reg signed [ 6:0] ky_ph                         [1:3];
+  reg               nzy_ph                        [1:3];
+  reg        [16:0] r1_ph                         [1:3];
+  reg        [39:0] q1x_ph                        [2:3];
+  reg        [39:0] q1y_ph                        [2:3];
+  reg               satx_ph                       [2:3];
+  reg               saty_ph                       [2:3];
+
+  reg               rsign_x_q;
+  reg               rsign_y_q;
+  reg        [ 6:0] rshift_x_q;
+  reg        [ 6:0] rshift_y_q;
+  reg               rzero_x_q;
+  reg               rzero_y_q;
+  reg        [33:0] corr_x_q;
+  reg        [33:0] corr_y_q;
+
+  tn_setup_seed u_seed (
+      .index(abn_mant[15:9]),
+      .seed (seed)
+  );
+
+  // top-left rule: sign tests of the edge deltas before orientation
+  function automatic top_left(input [21:0] ey, input [21:0] ex, input neg_area);
+    reg ey_zero;
+    reg ey_pos;
+    reg ex_pos;
+    reg ex_zero;
+    begin
+      ey_zero  = (ey == 22'd0);
+      ey_pos   = !ey[21] && !ey_zero;
+      ex_zero  = (ex == 22'd0);
+      ex_pos   = !ex[21] && !ex_zero;
+      top_left = neg_area ? (ey_pos || (ey_zero && ex[21])) : (ey[21] || (ey_zero && ex_pos));
+    end
+  endfunction
+
+  // exponent of q1 relative to its 17-bit estimate
+  function automatic signed [6:0] q1_exponent(input [5:0] len_n, input [5:0] len_a);
+    begin
+      q1_exponent = $signed({1'b0, len_n}) + 7'sd7 - $signed({1'b0, len_a});
+    end
+  endfunction
+
+  wire [21:0] neg_dy2_ph0 = -dy2_ph0;
+  wire [21:0] neg_dx2_ph0 = -dx2_ph0;
+
+  always @(posedge clk) begin
+    if (slot_tick) begin
+      case (pos)
+        4'd6: begin
+          sd_ph[0]    <= area_neg;
+          dzero_ph[0] <= area_zero;
+          bias0_q     <= !top_left(ey0_ph0, ex0_ph0, area_neg);
+          bias1_q     <= !top_left(neg_dy2_ph0, neg_dx2_ph0, area_neg);
+          bias2_q     <= !top_left(dy1_ph0, dx1_ph0, area_neg);
+        end
+        4'd8: begin
+          area_ph[0] <= abn_mag[43:0];
+        end
+        4'd9: begin
+          la_ph[0]  <= abn_len;
+          snx_ph[0] <= abn_sign;
+        end
+        4'd10: begin
+          mant_q       <= abn_mant;
+          r0_q         <= seed;
+          nmag_x_ph[0] <= abn_mag;
+        end
+        4'd11: begin
+          kx_ph[1]  <= q1_exponent(abn_len, la_ph[0]);
+          nzx_ph[1] <= (abn_len == 6'd0);
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (slot_tick) begin
+      case (pos)
+        4'd0: nh_x_q <= abn_mant;
+        4'd5: sny_ph[1] <= abn_sign;
+        4'd6: nmag_y_ph[1] <= abn_mag;
+        4'd7: begin
+          ky_ph[1]  <= q1_exponent(abn_len, la_ph[1]);
+          nzy_ph[1] <= (abn_len == 6'd0);
+        end
+        4'd8: nh_y_q <= abn_mant;
+        4'd9: r1_ph[1] <= r1_raw_q[17] ? 17'h1FFFF : r1_raw_q[16:0];
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // q1, its mantissa and the residual's starting value
+  function automatic [39:0] q1_full(input [16:0] raw, input signed [6:0] k);
+    begin
+      if (k < 0) begin
+        q1_full = {23'd0, raw >> (-k)};
+      end else begin
+        q1_full = {23'd0, raw} << k[5:0];
+      end
+    end
+  endfunction
+
+  function automatic [16:0] q1_mant(input [16:0] raw, input signed [6:0] k);
+    begin
+      q1_mant = (k < 0) ? (raw >> (-k)) : raw;
+    end
+  endfunction
+
+  function automatic [63:0] resid_init(input [46:0] n, input signed [6:0] k);
+    reg [4:0] left;
+    begin
+      left       = (k < 0) ? 5'd23 : (k > 7'sd23) ? 5'd0 : 5'd23 - k[4:0];
+      resid_init = {17'd0, n} << left;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (slot_tick && (pos == 4'd3)) begin
+      q1m_x_q <= q1_mant(q1_raw_x_q, kx_ph[2]);
+      q1m_y_q <= q1_mant(q1_raw_y_q, ky_ph[2]);
+      q1x_ph[2] <= q1_full(q1_raw_x_q, kx_ph[2]);
+      q1y_ph[2] <= q1_full(q1_raw_y_q, ky_ph[2]);
+      satx_ph[2] <= (kx_ph[2] > 7'sd23);
+      saty_ph[2] <= (ky_ph[2] > 7'sd23);
+      ninit_x_q <= resid_init(nmag_x_ph[2], kx_ph[2]);
+      ninit_y_q <= resid_init(nmag_y_ph[2], ky_ph[2]);
+    end
+  end
+
+  // correction shift: 33 + La - bitlen(r') - kpos, never negative for a live gradient
+  function automatic [6:0] corr_shift(input [5:0] len_r, input signed [6:0] k, input [5:0] len_a);
+    reg [4:0] kpos;
+    begin
+      kpos       = (k < 0) ? 5'd0 : k[4:0];
+      corr_shift = 7'd33 + {1'b0, len_a} - {1'b0, len_r} - {2'b0, kpos};
+    end
+  endfunction
+
+  function automatic [33:0] corr_value(input [33:0] product, input [6:0] shift, input zero);
+    begin
+      corr_value = (zero || (shift > 7'd33)) ? 34'd0 : (product >> shift);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (slot_tick) begin
+      case (pos)
+        4'd11: rsign_x_q <= abn_sign;
+        4'd0:  rsign_y_q <= abn_sign;
+        4'd1: begin
+          rshift_x_q <= corr_shift(abn_len, kx_ph[3], la_ph[3]);
+          rzero_x_q  <= (abn_len == 6'd0);
+        end
+        4'd2: begin
+          rshift_y_q <= corr_shift(abn_len, ky_ph[3], la_ph[3]);
+          rzero_y_q  <= (abn_len == 6'd0);
+        end
+        4'd7:  corr_x_q <= corr_value(th_r1_x_q, rshift_x_q, rzero_x_q);
+        4'd8:  corr_y_q <= corr_value(th_r1_y_q, rshift_y_q, rzero_y_q);
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // banks that shift at the window boundary
+  always @(posedge clk) begin
+    if (boundary) begin
+      area_ph[1]   <= area_ph[0];
+      area_ph[2]   <= area_ph[1];
+      la_ph[1]     <= la_ph[0];
+      la_ph[2]     <= la_ph[1];
+      la_ph[3]     <= la_ph[2];
+      snx_ph[1]    <= snx_ph[0];
+      snx_ph[2]    <= snx_ph[1];
+      snx_ph[3]    <= snx_ph[2];
+      nmag_x_ph[1] <= nmag_x_ph[0];
+      nmag_x_ph[2] <= nmag_x_ph[1];
+      kx_ph[2]     <= kx_ph[1];
+      kx_ph[3]     <= kx_ph[2];
+      nzx_ph[2]    <= nzx_ph[1];
+      nzx_ph[3]    <= nzx_ph[2];
+      sny_ph[2]    <= sny_ph[1];
+      sny_ph[3]    <= sny_ph[2];
+      nmag_y_ph[2] <= nmag_y_ph[1];
+      ky_ph[2]     <= ky_ph[1];
+      ky_ph[3]     <= ky_ph[2];
+      nzy_ph[2]    <= nzy_ph[1];
+      nzy_ph[3]    <= nzy_ph[2];
+      r1_ph[2]     <= r1_ph[1];
+      r1_ph[3]     <= r1_ph[2];
+      q1x_ph[3]    <= q1x_ph[2];
+      q1y_ph[3]    <= q1y_ph[2];
+      satx_ph[3]   <= satx_ph[2];
+      saty_ph[3]   <= saty_ph[2];
+      for (phase = 1; phase < NPHASE; phase = phase + 1) begin
+        sd_ph[phase]    <= sd_ph[phase-1];
+        dzero_ph[phase] <= dzero_ph[phase-1];
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // q2 = q1 +- corr, then saturation and sign, shared by x and y
+  //--------------------------------------------------------------------------
+
+  localparam integer Q2_W = 42;
+  localparam integer Q2_LOW = 21;
+
+  reg [Q2_W-1:0] q2_a;
+  reg [Q2_W-1:0] q2_b;
+  reg            q2_sub;
+
+  always @(*) begin
+    if (pos == 4'd8) begin
+      q2_a   = {2'b00, q1x_ph[3]};
+      q2_b   = {8'd0, corr_x_q};
+      q2_sub = rsign_x_q;
+    end else begin
+      q2_a   = {2'b00, q1y_ph[3]};
+      q2_b   = {8'd0, corr_y_q};
+      q2_sub = rsign_y_q;
+    end
+  end
+
+  wire [Q2_W-1:0] q2_addend = q2_b ^ {Q2_W{q2_sub}};
+  wire [Q2_LOW:0] q2_low_sum = {1'b0, q2_a[Q2_LOW-1:0]} + {1'b0, q2_addend[Q2_LOW-1:0]} +
+                                {{Q2_LOW{1'b0}}, q2_sub};
+  reg [Q2_LOW-1:0] q2_low_s1;
+  reg q2_cy_s1;
+  reg [Q2_W-Q2_LOW-1:0] q2_a_hi_s1;
+  reg [Q2_W-Q2_LOW-1:0] q2_b_hi_s1;
+  reg [Q2_W-1:0] q2_s2;
+
+  always @(posedge clk) begin
+    if (slot_tick) begin
+      q2_low_s1  <= q2_low_sum[Q2_LOW-1:0];
+      q2_cy_s1   <= q2_low_sum[Q2_LOW];
+      q2_a_hi_s1 <= q2_a[Q2_W-1:Q2_LOW];
+      q2_b_hi_s1 <= q2_addend[Q2_W-1:Q2_LOW];
+      q2_s2      <= {q2_a_hi_s1 + q2_b_hi_s1 + {{(Q2_W - Q2_LOW - 1) {1'b0}}, q2_cy_s1}, q2_low_s1};
+    end
+  end
+
+  reg grad_sat;
+  reg grad_zero;
+  reg grad_neg;
+
+  always @(*) begin
+    if (pos == 4'd10) begin
+      grad_sat  = satx_ph[3];
+      grad_zero = nzx_ph[3];
+      grad_neg  = snx_ph[3] ^ sd_ph[3];
+    end else begin
+      grad_sat  = saty_ph[3];
+      grad_zero = nzy_ph[3];
+      grad_neg  = sny_ph[3] ^ sd_ph[3];
+    end
+  end
+
+  localparam integer G_LOW = 20;
+
+  wire [37:0] grad_mag = grad_zero ? 38'd0 :
+                         (grad_sat || (|q2_s2[Q2_W-1:38])) ? GRAD_MAX : q2_s2[37:0];
+  wire [38:0] grad_inv = {1'b0, grad_mag} ^ {39{grad_neg}};
+  wire [G_LOW:0] grad_low_sum = {1'b0, grad_inv[G_LOW-1:0]} + {{G_LOW{1'b0}}, grad_neg};
+  reg [G_LOW-1:0] grad_low_s1;
+  reg grad_cy_s1;
+  reg [38-G_LOW:0] grad_hi_s1;
+  reg [38:0] grad_s2;
+
+  always @(posedge clk) begin
+    if (slot_tick) begin
+      grad_low_s1 <= grad_low_sum[G_LOW-1:0];
+      grad_cy_s1  <= grad_low_sum[G_LOW];
+      grad_hi_s1  <= grad_inv[38:G_LOW];
+      grad_s2     <= {grad_hi_s1 + {{(38 - G_LOW) {1'b0}}, grad_cy_s1}, grad_low_s1};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (slot_tick) begin
+      if (pos == 4'd0) begin
+        gx_q <= grad_s2;
+      end
+      if (pos == 4'd1) begin
+        gy_q <= grad_s2;
+      end
+    end
+  end
+
+  assign r1_ph1    = r1_ph[1];
+  assign r1_ph3    = r1_ph[3];
+  assign area_ph2  = area_ph[2];
+  assign sd_ph0    = sd_ph[0];
+  assign sd_ph1    = sd_ph[1];
+  assign sd_ph5    = sd_ph[LAST_PHASE];
+  assign dzero_ph5 = dzero_ph[LAST_PHASE];
+
+endmodule
