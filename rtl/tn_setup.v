@@ -1,9 +1,10 @@
 // Triangle setup: packet decode, draw-state slots, early probes and the arithmetic core
 //
-// Packets are decoded in three register stages. Draw states go to a free slot, and
+// Packets are decoded in two register stages. Draw states go to a free slot, and
 // triangles that fail the coordinate, facing or target checks are dropped at the first
-// stage. A surviving triangle gets its bounding box, anchor and deltas, sends up to four
-// tail-cache probes and waits for a window boundary of tn_setup_core.
+// stage. A surviving triangle waits in the second stage for a window boundary of
+// tn_setup_core, which takes its box, anchor and deltas straight from there, and sends up
+// to four tail-cache probes meanwhile.
 
 module tn_setup (
     input  wire         clk,
@@ -47,6 +48,29 @@ module tn_setup (
   localparam integer REF_W = 8;
   localparam integer RAW_W = 21;
   localparam [20:0] SMALL_SPAN = 21'd32768;  // 128 pixels from the anchor
+
+  //--------------------------------------------------------------------------
+  // Frame configuration, held for the binning pass
+  //--------------------------------------------------------------------------
+
+  reg [11:0] width_m1_q;
+  reg [11:0] height_m1_q;
+  reg [ 7:0] tiles_x_m1_q;
+  reg        msaa_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      width_m1_q   <= 12'd0;
+      height_m1_q  <= 12'd0;
+      tiles_x_m1_q <= 8'd0;
+      msaa_q       <= 1'b0;
+    end else if (ax_bin_start) begin
+      width_m1_q   <= cfg_width_m1;
+      height_m1_q  <= cfg_height_m1;
+      tiles_x_m1_q <= cfg_tiles_x_m1;
+      msaa_q       <= cfg_msaa;
+    end
+  end
 
   //--------------------------------------------------------------------------
   // Stream window and draw-state slots
@@ -98,34 +122,44 @@ module tn_setup (
     end
   endfunction
 
+  // Type, coordinate and target checks are made on the way in, because s_axis_tready
+  // depends on their outcome and must not wait on the comparators.
+  wire [3:0] in_type = s_axis_tdata[TN_PKT_TYPE_LSB+:4];
+  wire [15:0] in_x0 = s_axis_tdata[TN_TRI_V0+TN_VTX_X+8+:16];
+  wire [15:0] in_y0 = s_axis_tdata[TN_TRI_V0+TN_VTX_Y+8+:16];
+  wire [15:0] in_x1 = s_axis_tdata[TN_TRI_V1+TN_VTX_X+8+:16];
+  wire [15:0] in_y1 = s_axis_tdata[TN_TRI_V1+TN_VTX_Y+8+:16];
+  wire [15:0] in_x2 = s_axis_tdata[TN_TRI_V2+TN_VTX_X+8+:16];
+  wire [15:0] in_y2 = s_axis_tdata[TN_TRI_V2+TN_VTX_Y+8+:16];
+  wire [12:0] in_xmin = min3(in_x0[12:0], in_x1[12:0], in_x2[12:0]);
+  wire [12:0] in_ymin = min3(in_y0[12:0], in_y1[12:0], in_y2[12:0]);
+  wire in_coord_bad = (|in_x0[15:13]) || (|in_y0[15:13]) || (|in_x1[15:13]) ||
+                      (|in_y1[15:13]) || (|in_x2[15:13]) || (|in_y2[15:13]);
+  wire in_off = (in_xmin > {1'b0, width_m1_q}) || (in_ymin > {1'b0, height_m1_q});
+
   reg f1_valid;
   reg [255:0] f1_data;
+  reg f1_is_state;
+  reg f1_is_tri;
+  reg f1_is_eof;
+  reg f1_coord_bad;
+  reg f1_off;
+  reg [11:0] f1_xmin;
+  reg [11:0] f1_ymin;
 
-  wire [3:0] f1_type = f1_data[TN_PKT_TYPE_LSB+:4];
   wire f1_facing = f1_data[TN_TRI_FACING];
-  wire [23:0] f1_x0 = f1_data[TN_TRI_V0+TN_VTX_X+:TN_COORD_W];
-  wire [23:0] f1_y0 = f1_data[TN_TRI_V0+TN_VTX_Y+:TN_COORD_W];
-  wire [23:0] f1_x1 = f1_data[TN_TRI_V1+TN_VTX_X+:TN_COORD_W];
-  wire [23:0] f1_y1 = f1_data[TN_TRI_V1+TN_VTX_Y+:TN_COORD_W];
-  wire [23:0] f1_x2 = f1_data[TN_TRI_V2+TN_VTX_X+:TN_COORD_W];
-  wire [23:0] f1_y2 = f1_data[TN_TRI_V2+TN_VTX_Y+:TN_COORD_W];
+  wire [RAW_W-1:0] f1_x0 = f1_data[TN_TRI_V0+TN_VTX_X+:RAW_W];
+  wire [RAW_W-1:0] f1_y0 = f1_data[TN_TRI_V0+TN_VTX_Y+:RAW_W];
+  wire [RAW_W-1:0] f1_x1 = f1_data[TN_TRI_V1+TN_VTX_X+:RAW_W];
+  wire [RAW_W-1:0] f1_y1 = f1_data[TN_TRI_V1+TN_VTX_Y+:RAW_W];
+  wire [RAW_W-1:0] f1_x2 = f1_data[TN_TRI_V2+TN_VTX_X+:RAW_W];
+  wire [RAW_W-1:0] f1_y2 = f1_data[TN_TRI_V2+TN_VTX_Y+:RAW_W];
 
-  wire [12:0] f1_xmin = min3(f1_x0[RAW_W-1:8], f1_x1[RAW_W-1:8], f1_x2[RAW_W-1:8]);
-  wire [12:0] f1_ymin = min3(f1_y0[RAW_W-1:8], f1_y1[RAW_W-1:8], f1_y2[RAW_W-1:8]);
-
-  wire f1_is_state = (f1_type == TN_PKT_DRAW_STATE);
-  wire f1_is_tri = (f1_type == TN_PKT_TRIANGLE);
-  wire f1_is_eof = (f1_type == TN_PKT_END_FRAME);
   wire f1_unknown = !f1_is_state && !f1_is_tri && !f1_is_eof;
-
-  wire f1_coord_bad = (|f1_x0[23:RAW_W]) || (|f1_y0[23:RAW_W]) || (|f1_x1[23:RAW_W]) ||
-                      (|f1_y1[23:RAW_W]) || (|f1_x2[23:RAW_W]) || (|f1_y2[23:RAW_W]);
-  wire f1_off_x = (f1_xmin > {1'b0, cfg_width_m1});
-  wire f1_off_y = (f1_ymin > {1'b0, cfg_height_m1});
   wire f1_face_cull = ((cur_cull_q == TN_CULL_BACK) && !f1_facing) ||
                       ((cur_cull_q == TN_CULL_FRONT) && f1_facing);
   wire f1_no_state = !have_state_q;
-  wire f1_drop = f1_is_tri && (f1_no_state || f1_coord_bad || f1_face_cull || f1_off_x || f1_off_y);
+  wire f1_drop = f1_is_tri && (f1_no_state || f1_coord_bad || f1_face_cull || f1_off);
 
   wire core_cull;
   wire f2_free;
@@ -152,7 +186,14 @@ module tn_setup (
 
   always @(posedge clk) begin
     if (in_fire) begin
-      f1_data <= s_axis_tdata;
+      f1_data      <= s_axis_tdata;
+      f1_is_state  <= (in_type == TN_PKT_DRAW_STATE);
+      f1_is_tri    <= (in_type == TN_PKT_TRIANGLE);
+      f1_is_eof    <= (in_type == TN_PKT_END_FRAME);
+      f1_coord_bad <= in_coord_bad;
+      f1_off       <= in_off;
+      f1_xmin      <= in_xmin[11:0];
+      f1_ymin      <= in_ymin[11:0];
     end
   end
 
@@ -165,7 +206,7 @@ module tn_setup (
     end else begin
       if (ax_bin_start) begin
         open_q <= 1'b1;
-      end else if (in_fire && (s_axis_tdata[TN_PKT_TYPE_LSB+:4] == TN_PKT_END_FRAME)) begin
+      end else if (in_fire && (in_type == TN_PKT_END_FRAME)) begin
         open_q <= 1'b0;
       end
       if (ax_bin_start && !open_q) begin
@@ -223,75 +264,81 @@ module tn_setup (
   end
 
   //--------------------------------------------------------------------------
-  // Stage 2: vertices and raw extents
+  // Stage 2: vertices and extents, waiting for the core
   //--------------------------------------------------------------------------
 
+  wire [     11:0] tile_mask = msaa_q ? 12'hFF0 : 12'hFE0;
+
+  // large-triangle test on the way into stage 2
+  wire [RAW_W-1:0] f1_xmax = max3(f1_x0, f1_x1, f1_x2);
+  wire [RAW_W-1:0] f1_ymax = max3(f1_y0, f1_y1, f1_y2);
+  wire [RAW_W-1:0] f1_span_x = f1_xmax - {1'b0, f1_xmin & tile_mask, 8'd0};
+  wire [RAW_W-1:0] f1_span_y = f1_ymax - {1'b0, f1_ymin & tile_mask, 8'd0};
+  wire             f1_large = (f1_span_x >= SMALL_SPAN) || (f1_span_y >= SMALL_SPAN);
+
   reg              f2_valid;
+  reg              f2_fresh;
   reg              f2_eof;
-  reg  [RAW_W-1:0] f2_x      [0:2];
-  reg  [RAW_W-1:0] f2_y      [0:2];
-  reg  [     23:0] f2_z      [0:2];
+  reg              f2_large;
+  reg  [RAW_W-1:0] f2_x                                                              [0:2];
+  reg  [RAW_W-1:0] f2_y                                                              [0:2];
+  reg  [     23:0] f2_z                                                              [0:2];
   reg  [     31:0] f2_handle;
   reg              f2_facing;
   reg  [      1:0] f2_slot;
   reg  [     11:0] f2_xmin;
-  reg  [RAW_W-1:0] f2_xmax;
+  reg  [     12:0] f2_xmax;
   reg  [     11:0] f2_ymin;
-  reg  [RAW_W-1:0] f2_ymax;
+  reg  [     12:0] f2_ymax;
 
-  wire             f3_free;
-  assign f2_free = !f2_valid || f3_free;
+  wire             iss_take;
+  assign f2_free = !f2_valid || iss_take;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       f2_valid <= 1'b0;
-    end else if (f1_take_pass) begin
-      f2_valid <= 1'b1;
-    end else if (f3_free) begin
-      f2_valid <= 1'b0;
+      f2_fresh <= 1'b0;
+    end else begin
+      f2_fresh <= f1_take_pass && !f1_is_eof;
+      if (f1_take_pass) begin
+        f2_valid <= 1'b1;
+      end else if (iss_take) begin
+        f2_valid <= 1'b0;
+      end
     end
   end
 
   always @(posedge clk) begin
     if (f1_take_pass) begin
       f2_eof    <= f1_is_eof;
-      f2_x[0]   <= f1_x0[RAW_W-1:0];
-      f2_x[1]   <= f1_x1[RAW_W-1:0];
-      f2_x[2]   <= f1_x2[RAW_W-1:0];
-      f2_y[0]   <= f1_y0[RAW_W-1:0];
-      f2_y[1]   <= f1_y1[RAW_W-1:0];
-      f2_y[2]   <= f1_y2[RAW_W-1:0];
+      f2_large  <= f1_large && !f1_is_eof;
+      f2_x[0]   <= f1_x0;
+      f2_x[1]   <= f1_x1;
+      f2_x[2]   <= f1_x2;
+      f2_y[0]   <= f1_y0;
+      f2_y[1]   <= f1_y1;
+      f2_y[2]   <= f1_y2;
       f2_z[0]   <= f1_data[TN_TRI_V0+TN_VTX_Z+:TN_Z_W];
       f2_z[1]   <= f1_data[TN_TRI_V1+TN_VTX_Z+:TN_Z_W];
       f2_z[2]   <= f1_data[TN_TRI_V2+TN_VTX_Z+:TN_Z_W];
       f2_handle <= f1_data[TN_TRI_HANDLE+:TN_HANDLE_W];
       f2_facing <= f1_facing;
       f2_slot   <= cur_slot_q;
-      f2_xmin   <= f1_xmin[11:0];
-      f2_xmax   <= max3(f1_x0[RAW_W-1:0], f1_x1[RAW_W-1:0], f1_x2[RAW_W-1:0]);
-      f2_ymin   <= f1_ymin[11:0];
-      f2_ymax   <= max3(f1_y0[RAW_W-1:0], f1_y1[RAW_W-1:0], f1_y2[RAW_W-1:0]);
+      f2_xmin   <= f1_xmin;
+      f2_xmax   <= f1_xmax[RAW_W-1:8];
+      f2_ymin   <= f1_ymin;
+      f2_ymax   <= f1_ymax[RAW_W-1:8];
     end
   end
-
-  //--------------------------------------------------------------------------
-  // Stage 3: box, anchor and deltas, waiting for the core
-  //--------------------------------------------------------------------------
 
   // pixel box, clamped; a culled-off box never gets here, so the minimum is on target
   wire [11:0] box_xmin = f2_xmin;
   wire [11:0] box_ymin = f2_ymin;
-  wire [12:0] raw_xmax = f2_xmax[RAW_W-1:8];
-  wire [12:0] raw_ymax = f2_ymax[RAW_W-1:8];
-  wire [11:0] box_xmax = (raw_xmax > {1'b0, cfg_width_m1}) ? cfg_width_m1 : raw_xmax[11:0];
-  wire [11:0] box_ymax = (raw_ymax > {1'b0, cfg_height_m1}) ? cfg_height_m1 : raw_ymax[11:0];
+  wire [11:0] box_xmax = (f2_xmax > {1'b0, width_m1_q}) ? width_m1_q : f2_xmax[11:0];
+  wire [11:0] box_ymax = (f2_ymax > {1'b0, height_m1_q}) ? height_m1_q : f2_ymax[11:0];
 
-  wire [11:0] tile_mask = cfg_msaa ? 12'hFF0 : 12'hFE0;
   wire [RAW_W-1:0] anchor_x = {1'b0, box_xmin & tile_mask, 8'd0};
   wire [RAW_W-1:0] anchor_y = {1'b0, box_ymin & tile_mask, 8'd0};
-  wire [RAW_W-1:0] span_x = f2_xmax - anchor_x;
-  wire [RAW_W-1:0] span_y = f2_ymax - anchor_y;
-  wire f2_large = (span_x >= SMALL_SPAN) || (span_y >= SMALL_SPAN);
 
   function automatic [21:0] diff(input [RAW_W-1:0] a, input [RAW_W-1:0] b);
     begin
@@ -305,78 +352,15 @@ module tn_setup (
     end
   endfunction
 
-  reg         f3_valid;
-  reg         f3_eof;
-  reg         f3_large;
-  reg  [21:0] f3_dx1;
-  reg  [21:0] f3_dy1;
-  reg  [21:0] f3_dx2;
-  reg  [21:0] f3_dy2;
-  reg  [21:0] f3_ex0;
-  reg  [21:0] f3_ey0;
-  reg  [21:0] f3_ax0;
-  reg  [21:0] f3_ay0;
-  reg  [21:0] f3_ax1;
-  reg  [21:0] f3_ay1;
-  reg  [21:0] f3_ax2;
-  reg  [21:0] f3_ay2;
-  reg  [24:0] f3_dz1;
-  reg  [24:0] f3_dz2;
-  reg  [23:0] f3_z0;
-  reg  [47:0] f3_box;
-  reg  [31:0] f3_handle;
-  reg         f3_facing;
-  reg  [ 1:0] f3_slot;
-
-  wire        iss_take;
-  assign f3_free = !f3_valid || iss_take;
-  wire f3_load = f2_valid && f3_free;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      f3_valid <= 1'b0;
-    end else if (f3_load) begin
-      f3_valid <= 1'b1;
-    end else if (iss_take) begin
-      f3_valid <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (f3_load) begin
-      f3_eof    <= f2_eof;
-      f3_large  <= f2_large && !f2_eof;
-      f3_dx1    <= diff(f2_x[1], f2_x[0]);
-      f3_dy1    <= diff(f2_y[1], f2_y[0]);
-      f3_dx2    <= diff(f2_x[2], f2_x[0]);
-      f3_dy2    <= diff(f2_y[2], f2_y[0]);
-      f3_ex0    <= diff(f2_x[2], f2_x[1]);
-      f3_ey0    <= diff(f2_y[2], f2_y[1]);
-      f3_ax0    <= diff(anchor_x, f2_x[0]);
-      f3_ay0    <= diff(anchor_y, f2_y[0]);
-      f3_ax1    <= diff(anchor_x, f2_x[1]);
-      f3_ay1    <= diff(anchor_y, f2_y[1]);
-      f3_ax2    <= diff(anchor_x, f2_x[2]);
-      f3_ay2    <= diff(anchor_y, f2_y[2]);
-      f3_dz1    <= zdiff(f2_z[1], f2_z[0]);
-      f3_dz2    <= zdiff(f2_z[2], f2_z[0]);
-      f3_z0     <= f2_z[0];
-      f3_box    <= {box_ymax, box_xmax, box_ymin, box_xmin};
-      f3_handle <= f2_handle;
-      f3_facing <= f2_facing;
-      f3_slot   <= f2_slot;
-    end
-  end
-
   //--------------------------------------------------------------------------
   // Early probes: the first four tiles of the box in raster order
   //--------------------------------------------------------------------------
 
-  wire [ 7:0] tile_x0 = cfg_msaa ? box_xmin[11:4] : {1'b0, box_xmin[11:5]};
-  wire [ 7:0] tile_y0 = cfg_msaa ? box_ymin[11:4] : {1'b0, box_ymin[11:5]};
-  wire [ 7:0] tile_x1 = cfg_msaa ? box_xmax[11:4] : {1'b0, box_xmax[11:5]};
-  wire [ 7:0] tile_y1 = cfg_msaa ? box_ymax[11:4] : {1'b0, box_ymax[11:5]};
-  wire [ 8:0] tiles_x = {1'b0, cfg_tiles_x_m1} + 9'd1;
+  wire [ 7:0] tile_x0 = msaa_q ? box_xmin[11:4] : {1'b0, box_xmin[11:5]};
+  wire [ 7:0] tile_y0 = msaa_q ? box_ymin[11:4] : {1'b0, box_ymin[11:5]};
+  wire [ 7:0] tile_x1 = msaa_q ? box_xmax[11:4] : {1'b0, box_xmax[11:5]};
+  wire [ 7:0] tile_y1 = msaa_q ? box_ymax[11:4] : {1'b0, box_ymax[11:5]};
+  wire [ 8:0] tiles_x = {1'b0, tiles_x_m1_q} + 9'd1;
   wire [15:0] row_base_first = tile_y0 * tiles_x;
 
   reg         probe_active;
@@ -394,7 +378,7 @@ module tn_setup (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       probe_active <= 1'b0;
-    end else if (f3_load && !f2_eof) begin
+    end else if (f2_fresh) begin
       probe_active <= 1'b1;
     end else if (probe_active && probe_done) begin
       probe_active <= 1'b0;
@@ -402,7 +386,7 @@ module tn_setup (
   end
 
   always @(posedge clk) begin
-    if (f3_load && !f2_eof) begin
+    if (f2_fresh) begin
       probe_count <= 2'd0;
       probe_tx    <= tile_x0;
       probe_ty    <= tile_y0;
@@ -433,29 +417,29 @@ module tn_setup (
   tn_setup_core u_core (
       .clk       (clk),
       .rst_n     (rst_n),
-      .iss_valid (f3_valid),
+      .iss_valid (f2_valid),
       .iss_take  (iss_take),
-      .iss_large (f3_large),
-      .iss_eof   (f3_eof),
-      .iss_dx1   (f3_dx1),
-      .iss_dy1   (f3_dy1),
-      .iss_dx2   (f3_dx2),
-      .iss_dy2   (f3_dy2),
-      .iss_ex0   (f3_ex0),
-      .iss_ey0   (f3_ey0),
-      .iss_ax0   (f3_ax0),
-      .iss_ay0   (f3_ay0),
-      .iss_ax1   (f3_ax1),
-      .iss_ay1   (f3_ay1),
-      .iss_ax2   (f3_ax2),
-      .iss_ay2   (f3_ay2),
-      .iss_dz1   (f3_dz1),
-      .iss_dz2   (f3_dz2),
-      .iss_z0    (f3_z0),
-      .iss_box   (f3_box),
-      .iss_handle(f3_handle),
-      .iss_facing(f3_facing),
-      .iss_slot  (f3_slot),
+      .iss_large (f2_large),
+      .iss_eof   (f2_eof),
+      .iss_dx1   (diff(f2_x[1], f2_x[0])),
+      .iss_dy1   (diff(f2_y[1], f2_y[0])),
+      .iss_dx2   (diff(f2_x[2], f2_x[0])),
+      .iss_dy2   (diff(f2_y[2], f2_y[0])),
+      .iss_ex0   (diff(f2_x[2], f2_x[1])),
+      .iss_ey0   (diff(f2_y[2], f2_y[1])),
+      .iss_ax0   (diff(anchor_x, f2_x[0])),
+      .iss_ay0   (diff(anchor_y, f2_y[0])),
+      .iss_ax1   (diff(anchor_x, f2_x[1])),
+      .iss_ay1   (diff(anchor_y, f2_y[1])),
+      .iss_ax2   (diff(anchor_x, f2_x[2])),
+      .iss_ay2   (diff(anchor_y, f2_y[2])),
+      .iss_dz1   (zdiff(f2_z[1], f2_z[0])),
+      .iss_dz2   (zdiff(f2_z[2], f2_z[0])),
+      .iss_z0    (f2_z[0]),
+      .iss_box   ({box_ymax, box_xmax, box_ymin, box_xmin}),
+      .iss_handle(f2_handle),
+      .iss_facing(f2_facing),
+      .iss_slot  (f2_slot),
       .out_valid (su_bin_valid),
       .out_ready (bn_su_ready),
       .out_kind  (su_bin_kind),

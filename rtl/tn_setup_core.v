@@ -52,7 +52,6 @@ module tn_setup_core (
   localparam integer LAST_PHASE = NPHASE - 1;
   localparam [3:0] LAST_POS = 4'd11;
 
-
   //--------------------------------------------------------------------------
   // Slot counter and phase valids
   //--------------------------------------------------------------------------
@@ -107,8 +106,6 @@ module tn_setup_core (
   reg     [21:0] dy1_ph   [0:LAST_PHASE];
   reg     [21:0] dx2_ph   [0:LAST_PHASE];
   reg     [21:0] dy2_ph   [0:LAST_PHASE];
-  reg     [21:0] ex0_ph   [0:LAST_PHASE];
-  reg     [21:0] ey0_ph   [0:LAST_PHASE];
   reg     [47:0] box_ph   [0:LAST_PHASE];
   reg     [31:0] handle_ph[0:LAST_PHASE];
   reg            facing_ph[0:LAST_PHASE];
@@ -122,6 +119,8 @@ module tn_setup_core (
   reg     [21:0] ay2_ph0;
   reg     [24:0] dz1_ph0;
   reg     [24:0] dz2_ph0;
+  reg     [21:0] ex0_ph0;
+  reg     [21:0] ey0_ph0;
 
   integer        phase;
 
@@ -132,8 +131,6 @@ module tn_setup_core (
       dy1_ph[0]    <= iss_dy1;
       dx2_ph[0]    <= iss_dx2;
       dy2_ph[0]    <= iss_dy2;
-      ex0_ph[0]    <= iss_ex0;
-      ey0_ph[0]    <= iss_ey0;
       box_ph[0]    <= iss_box;
       handle_ph[0] <= iss_handle;
       facing_ph[0] <= iss_facing;
@@ -147,13 +144,13 @@ module tn_setup_core (
       ay2_ph0      <= iss_ay2;
       dz1_ph0      <= iss_dz1;
       dz2_ph0      <= iss_dz2;
+      ex0_ph0      <= iss_ex0;
+      ey0_ph0      <= iss_ey0;
       for (phase = 1; phase < NPHASE; phase = phase + 1) begin
         dx1_ph[phase]    <= dx1_ph[phase-1];
         dy1_ph[phase]    <= dy1_ph[phase-1];
         dx2_ph[phase]    <= dx2_ph[phase-1];
         dy2_ph[phase]    <= dy2_ph[phase-1];
-        ex0_ph[phase]    <= ex0_ph[phase-1];
-        ey0_ph[phase]    <= ey0_ph[phase-1];
         box_ph[phase]    <= box_ph[phase-1];
         handle_ph[phase] <= handle_ph[phase-1];
         facing_ph[phase] <= facing_ph[phase-1];
@@ -166,7 +163,6 @@ module tn_setup_core (
       end
     end
   end
-
 
   //--------------------------------------------------------------------------
   // Gradient path and lane schedule
@@ -218,8 +214,8 @@ module tn_setup_core (
       .dy1_ph0   (dy1_ph[0]),
       .dx2_ph0   (dx2_ph[0]),
       .dy2_ph0   (dy2_ph[0]),
-      .ex0_ph0   (ex0_ph[0]),
-      .ey0_ph0   (ey0_ph[0]),
+      .ex0_ph0   (ex0_ph0),
+      .ey0_ph0   (ey0_ph0),
       .area_q    (area_q),
       .nx_q      (nx_q),
       .ny_q      (ny_q),
@@ -265,8 +261,8 @@ module tn_setup_core (
       .dy1_ph0   (dy1_ph[0]),
       .dx2_ph0   (dx2_ph[0]),
       .dy2_ph0   (dy2_ph[0]),
-      .ex0_ph0   (ex0_ph[0]),
-      .ey0_ph0   (ey0_ph[0]),
+      .ex0_ph0   (ex0_ph0),
+      .ey0_ph0   (ey0_ph0),
       .ax1_ph0   (ax1_ph0),
       .ay1_ph0   (ay1_ph0),
       .ax2_ph0   (ax2_ph0),
@@ -315,9 +311,8 @@ module tn_setup_core (
       .za_q      (za_q)
   );
 
-  // edge values and gradients wait for the record
-  reg [134:0] edge_ph  [2:LAST_PHASE];
-  reg [ 77:0] grad_ph5;
+  // edge values wait for the record
+  reg [134:0] edge_ph[2:LAST_PHASE];
 
   always @(posedge clk) begin
     if (boundary) begin
@@ -325,12 +320,16 @@ module tn_setup_core (
       for (phase = 3; phase < NPHASE; phase = phase + 1) begin
         edge_ph[phase] <= edge_ph[phase-1];
       end
-      grad_ph5 <= {gy_q, gx_q};
     end
   end
 
+  //--------------------------------------------------------------------------
   // Record
   //--------------------------------------------------------------------------
+
+  // The record takes the gradients straight from gx_q and gy_q. The next triangle writes
+  // them at slot 0 and slot 1, and the record is captured at slot 0, so both still hold
+  // this triangle's values.
 
   function automatic [21:0] orient(input [21:0] value, input negate);
     begin
@@ -338,28 +337,37 @@ module tn_setup_core (
     end
   endfunction
 
+  // edge 0 coefficients from the other two edges' deltas, oriented in the same subtract
+  function automatic [21:0] delta_between(input [21:0] a, input [21:0] b, input swap);
+    begin
+      delta_between = swap ? b - a : a - b;
+    end
+  endfunction
+
   wire         sd5 = sd_ph5;
   wire [ 47:0] box5 = box_ph[LAST_PHASE];
   wire [511:0] record;
 
-  assign record[TN_REC_E0+:TN_EDGE_W]        = edge_ph[LAST_PHASE][44:0];
-  assign record[TN_REC_E1+:TN_EDGE_W]        = edge_ph[LAST_PHASE][89:45];
-  assign record[TN_REC_E2+:TN_EDGE_W]        = edge_ph[LAST_PHASE][134:90];
-  assign record[TN_REC_A0+:TN_DELTA_W]       = orient(ey0_ph[LAST_PHASE], !sd5);
-  assign record[TN_REC_B0+:TN_DELTA_W]       = orient(ex0_ph[LAST_PHASE], sd5);
-  assign record[TN_REC_A1+:TN_DELTA_W]       = orient(dy2_ph[LAST_PHASE], sd5);
-  assign record[TN_REC_B1+:TN_DELTA_W]       = orient(dx2_ph[LAST_PHASE], !sd5);
-  assign record[TN_REC_A2+:TN_DELTA_W]       = orient(dy1_ph[LAST_PHASE], !sd5);
-  assign record[TN_REC_B2+:TN_DELTA_W]       = orient(dx1_ph[LAST_PHASE], sd5);
-  assign record[TN_REC_ZA+:TN_ZP_W]          = za_q;
-  assign record[TN_REC_GX+:TN_GRAD_W]        = grad_ph5[38:0];
-  assign record[TN_REC_GY+:TN_GRAD_W]        = grad_ph5[77:39];
-  assign record[TN_REC_XMIN+:TN_PIX_W]       = box5[11:0];
-  assign record[TN_REC_YMIN+:TN_PIX_W]       = box5[23:12];
-  assign record[TN_REC_XMAX+:TN_PIX_W]       = box5[35:24];
-  assign record[TN_REC_YMAX+:TN_PIX_W]       = box5[47:36];
-  assign record[TN_REC_HANDLE+:TN_HANDLE_W]  = handle_ph[LAST_PHASE];
-  assign record[TN_REC_FACING]               = facing_ph[LAST_PHASE];
+  assign record[TN_REC_E0+:TN_EDGE_W] = edge_ph[LAST_PHASE][44:0];
+  assign record[TN_REC_E1+:TN_EDGE_W] = edge_ph[LAST_PHASE][89:45];
+  assign record[TN_REC_E2+:TN_EDGE_W] = edge_ph[LAST_PHASE][134:90];
+  assign record[TN_REC_A0+:TN_DELTA_W] = delta_between(
+      dy2_ph[LAST_PHASE], dy1_ph[LAST_PHASE], !sd5
+  );
+  assign record[TN_REC_B0+:TN_DELTA_W] = delta_between(dx2_ph[LAST_PHASE], dx1_ph[LAST_PHASE], sd5);
+  assign record[TN_REC_A1+:TN_DELTA_W] = orient(dy2_ph[LAST_PHASE], sd5);
+  assign record[TN_REC_B1+:TN_DELTA_W] = orient(dx2_ph[LAST_PHASE], !sd5);
+  assign record[TN_REC_A2+:TN_DELTA_W] = orient(dy1_ph[LAST_PHASE], !sd5);
+  assign record[TN_REC_B2+:TN_DELTA_W] = orient(dx1_ph[LAST_PHASE], sd5);
+  assign record[TN_REC_ZA+:TN_ZP_W] = za_q;
+  assign record[TN_REC_GX+:TN_GRAD_W] = gx_q;
+  assign record[TN_REC_GY+:TN_GRAD_W] = gy_q;
+  assign record[TN_REC_XMIN+:TN_PIX_W] = box5[11:0];
+  assign record[TN_REC_YMIN+:TN_PIX_W] = box5[23:12];
+  assign record[TN_REC_XMAX+:TN_PIX_W] = box5[35:24];
+  assign record[TN_REC_YMAX+:TN_PIX_W] = box5[47:36];
+  assign record[TN_REC_HANDLE+:TN_HANDLE_W] = handle_ph[LAST_PHASE];
+  assign record[TN_REC_FACING] = facing_ph[LAST_PHASE];
   assign record[TN_RECORD_W-1:TN_REC_USED_W] = {(TN_RECORD_W - TN_REC_USED_W) {1'b0}};
 
   wire out_eof = ph_eof[LAST_PHASE];
