@@ -33,6 +33,8 @@ rtl/tn_setup_abn.v
 rtl/tn_setup_core.v
 rtl/tn_setup_grad.v
 rtl/tn_setup_sched.v
+rtl/tn_setup_div.v
+rtl/tn_setup_round.v
 rtl/tn_setup_lane.v
 rtl/tn_setup_seed.v
 rtl/tn_tile.v

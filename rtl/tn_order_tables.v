@@ -11,8 +11,8 @@ module tn_order_tables #(
     input  wire [255:0] state_load_data,
     input  wire         grad_load,
     input  wire [  2:0] grad_load_idx,
-    input  wire [ 38:0] grad_load_x,
-    input  wire [ 38:0] grad_load_y,
+    input  wire [ 42:0] grad_load_x,
+    input  wire [ 42:0] grad_load_y,
     // a queued quad holds its entries
     input  wire         hold_quad,
     input  wire         hold_late,
@@ -21,8 +21,8 @@ module tn_order_tables #(
     // gradients are read as the quad leaves the queue
     input  wire         grad_drop,
     input  wire [  2:0] grad_idx,
-    output wire [ 38:0] grad_x,
-    output wire [ 38:0] grad_y,
+    output wire [ 42:0] grad_x,
+    output wire [ 42:0] grad_y,
     // draw state is read by the word buffer until the quad's last word
     input  wire         state_drop,
     input  wire [  1:0] state_drop_idx,

@@ -12,9 +12,9 @@ module tn_order_zcalc (
     input  wire        cfg_depth_fmt,
     input  wire        in_valid,
     input  wire [ 2:0] in_slot,
-    input  wire [57:0] in_zq,
-    input  wire [38:0] in_gx,
-    input  wire [38:0] in_gy,
+    input  wire [42:0] in_zq,
+    input  wire [42:0] in_gx,
+    input  wire [42:0] in_gy,
     input  wire [ 2:0] in_ox,
     input  wire [ 2:0] in_oy,
     output wire        out_valid,
@@ -27,12 +27,11 @@ module tn_order_zcalc (
   `include "tn_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer SUM_W = 60;
-  localparam integer LOW_W = 30;
+  localparam integer SUM_W = TN_ZP_W;
+  localparam integer LOW_W = 22;
   localparam integer HIGH_W = SUM_W - LOW_W;
   localparam integer NLANE = 4;
   localparam [SUM_W-1:0] ROUND_HALF = {{(SUM_W - 1) {1'b0}}, 1'b1} << (TN_ZFRAC - 1);
-  localparam [TN_Z_W-1:0] Z_MAX = {TN_Z_W{1'b1}};
 
   function automatic [2*SUM_W-1:0] csa;
     input [SUM_W-1:0] a;
@@ -67,9 +66,9 @@ module tn_order_zcalc (
   always @(posedge clk) begin
     if (in_valid) begin
       z1_slot_q <= in_slot;
-      z1_zq_q   <= {{(SUM_W - TN_ZP_W) {in_zq[TN_ZP_W-1]}}, in_zq};
-      z1_gx_q   <= {{(SUM_W - TN_GRAD_W) {in_gx[TN_GRAD_W-1]}}, in_gx};
-      z1_gy_q   <= {{(SUM_W - TN_GRAD_W) {in_gy[TN_GRAD_W-1]}}, in_gy};
+      z1_zq_q   <= in_zq;
+      z1_gx_q   <= in_gx;
+      z1_gy_q   <= in_gy;
       z1_ox_q   <= in_ox;
       z1_oy_q   <= in_oy;
     end
@@ -167,9 +166,7 @@ module tn_order_zcalc (
       wire [HIGH_W-1:0] high = z3_high_sum_q[lane] + z3_high_carry_q[lane]
                              + {{(HIGH_W - 1) {1'b0}}, z3_low_carry_q[lane]};
       wire [SUM_W-1:0] plane = {high, z3_low_q[lane]};
-      wire too_big = |plane[SUM_W-2:TN_ZFRAC+TN_Z_W];
-      wire [TN_Z_W-1:0] depth_full = plane[SUM_W-1] ? {TN_Z_W{1'b0}}
-                                   : too_big ? Z_MAX : plane[TN_ZFRAC+:TN_Z_W];
+      wire [TN_Z_W-1:0] depth_full = plane[SUM_W-1] ? {TN_Z_W{1'b0}} : plane[TN_ZFRAC+:TN_Z_W];
 
       assign out_depth[TN_Z_W*lane+:TN_Z_W] = cfg_depth_fmt ? (depth_full >> 8) : depth_full;
     end

@@ -28,10 +28,10 @@ module tn_rast (
     output wire         rs_od_late,
     output wire [  1:0] rs_od_state_idx,
     output wire [  2:0] rs_od_grad_idx,
-    output wire [ 57:0] rs_od_zq,
+    output wire [ 42:0] rs_od_zq,
     output wire [255:0] rs_od_state,
-    output wire [ 38:0] rs_od_gx,
-    output wire [ 38:0] rs_od_gy,
+    output wire [ 42:0] rs_od_gx,
+    output wire [ 42:0] rs_od_gy,
     output wire [ 19:0] rs_od_tile,
     input  wire [  3:0] od_state_free,
     input  wire [  7:0] od_grad_free,
@@ -62,7 +62,7 @@ module tn_rast (
   wire [     2:0] st_bk_slot;
   wire [    19:0] st_bk_tile;
   wire [   191:0] st_bk_edge;
-  wire [    87:0] st_bk_z;
+  wire [    57:0] st_bk_z;
 
   // block walk to quad stage
   wire            bk_qd_valid;
@@ -76,7 +76,7 @@ module tn_rast (
   wire            bk_qd_last;
   wire            bk_qd_end;
   wire [    89:0] bk_qd_edge;
-  wire [    57:0] bk_qd_z;
+  wire [    42:0] bk_qd_z;
   wire [    19:0] bk_qd_tile;
 
   // quad stage to issue
@@ -91,7 +91,7 @@ module tn_rast (
   wire            qd_is_end;
   wire [     3:0] qd_is_cover;
   wire [    95:0] qd_is_depth;
-  wire [    57:0] qd_is_zq;
+  wire [    42:0] qd_is_zq;
   wire [    19:0] qd_is_tile;
 
   // draw states and slot release
@@ -105,8 +105,8 @@ module tn_rast (
   wire [8*48-1:0] slot_box;
   wire [8*66-1:0] slot_a;
   wire [8*66-1:0] slot_b;
-  wire [8*39-1:0] slot_gx;
-  wire [8*39-1:0] slot_gy;
+  wire [8*43-1:0] slot_gx;
+  wire [8*43-1:0] slot_gy;
   wire [8*32-1:0] slot_handle;
   wire [     7:0] slot_facing;
   wire [     7:0] slot_empty;

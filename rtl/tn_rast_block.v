@@ -19,13 +19,13 @@ module tn_rast_block (
     input  wire [  2:0] st_bk_slot,
     input  wire [ 19:0] st_bk_tile,
     input  wire [191:0] st_bk_edge,
-    input  wire [ 87:0] st_bk_z,
+    input  wire [ 57:0] st_bk_z,
 
     input wire [8*48-1:0] slot_box,
     input wire [8*66-1:0] slot_a,
     input wire [8*66-1:0] slot_b,
-    input wire [8*39-1:0] slot_gx,
-    input wire [8*39-1:0] slot_gy,
+    input wire [8*43-1:0] slot_gx,
+    input wire [8*43-1:0] slot_gy,
     input wire [     7:0] slot_empty,
 
     output wire        bk_qd_valid,
@@ -39,7 +39,7 @@ module tn_rast_block (
     output wire        bk_qd_last,
     output wire        bk_qd_end,
     output wire [89:0] bk_qd_edge,
-    output wire [57:0] bk_qd_z,
+    output wire [42:0] bk_qd_z,
     output wire [19:0] bk_qd_tile
 );
 
@@ -145,8 +145,11 @@ module tn_rast_block (
   wire [65:0] st_b = slot_b[66*st_bk_slot+:66];
   wire [65:0] tr_a = slot_a[66*tr_slot_q+:66];
   wire [65:0] tr_b = slot_b[66*tr_slot_q+:66];
-  wire [38:0] tr_gx = slot_gx[39*tr_slot_q+:39];
-  wire [38:0] tr_gy = slot_gy[39*tr_slot_q+:39];
+  // The plane is kept modulo 2^ZW, so gradient bits shifted past it are not used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TN_GRAD_W-1:0] tr_gx = slot_gx[TN_GRAD_W*tr_slot_q+:TN_GRAD_W];
+  wire [TN_GRAD_W-1:0] tr_gy = slot_gy[TN_GRAD_W*tr_slot_q+:TN_GRAD_W];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [65:0] sg_a = slot_a[66*sg_in_slot_q+:66];
 
   // pipeline handshakes
@@ -257,8 +260,8 @@ module tn_rast_block (
 
   // Depth keeps a deferred carry between its halves, so each step is two
   // short adds. The value is {hi + cy, lo}.
-  wire [ZW-1:0] tr_gyrow = {{(ZW - 44) {tr_gy[38]}}, tr_gy, 5'd0};
-  wire [ZW-1:0] tr_gxseg = {{(ZW - 46) {tr_gx[38]}}, tr_gx, 7'd0};
+  wire [ZW-1:0] tr_gyrow = {tr_gy[ZW-6:0], 5'd0};
+  wire [ZW-1:0] tr_gxseg = {tr_gx[ZW-8:0], 7'd0};
   wire [ZL:0] tr_zrow_lo_next = {1'b0, tr_zrow_lo_q} + {1'b0, tr_gyrow[ZL-1:0]};
   wire [ZH-1:0] tr_zrow_hi_next = tr_zrow_hi_q + tr_gyrow[ZW-1:ZL] +
       {{(ZH - 1) {1'b0}}, tr_zrow_cy_q};

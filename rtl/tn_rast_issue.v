@@ -23,13 +23,13 @@ module tn_rast_issue (
     input  wire        qd_is_end,
     input  wire [ 3:0] qd_is_cover,
     input  wire [95:0] qd_is_depth,
-    input  wire [57:0] qd_is_zq,
+    input  wire [42:0] qd_is_zq,
     input  wire [19:0] qd_is_tile,
 
     input wire [8*32-1:0] slot_handle,
     input wire [     7:0] slot_facing,
-    input wire [8*39-1:0] slot_gx,
-    input wire [8*39-1:0] slot_gy,
+    input wire [8*43-1:0] slot_gx,
+    input wire [8*43-1:0] slot_gy,
 
     input  wire         st_state_req,
     input  wire [151:0] st_state_data,
@@ -49,10 +49,10 @@ module tn_rast_issue (
     output reg          rs_od_late,
     output reg  [  1:0] rs_od_state_idx,
     output reg  [  2:0] rs_od_grad_idx,
-    output reg  [ 57:0] rs_od_zq,
+    output reg  [ 42:0] rs_od_zq,
     output wire [255:0] rs_od_state,
-    output reg  [ 38:0] rs_od_gx,
-    output reg  [ 38:0] rs_od_gy,
+    output reg  [ 42:0] rs_od_gx,
+    output reg  [ 42:0] rs_od_gy,
     output reg  [ 19:0] rs_od_tile,
     input  wire [  3:0] od_state_free,
     input  wire [  7:0] od_grad_free,
@@ -109,7 +109,7 @@ module tn_rast_issue (
   reg la_end_q[0:LOOK_DEPTH-1];
   reg [3:0] la_cover_q[0:LOOK_DEPTH-1];
   reg [95:0] la_depth_q[0:LOOK_DEPTH-1];
-  reg [57:0] la_zq_q[0:LOOK_DEPTH-1];
+  reg [TN_ZP_W-1:0] la_zq_q[0:LOOK_DEPTH-1];
 
   assign is_qd_ready = !la_valid_q[LOOK_DEPTH-1];
   wire la_push = qd_is_valid && is_qd_ready;
@@ -137,7 +137,7 @@ module tn_rast_issue (
         la_end_q[k]    <= qd_is_end;
         la_cover_q[k]  <= qd_is_cover;
         la_depth_q[k]  <= qd_is_depth;
-        la_zq_q[k]     <= (qd_is_kind == IK_QUAD) ? qd_is_zq : {38'd0, qd_is_tile};
+        la_zq_q[k]     <= (qd_is_kind == IK_QUAD) ? qd_is_zq : {23'd0, qd_is_tile};
       end else if (la_pop && k < LOOK_DEPTH - 1) begin
         la_kind_q[k]   <= la_kind_q[k+1];
         la_slot_q[k]   <= la_slot_q[k+1];
@@ -176,7 +176,7 @@ module tn_rast_issue (
   reg [3:0] wt_cover_q[0:WAIT_DEPTH-1];
   reg wt_late_q[0:WAIT_DEPTH-1];
   reg wt_test_q[0:WAIT_DEPTH-1];
-  reg [57:0] wt_zq_q[0:WAIT_DEPTH-1];
+  reg [TN_ZP_W-1:0] wt_zq_q[0:WAIT_DEPTH-1];
 
   wire [WAIT_PTR_W:0] wt_count = wt_wr_q - wt_rd_q;
   wire wt_full = wt_count[WAIT_PTR_W];
@@ -350,7 +350,7 @@ module tn_rast_issue (
       wt_cover_q[wt_wr_q[WAIT_PTR_W-1:0]]  <= la_cover_q[0];
       wt_late_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= push_tile ? !tb_now : hd_quad && !hd_early;
       wt_test_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= !push_tile && hd_quad && hd_test;
-      wt_zq_q[wt_wr_q[WAIT_PTR_W-1:0]]     <= push_tile ? {18'd0, hd_desc, dc_tend_q} : la_zq_q[0];
+      wt_zq_q[wt_wr_q[WAIT_PTR_W-1:0]]     <= push_tile ? {3'd0, hd_desc, dc_tend_q} : la_zq_q[0];
     end
     if (tl_zr_valid) rp_pass_q[rp_wr_q[WAIT_PTR_W-1:0]] <= tl_zr_pass;
   end
@@ -514,8 +514,8 @@ module tn_rast_issue (
       rs_od_state_idx <= rg_idx_q[ot_state_q];
       rs_od_grad_idx <= send_grad ? grad_pick : ot_grad_idx_q;
       rs_od_zq <= wt_zq_q[wt_head];
-      rs_od_gx <= slot_gx[39*wh_slot+:39];
-      rs_od_gy <= slot_gy[39*wh_slot+:39];
+      rs_od_gx <= slot_gx[TN_GRAD_W*wh_slot+:TN_GRAD_W];
+      rs_od_gy <= slot_gy[TN_GRAD_W*wh_slot+:TN_GRAD_W];
       rs_od_tile <= wt_zq_q[wt_head][TN_TD_W-1:0];
     end
     if (is_state_take) begin

@@ -23,14 +23,14 @@ module tn_rast_quad (
     input  wire        bk_qd_last,
     input  wire        bk_qd_end,
     input  wire [89:0] bk_qd_edge,
-    input  wire [57:0] bk_qd_z,
+    input  wire [42:0] bk_qd_z,
     input  wire [19:0] bk_qd_tile,
 
     input wire [8*48-1:0] slot_box,
     input wire [8*66-1:0] slot_a,
     input wire [8*66-1:0] slot_b,
-    input wire [8*39-1:0] slot_gx,
-    input wire [8*39-1:0] slot_gy,
+    input wire [8*43-1:0] slot_gx,
+    input wire [8*43-1:0] slot_gy,
 
     output wire        qd_is_valid,
     input  wire        is_qd_ready,
@@ -43,7 +43,7 @@ module tn_rast_quad (
     output wire        qd_is_end,
     output wire [ 3:0] qd_is_cover,
     output wire [95:0] qd_is_depth,
-    output wire [57:0] qd_is_zq,
+    output wire [42:0] qd_is_zq,
     output wire [19:0] qd_is_tile
 );
 
@@ -60,8 +60,8 @@ module tn_rast_quad (
   localparam integer ZW = TN_ZP_W;
   localparam integer ZL = 29;
   localparam integer ZH = ZW - ZL;
-  localparam integer PW = 48;
-  localparam integer PL = 24;
+  localparam integer PW = TN_ZP_W;
+  localparam integer PL = 22;
   localparam integer PH = PW - PL;
 
   integer k;
@@ -183,9 +183,12 @@ module tn_rast_quad (
   // stage 1: edge at the sample of pixel 0 in carry-save, quad corner depth
   wire [65:0] s1_a = slot_a[66*slot_q[1]+:66];
   wire [65:0] s1_b = slot_b[66*slot_q[1]+:66];
-  wire [38:0] s1_gx = slot_gx[39*slot_q[1]+:39];
-  wire [38:0] s1_gy = slot_gy[39*slot_q[1]+:39];
-  wire [ 5:0] s1_offset = sample_offset(cfg_msaa, sample_q[1]);
+  // The plane is kept modulo 2^ZW, so gradient bits shifted past it are not used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TN_GRAD_W-1:0] s1_gx = slot_gx[TN_GRAD_W*slot_q[1]+:TN_GRAD_W];
+  wire [TN_GRAD_W-1:0] s1_gy = slot_gy[TN_GRAD_W*slot_q[1]+:TN_GRAD_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [5:0] s1_offset = sample_offset(cfg_msaa, sample_q[1]);
 
   generate
     for (gi = 0; gi < 3; gi = gi + 1) begin : g_base
@@ -233,9 +236,9 @@ module tn_rast_quad (
     end
   endgenerate
 
-  wire [ZW-1:0] s1_gq0 = s1_quad_q[0] ? {{(ZW - 43) {s1_gx[38]}}, s1_gx, 4'd0} : {ZW{1'b0}};
-  wire [ZW-1:0] s1_gq1 = s1_quad_q[1] ? {{(ZW - 44) {s1_gx[38]}}, s1_gx, 5'd0} : {ZW{1'b0}};
-  wire [ZW-1:0] s1_gq2 = s1_quad_q[2] ? {{(ZW - 45) {s1_gx[38]}}, s1_gx, 6'd0} : {ZW{1'b0}};
+  wire [ZW-1:0] s1_gq0 = s1_quad_q[0] ? {s1_gx[ZW-5:0], 4'd0} : {ZW{1'b0}};
+  wire [ZW-1:0] s1_gq1 = s1_quad_q[1] ? {s1_gx[ZW-6:0], 5'd0} : {ZW{1'b0}};
+  wire [ZW-1:0] s1_gq2 = s1_quad_q[2] ? {s1_gx[ZW-7:0], 6'd0} : {ZW{1'b0}};
   wire [ZW-1:0] s1_zps = s1_z_q ^ s1_gq0 ^ s1_gq1;
   wire [ZW-1:0] s1_zpc = {
     (s1_z_q[ZW-2:0] & s1_gq0[ZW-2:0]) | (s1_z_q[ZW-2:0] & s1_gq1[ZW-2:0]) |
@@ -248,7 +251,7 @@ module tn_rast_quad (
         (s1_zpc[ZW-2:0] & s1_gq2[ZW-2:0]),
     1'b0
   };
-  wire [ZW-1:0] s1_gqy = s1_quad_q[3] ? {{(ZW - 43) {s1_gy[38]}}, s1_gy, 4'd0} : {ZW{1'b0}};
+  wire [ZW-1:0] s1_gqy = s1_quad_q[3] ? {s1_gy[ZW-5:0], 4'd0} : {ZW{1'b0}};
   wire [ZW-1:0] s1_zs = s1_zqs ^ s1_zqc ^ s1_gqy;
   wire [ZW-1:0] s1_zc = {
     (s1_zqs[ZW-2:0] & s1_zqc[ZW-2:0]) | (s1_zqs[ZW-2:0] & s1_gqy[ZW-2:0]) |
@@ -317,23 +320,13 @@ module tn_rast_quad (
   end
 
   // stage 3: sample depth base in carry-save, with the rounding half
-  // Only the clamp window of the plane value matters. The terms added after
-  // this stay below 2^44, so clamping the quad value to 2^46 keeps every
-  // sample on the same side of the window.
-  reg [PW-1:0] s3_zsat;
-  always @(*) begin
-    if (!s3_zq_q[ZW-1] && s3_zq_q[ZW-2:PW-2] != {(ZW - PW + 1) {1'b0}})
-      s3_zsat = {2'b00, {(PW - 2) {1'b1}}};
-    else if (s3_zq_q[ZW-1] && s3_zq_q[ZW-2:PW-2] != {(ZW - PW + 1) {1'b1}})
-      s3_zsat = {2'b11, {(PW - 2) {1'b0}}};
-    else s3_zsat = s3_zq_q[PW-1:0];
-  end
+  wire [PW-1:0] s3_zsat = s3_zq_q;
 
-  wire [38:0] s3_gx = slot_gx[39*slot_q[3]+:39];
-  wire [38:0] s3_gy = slot_gy[39*slot_q[3]+:39];
+  wire [TN_GRAD_W-1:0] s3_gx = slot_gx[TN_GRAD_W*slot_q[3]+:TN_GRAD_W];
+  wire [TN_GRAD_W-1:0] s3_gy = slot_gy[TN_GRAD_W*slot_q[3]+:TN_GRAD_W];
   wire [5:0] s3_offset = sample_offset(cfg_msaa, sample_q[3]);
-  wire [PW-1:0] s3_gx1 = {{(PW - 39) {s3_gx[38]}}, s3_gx};
-  wire [PW-1:0] s3_gy1 = {{(PW - 39) {s3_gy[38]}}, s3_gy};
+  wire [PW-1:0] s3_gx1 = s3_gx;
+  wire [PW-1:0] s3_gy1 = s3_gy;
   wire [PW-1:0] s3_t1 = s3_offset[3] ? s3_gx1 : {PW{1'b0}};
   wire [PW-1:0] s3_t2 = s3_offset[4] ? s3_gx1 << 1 : {PW{1'b0}};
   wire [PW-1:0] s3_t3 = s3_offset[5] ? s3_gx1 << 2 : {PW{1'b0}};
@@ -362,8 +355,8 @@ module tn_rast_quad (
   end
 
   // stage 4: pixel steps of eight eighths, low halves resolved
-  wire [38:0] s4_gx = slot_gx[39*slot_q[4]+:39];
-  wire [38:0] s4_gy = slot_gy[39*slot_q[4]+:39];
+  wire [TN_GRAD_W-1:0] s4_gx = slot_gx[TN_GRAD_W*slot_q[4]+:TN_GRAD_W];
+  wire [TN_GRAD_W-1:0] s4_gy = slot_gy[TN_GRAD_W*slot_q[4]+:TN_GRAD_W];
   wire [PW-1:0] s4_lane_s[0:3];
   wire [PW-1:0] s4_lane_c[0:3];
   generate
@@ -392,15 +385,13 @@ module tn_rast_quad (
     end
   end
 
-  // stage 5: high halves and clamp
+  // stage 5: high halves and clamp; a covered sample's plane value is below 2^42
   function [23:0] clamp_depth;
     input [PW-1:0] value;
     input d16;
     reg [23:0] z;
     begin
-      if (value[PW-1]) z = 24'd0;
-      else if (value[PW-2:42] != {(PW - 43) {1'b0}}) z = 24'hff_ffff;
-      else z = value[41:18];
+      z = value[PW-1] ? 24'd0 : value[41:18];
       clamp_depth = d16 ? {8'd0, z[23:8]} : z;
     end
   endfunction

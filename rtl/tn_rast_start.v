@@ -23,7 +23,7 @@ module tn_rast_start (
     output reg  [  2:0] st_bk_slot,
     output reg  [ 19:0] st_bk_tile,
     output wire [191:0] st_bk_edge,
-    output wire [ 87:0] st_bk_z,
+    output wire [ 57:0] st_bk_z,
 
     output wire         st_state_req,
     output wire [151:0] st_state_data,
@@ -35,8 +35,8 @@ module tn_rast_start (
     output wire [8*48-1:0] slot_box,
     output wire [8*66-1:0] slot_a,
     output wire [8*66-1:0] slot_b,
-    output wire [8*39-1:0] slot_gx,
-    output wire [8*39-1:0] slot_gy,
+    output wire [8*43-1:0] slot_gx,
+    output wire [8*43-1:0] slot_gy,
     output wire [8*32-1:0] slot_handle,
     output wire [     7:0] slot_facing,
     output wire [     7:0] slot_empty
@@ -53,7 +53,7 @@ module tn_rast_start (
   localparam [2:0] IK_TBEGIN = 3'd2;
   localparam [2:0] IK_TEND = 3'd3;
 
-  // edge values are E >> 5, depth keeps the full plane width
+  // edge values are E >> 5; depth is kept modulo 2^ZW, which covered samples never leave
   localparam integer EW = 42;
   localparam integer EL = 21;
   localparam integer EH = EW - EL;
@@ -94,8 +94,8 @@ module tn_rast_start (
   reg [47:0] tab_box_q[0:7];
   reg [65:0] tab_a_q[0:7];
   reg [65:0] tab_b_q[0:7];
-  reg [38:0] tab_gx_q[0:7];
-  reg [38:0] tab_gy_q[0:7];
+  reg [TN_GRAD_W-1:0] tab_gx_q[0:7];
+  reg [TN_GRAD_W-1:0] tab_gy_q[0:7];
   reg [31:0] tab_handle_q[0:7];
   reg [7:0] tab_facing_q;
   reg [7:0] tab_empty_q;
@@ -253,16 +253,19 @@ module tn_rast_start (
     end
   endgenerate
 
-  wire [38:0] lp_gx = tab_gx_q[lp_slot_q];
-  wire [38:0] lp_gy = tab_gy_q[lp_slot_q];
+  // The plane is kept modulo 2^ZW, so gradient bits shifted past it are not used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TN_GRAD_W-1:0] lp_gx = tab_gx_q[lp_slot_q];
+  wire [TN_GRAD_W-1:0] lp_gy = tab_gy_q[lp_slot_q];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [2*ZW-1:0] step_z = horner(
       acc_zs_q,
       acc_zc_q,
       {
-        {(ZW - 43) {lp_gx[38]}}, lp_gx, 4'd0
+        lp_gx[ZW-5:0], 4'd0
       },
       {
-        {(ZW - 43) {lp_gy[38]}}, lp_gy, 4'd0
+        lp_gy[ZW-5:0], 4'd0
       },
       digit_x,
       digit_y,
@@ -385,12 +388,12 @@ module tn_rast_start (
       assign st_bk_edge[EPACK*gi+:EPACK] = {out_ehc_q[gi], out_ehs_q[gi], out_elo_q[gi]};
     end
     for (gi = 0; gi < 8; gi = gi + 1) begin : g_view
-      assign slot_box[48*gi+:48]    = tab_box_q[gi];
-      assign slot_a[66*gi+:66]      = tab_a_q[gi];
-      assign slot_b[66*gi+:66]      = tab_b_q[gi];
-      assign slot_gx[39*gi+:39]     = tab_gx_q[gi];
-      assign slot_gy[39*gi+:39]     = tab_gy_q[gi];
-      assign slot_handle[32*gi+:32] = tab_handle_q[gi];
+      assign slot_box[48*gi+:48]              = tab_box_q[gi];
+      assign slot_a[66*gi+:66]                = tab_a_q[gi];
+      assign slot_b[66*gi+:66]                = tab_b_q[gi];
+      assign slot_gx[TN_GRAD_W*gi+:TN_GRAD_W] = tab_gx_q[gi];
+      assign slot_gy[TN_GRAD_W*gi+:TN_GRAD_W] = tab_gy_q[gi];
+      assign slot_handle[32*gi+:32]           = tab_handle_q[gi];
     end
   endgenerate
 

@@ -431,8 +431,6 @@ module tn_setup (
       .iss_ay0   (diff(anchor_y, f2_y[0])),
       .iss_ax1   (diff(anchor_x, f2_x[1])),
       .iss_ay1   (diff(anchor_y, f2_y[1])),
-      .iss_ax2   (diff(anchor_x, f2_x[2])),
-      .iss_ay2   (diff(anchor_y, f2_y[2])),
       .iss_dz1   (zdiff(f2_z[1], f2_z[0])),
       .iss_dz2   (zdiff(f2_z[2], f2_z[0])),
       .iss_z0    (f2_z[0]),

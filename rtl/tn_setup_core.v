@@ -23,8 +23,6 @@ module tn_setup_core (
     input  wire [21:0] iss_ay0,
     input  wire [21:0] iss_ax1,
     input  wire [21:0] iss_ay1,
-    input  wire [21:0] iss_ax2,
-    input  wire [21:0] iss_ay2,
     input  wire [24:0] iss_dz1,
     input  wire [24:0] iss_dz2,
     input  wire [23:0] iss_z0,
@@ -63,11 +61,17 @@ module tn_setup_core (
   reg [NPHASE-1:0] ph_large;
 
   wire mode_large = |(ph_valid & ph_large);
-  wire out_due = ph_valid[LAST_PHASE] && (pos == 4'd0);
+  // The record leaves at slot 2 of the last window, after the rounding step has settled
+  // the gradients and the anchor depth.
+  wire out_due = ph_valid[LAST_PHASE] && (pos == 4'd2);
+  wire div_wait;
   wire hold = out_valid && out_due;
-  wire adv = !hold;
+  wire adv = !hold && !div_wait;
   wire slot_tick = adv && (!mode_large || (sub == 2'd3));
-  wire boundary = slot_tick && (pos == LAST_POS);
+
+  // The divider wait only holds slot 10, so the boundary is formed without it and
+  // s_axis_tready does not see the wait logic.
+  wire boundary = !hold && (!mode_large || (sub == 2'd3)) && (pos == LAST_POS);
   wire out_tick = slot_tick && out_due;
 
   assign iss_take = boundary && iss_valid && (iss_large ? ~|ph_valid : !mode_large);
@@ -115,8 +119,6 @@ module tn_setup_core (
   reg     [23:0] z0_ph    [         0:4];
   reg     [21:0] ax1_ph0;
   reg     [21:0] ay1_ph0;
-  reg     [21:0] ax2_ph0;
-  reg     [21:0] ay2_ph0;
   reg     [24:0] dz1_ph0;
   reg     [24:0] dz2_ph0;
   reg     [21:0] ex0_ph0;
@@ -140,8 +142,6 @@ module tn_setup_core (
       z0_ph[0]     <= iss_z0;
       ax1_ph0      <= iss_ax1;
       ay1_ph0      <= iss_ay1;
-      ax2_ph0      <= iss_ax2;
-      ay2_ph0      <= iss_ay2;
       dz1_ph0      <= iss_dz1;
       dz2_ph0      <= iss_dz2;
       ex0_ph0      <= iss_ex0;
@@ -168,48 +168,67 @@ module tn_setup_core (
   // Gradient path and lane schedule
   //--------------------------------------------------------------------------
 
-  wire [44:0] area_q;
-  wire [47:0] nx_q;
-  wire [47:0] ny_q;
-  wire [44:0] e0_q;
-  wire [44:0] e1_q;
-  wire [44:0] e2_q;
-  wire [17:0] r1_raw_q;
-  wire [16:0] q1_raw_x_q;
-  wire [16:0] q1_raw_y_q;
-  wire [47:0] resid_x_q;
-  wire [47:0] resid_y_q;
-  wire [33:0] th_r1_x_q;
-  wire [33:0] th_r1_y_q;
-  wire [57:0] za_q;
+  wire [         44:0] area_q;
+  wire [         47:0] nx_q;
+  wire [         47:0] ny_q;
+  wire [         44:0] e0_q;
+  wire [         44:0] e1_q;
+  wire [         47:0] fix_x_q;
+  wire [         47:0] fix_y_q;
+  wire [         44:0] e2_q;
+  wire [         17:0] r1_raw_q;
+  wire [         16:0] q1_raw_x_q;
+  wire [         16:0] q1_raw_y_q;
+  wire [         47:0] resid_x_q;
+  wire [         47:0] resid_y_q;
+  wire [         33:0] th_r1_x_q;
+  wire [         33:0] th_r1_y_q;
+  wire [         47:0] za_q;
 
-  wire [16:0] abn_mant;
-  wire [16:0] mant_q;
-  wire [16:0] r0_q;
-  wire [16:0] r1_ph1;
-  wire [16:0] r1_ph3;
-  wire [16:0] nh_x_q;
-  wire [16:0] nh_y_q;
-  wire [16:0] q1m_x_q;
-  wire [16:0] q1m_y_q;
-  wire [43:0] area_ph2;
-  wire [63:0] ninit_x_q;
-  wire [63:0] ninit_y_q;
-  wire        bias0_q;
-  wire        bias1_q;
-  wire        bias2_q;
-  wire [38:0] gx_q;
-  wire [38:0] gy_q;
-  wire        sd_ph0;
-  wire        sd_ph1;
-  wire        sd_ph5;
-  wire        dzero_ph5;
+  wire [         16:0] abn_mant;
+  wire [         16:0] mant_q;
+  wire [         16:0] r0_q;
+  wire [         16:0] r1_ph1;
+  wire [         16:0] r1_ph3;
+  wire [         16:0] nh_x_q;
+  wire [         16:0] nh_y_q;
+  wire [         16:0] q1m_x_q;
+  wire [         16:0] q1m_y_q;
+  wire [         43:0] area_ph2;
+  wire [         43:0] area_ph3;
+  wire [         63:0] ninit_x_q;
+  wire [         63:0] ninit_y_q;
+  wire                 bias0_q;
+  wire                 bias2_q;
+  wire [         47:0] gx_q;
+  wire [         47:0] gy_q;
+  wire [         47:0] r1x_q;
+  wire [         47:0] r1y_q;
+  wire [         17:0] fix_x_op;
+  wire                 fix_x_neg;
+  wire [         17:0] fix_y_op;
+  wire                 fix_y_neg;
+  wire                 fix_on_x3;
+  wire                 fix_on_y3;
+  wire                 neg_x3;
+  wire                 neg_y3;
+  wire [  TN_ZP_W-1:0] rec_za;
+  wire [TN_GRAD_W-1:0] rec_gx;
+  wire [TN_GRAD_W-1:0] rec_gy;
+  wire                 sd_ph0;
+  wire                 sd_ph1;
+  wire                 sd_ph5;
+  wire                 dzero_ph5;
 
   tn_setup_grad u_grad (
       .clk       (clk),
+      .rst_n     (rst_n),
       .pos       (pos),
       .slot_tick (slot_tick),
       .boundary  (boundary),
+      .ph_valid  (ph_valid[3:2]),
+      .ph_eof    (ph_eof[3:2]),
+      .div_wait  (div_wait),
       .dx1_ph0   (dx1_ph[0]),
       .dy1_ph0   (dy1_ph[0]),
       .dx2_ph0   (dx2_ph[0]),
@@ -226,6 +245,8 @@ module tn_setup_core (
       .resid_y_q (resid_y_q),
       .th_r1_x_q (th_r1_x_q),
       .th_r1_y_q (th_r1_y_q),
+      .e0_q      (e0_q),
+      .e2_q      (e2_q),
       .abn_mant  (abn_mant),
       .mant_q    (mant_q),
       .r0_q      (r0_q),
@@ -236,13 +257,24 @@ module tn_setup_core (
       .q1m_x_q   (q1m_x_q),
       .q1m_y_q   (q1m_y_q),
       .area_ph2  (area_ph2),
+      .area_ph3  (area_ph3),
       .ninit_x_q (ninit_x_q),
       .ninit_y_q (ninit_y_q),
       .bias0_q   (bias0_q),
-      .bias1_q   (bias1_q),
       .bias2_q   (bias2_q),
       .gx_q      (gx_q),
       .gy_q      (gy_q),
+      .r1x_q     (r1x_q),
+      .r1y_q     (r1y_q),
+      .fix_x_op  (fix_x_op),
+      .fix_x_neg (fix_x_neg),
+      .fix_y_op  (fix_y_op),
+      .fix_y_neg (fix_y_neg),
+      .e1_q      (e1_q),
+      .fix_on_x3 (fix_on_x3),
+      .fix_on_y3 (fix_on_y3),
+      .neg_x3    (neg_x3),
+      .neg_y3    (neg_y3),
       .sd_ph0    (sd_ph0),
       .sd_ph1    (sd_ph1),
       .sd_ph5    (sd_ph5),
@@ -265,8 +297,6 @@ module tn_setup_core (
       .ey0_ph0   (ey0_ph0),
       .ax1_ph0   (ax1_ph0),
       .ay1_ph0   (ay1_ph0),
-      .ax2_ph0   (ax2_ph0),
-      .ay2_ph0   (ay2_ph0),
       .dz1_ph0   (dz1_ph0),
       .dz2_ph0   (dz2_ph0),
       .dx1_ph1   (dx1_ph[1]),
@@ -288,18 +318,23 @@ module tn_setup_core (
       .q1m_x_q   (q1m_x_q),
       .q1m_y_q   (q1m_y_q),
       .area_ph2  (area_ph2),
+      .area_ph3  (area_ph3),
       .ninit_x_q (ninit_x_q),
       .ninit_y_q (ninit_y_q),
       .bias0_q   (bias0_q),
-      .bias1_q   (bias1_q),
       .bias2_q   (bias2_q),
       .gx_q      (gx_q),
       .gy_q      (gy_q),
+      .r1x_q     (r1x_q),
+      .r1y_q     (r1y_q),
+      .fix_x_op  (fix_x_op),
+      .fix_x_neg (fix_x_neg),
+      .fix_y_op  (fix_y_op),
+      .fix_y_neg (fix_y_neg),
       .area_q    (area_q),
       .nx_q      (nx_q),
       .ny_q      (ny_q),
       .e0_q      (e0_q),
-      .e1_q      (e1_q),
       .e2_q      (e2_q),
       .r1_raw_q  (r1_raw_q),
       .q1_raw_x_q(q1_raw_x_q),
@@ -308,7 +343,31 @@ module tn_setup_core (
       .resid_y_q (resid_y_q),
       .th_r1_x_q (th_r1_x_q),
       .th_r1_y_q (th_r1_y_q),
+      .fix_x_q   (fix_x_q),
+      .fix_y_q   (fix_y_q),
       .za_q      (za_q)
+  );
+
+  tn_setup_round u_round (
+      .clk      (clk),
+      .pos      (pos),
+      .slot_tick(slot_tick),
+      .boundary (boundary),
+      .fix_on_x3(fix_on_x3),
+      .fix_on_y3(fix_on_y3),
+      .neg_x3   (neg_x3),
+      .neg_y3   (neg_y3),
+      .area_ph3 (area_ph3),
+      .fix_x_q  (fix_x_q),
+      .fix_y_q  (fix_y_q),
+      .ax0_ph4  (ax0_ph[4]),
+      .ay0_ph4  (ay0_ph[4]),
+      .gx_q     (gx_q[TN_GRAD_W-1:0]),
+      .gy_q     (gy_q[TN_GRAD_W-1:0]),
+      .za_q     (za_q),
+      .rec_za   (rec_za),
+      .rec_gx   (rec_gx),
+      .rec_gy   (rec_gy)
   );
 
   // edge values wait for the record
@@ -327,9 +386,6 @@ module tn_setup_core (
   // Record
   //--------------------------------------------------------------------------
 
-  // The record takes the gradients straight from gx_q and gy_q. The next triangle writes
-  // them at slot 0 and slot 1, and the record is captured at slot 0, so both still hold
-  // this triangle's values.
 
   function automatic [21:0] orient(input [21:0] value, input negate);
     begin
@@ -359,9 +415,10 @@ module tn_setup_core (
   assign record[TN_REC_B1+:TN_DELTA_W] = orient(dx2_ph[LAST_PHASE], !sd5);
   assign record[TN_REC_A2+:TN_DELTA_W] = orient(dy1_ph[LAST_PHASE], !sd5);
   assign record[TN_REC_B2+:TN_DELTA_W] = orient(dx1_ph[LAST_PHASE], sd5);
-  assign record[TN_REC_ZA+:TN_ZP_W] = za_q;
-  assign record[TN_REC_GX+:TN_GRAD_W] = gx_q;
-  assign record[TN_REC_GY+:TN_GRAD_W] = gy_q;
+  assign record[TN_REC_ZA+:TN_ZP_W] = rec_za;
+  assign record[TN_REC_GX+:TN_GRAD_W] = rec_gx;
+  assign record[TN_REC_GY+:TN_GRAD_W] = rec_gy;
+  assign record[TN_REC_XMIN-1:TN_REC_PLANE_END] = {(TN_REC_XMIN - TN_REC_PLANE_END) {1'b0}};
   assign record[TN_REC_XMIN+:TN_PIX_W] = box5[11:0];
   assign record[TN_REC_YMIN+:TN_PIX_W] = box5[23:12];
   assign record[TN_REC_XMAX+:TN_PIX_W] = box5[35:24];

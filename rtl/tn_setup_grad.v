@@ -1,10 +1,20 @@
-// Setup gradient path: magnitudes, reciprocal, first quotient, residual correction and sign
+// Setup gradient path: exact, rounded depth gradients and the plane's record fields
+//
+// Each gradient is the quotient n * 2^24 / a from a seeded reciprocal, one residual
+// correction and a last residual that rounds it exactly, all on the multiplier lanes. A
+// steep plane, whose quotient is too long for that, goes to tn_setup_div instead and the
+// core waits for it. The anchor depth is formed with the unrounded candidates and fixed up
+// with adders once the last residual has decided the rounding.
 
 module tn_setup_grad (
-    input wire       clk,
-    input wire [3:0] pos,
-    input wire       slot_tick,
-    input wire       boundary,
+    input  wire       clk,
+    input  wire       rst_n,
+    input  wire [3:0] pos,
+    input  wire       slot_tick,
+    input  wire       boundary,
+    input  wire [3:2] ph_valid,
+    input  wire [3:2] ph_eof,
+    output wire       div_wait,
 
     input wire [21:0] dx1_ph0,
     input wire [21:0] dy1_ph0,
@@ -23,6 +33,8 @@ module tn_setup_grad (
     input wire [47:0] resid_y_q,
     input wire [33:0] th_r1_x_q,
     input wire [33:0] th_r1_y_q,
+    input wire [44:0] e0_q,
+    input wire [44:0] e2_q,
 
     output wire [16:0] abn_mant,
     output reg  [16:0] mant_q,
@@ -34,22 +46,41 @@ module tn_setup_grad (
     output reg  [16:0] q1m_x_q,
     output reg  [16:0] q1m_y_q,
     output wire [43:0] area_ph2,
+    output wire [43:0] area_ph3,
     output reg  [63:0] ninit_x_q,
     output reg  [63:0] ninit_y_q,
     output reg         bias0_q,
-    output reg         bias1_q,
     output reg         bias2_q,
-    output reg  [38:0] gx_q,
-    output reg  [38:0] gy_q,
+    output reg  [47:0] gx_q,
+    output reg  [47:0] gy_q,
+    output reg  [47:0] r1x_q,
+    output reg  [47:0] r1y_q,
+    output wire [17:0] fix_x_op,
+    output wire        fix_x_neg,
+    output wire [17:0] fix_y_op,
+    output wire        fix_y_neg,
+    output reg  [44:0] e1_q,
+    output wire        fix_on_x3,
+    output wire        fix_on_y3,
+    output wire        neg_x3,
+    output wire        neg_y3,
     output wire        sd_ph0,
     output wire        sd_ph1,
     output wire        sd_ph5,
     output wire        dzero_ph5
 );
 
+  // The shared include holds every unit's constants, so most are unused here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "tn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
   localparam integer NPHASE = 6;
   localparam integer LAST_PHASE = NPHASE - 1;
-  localparam [37:0] GRAD_MAX = {38{1'b1}};
+
+  // Quotients up to 2^30 take the lane path, where the corrected estimate is within two
+  // of the exact one. A larger exponent of the first estimate marks a steep plane.
+  localparam signed [6:0] K_FAST = 7'sd13;
 
   reg            sd_ph    [0:LAST_PHASE];
   reg            dzero_ph [0:LAST_PHASE];
@@ -88,11 +119,12 @@ module tn_setup_grad (
   // Slot-timed captures
   //--------------------------------------------------------------------------
 
+  reg               bias1_q;
   wire              area_neg = area_q[44];
   wire              area_zero = (area_q == 45'd0);
   wire       [16:0] seed;
 
-  reg        [43:0] area_ph                       [0:2];
+  reg        [43:0] area_ph                       [0:3];
   reg        [ 5:0] la_ph                         [0:3];
   reg               snx_ph                        [0:3];
   reg        [46:0] nmag_x_ph                     [0:2];
@@ -103,10 +135,15 @@ module tn_setup_grad (
   reg signed [ 6:0] ky_ph                         [1:3];
   reg               nzy_ph                        [1:3];
   reg        [16:0] r1_ph                         [1:3];
-  reg        [39:0] q1x_ph                        [2:3];
-  reg        [39:0] q1y_ph                        [2:3];
-  reg               satx_ph                       [2:3];
-  reg               saty_ph                       [2:3];
+  reg        [31:0] q1x_ph                        [2:3];
+  reg        [31:0] q1y_ph                        [2:3];
+  reg               q1x_odd_ph                    [2:3];
+  reg               q1y_odd_ph                    [2:3];
+  reg        [ 5:0] nlen_x_ph                     [1:2];
+  reg        [ 5:0] nlen_y_ph                     [1:2];
+  reg               bias0_ph1;
+  reg               bias1_ph1;
+  reg               bias2_ph1;
 
   reg               rsign_x_q;
   reg               rsign_y_q;
@@ -140,7 +177,7 @@ module tn_setup_grad (
   // exponent of q1 relative to its 17-bit estimate
   function automatic signed [6:0] q1_exponent(input [5:0] len_n, input [5:0] len_a);
     begin
-      q1_exponent = $signed({1'b0, len_n}) + 7'sd7 - $signed({1'b0, len_a});
+      q1_exponent = $signed({1'b0, len_n}) + 7'sd8 - $signed({1'b0, len_a});
     end
   endfunction
 
@@ -197,14 +234,32 @@ module tn_setup_grad (
     end
   end
 
-  // q1, its mantissa and the residual's starting value
-  function automatic [39:0] q1_full(input [16:0] raw, input signed [6:0] k);
+  // numerator lengths for the divider
+  always @(posedge clk) begin
+    if (slot_tick && (pos == 4'd11)) begin
+      nlen_x_ph[1] <= abn_len;
+    end
+    if (slot_tick && (pos == 4'd7)) begin
+      nlen_y_ph[1] <= abn_len;
+    end
+  end
+
+  // q1 + 1, which lets q2 + 1 come out of the one adder; a shifted q1 has a zero LSB
+  function automatic [31:0] q1_plus(input [16:0] raw, input signed [6:0] k);
     begin
-      if (k < 0) begin
-        q1_full = {23'd0, raw >> (-k)};
+      if (k <= 0) begin
+        q1_plus = {15'd0, raw >> (-k)} + 32'd1;
       end else begin
-        q1_full = {23'd0, raw} << k[5:0];
+        q1_plus = ({15'd0, raw} << k[3:0]) | 32'd1;
       end
+    end
+  endfunction
+
+  function automatic q1_odd(input [16:0] raw, input signed [6:0] k);
+    reg [6:0] right;
+    begin
+      right  = -k;
+      q1_odd = (k <= 0) && (right < 7'd17) && raw[right[4:0]];
     end
   endfunction
 
@@ -217,21 +272,37 @@ module tn_setup_grad (
   function automatic [63:0] resid_init(input [46:0] n, input signed [6:0] k);
     reg [4:0] left;
     begin
-      left       = (k < 0) ? 5'd23 : (k > 7'sd23) ? 5'd0 : 5'd23 - k[4:0];
+      left       = (k < 0) ? 5'd24 : (k > 7'sd24) ? 5'd0 : 5'd24 - k[4:0];
       resid_init = {17'd0, n} << left;
     end
   endfunction
 
   always @(posedge clk) begin
     if (slot_tick && (pos == 4'd3)) begin
-      q1m_x_q <= q1_mant(q1_raw_x_q, kx_ph[2]);
-      q1m_y_q <= q1_mant(q1_raw_y_q, ky_ph[2]);
-      q1x_ph[2] <= q1_full(q1_raw_x_q, kx_ph[2]);
-      q1y_ph[2] <= q1_full(q1_raw_y_q, ky_ph[2]);
-      satx_ph[2] <= (kx_ph[2] > 7'sd23);
-      saty_ph[2] <= (ky_ph[2] > 7'sd23);
-      ninit_x_q <= resid_init(nmag_x_ph[2], kx_ph[2]);
-      ninit_y_q <= resid_init(nmag_y_ph[2], ky_ph[2]);
+      q1m_x_q       <= q1_mant(q1_raw_x_q, kx_ph[2]);
+      q1x_ph[2]     <= q1_plus(q1_raw_x_q, kx_ph[2]);
+      q1x_odd_ph[2] <= q1_odd(q1_raw_x_q, kx_ph[2]);
+      ninit_x_q     <= resid_init(nmag_x_ph[2], kx_ph[2]);
+    end
+    if (slot_tick && (pos == 4'd4)) begin
+      q1m_y_q       <= q1_mant(q1_raw_y_q, ky_ph[2]);
+      q1y_ph[2]     <= q1_plus(q1_raw_y_q, ky_ph[2]);
+      q1y_odd_ph[2] <= q1_odd(q1_raw_y_q, ky_ph[2]);
+      ninit_y_q     <= resid_init(nmag_y_ph[2], ky_ph[2]);
+    end
+  end
+
+  function automatic [3:0] k_positive(input signed [6:0] k);
+    begin
+      k_positive = (k < 0) ? 4'd0 : (k > 7'sd15) ? 4'd15 : k[3:0];
+    end
+  endfunction
+
+  // The y residual's first pass meets the accumulator in slot 0 of the next window, so
+  // r1y is taken at slot 0 rather than at the boundary that follows the x residual.
+  always @(posedge clk) begin
+    if (slot_tick && (pos == 4'd0)) begin
+      r1y_q <= resid_y_q << k_positive(ky_ph[3]);
     end
   end
 
@@ -274,33 +345,40 @@ module tn_setup_grad (
   // banks that shift at the window boundary
   always @(posedge clk) begin
     if (boundary) begin
-      area_ph[1]   <= area_ph[0];
-      area_ph[2]   <= area_ph[1];
-      la_ph[1]     <= la_ph[0];
-      la_ph[2]     <= la_ph[1];
-      la_ph[3]     <= la_ph[2];
-      snx_ph[1]    <= snx_ph[0];
-      snx_ph[2]    <= snx_ph[1];
-      snx_ph[3]    <= snx_ph[2];
-      nmag_x_ph[1] <= nmag_x_ph[0];
-      nmag_x_ph[2] <= nmag_x_ph[1];
-      kx_ph[2]     <= kx_ph[1];
-      kx_ph[3]     <= kx_ph[2];
-      nzx_ph[2]    <= nzx_ph[1];
-      nzx_ph[3]    <= nzx_ph[2];
-      sny_ph[2]    <= sny_ph[1];
-      sny_ph[3]    <= sny_ph[2];
-      nmag_y_ph[2] <= nmag_y_ph[1];
-      ky_ph[2]     <= ky_ph[1];
-      ky_ph[3]     <= ky_ph[2];
-      nzy_ph[2]    <= nzy_ph[1];
-      nzy_ph[3]    <= nzy_ph[2];
-      r1_ph[2]     <= r1_ph[1];
-      r1_ph[3]     <= r1_ph[2];
-      q1x_ph[3]    <= q1x_ph[2];
-      q1y_ph[3]    <= q1y_ph[2];
-      satx_ph[3]   <= satx_ph[2];
-      saty_ph[3]   <= saty_ph[2];
+      area_ph[1]    <= area_ph[0];
+      area_ph[2]    <= area_ph[1];
+      area_ph[3]    <= area_ph[2];
+      nlen_x_ph[2]  <= nlen_x_ph[1];
+      nlen_y_ph[2]  <= nlen_y_ph[1];
+      bias0_ph1     <= bias0_q;
+      bias1_ph1     <= bias1_q;
+      bias2_ph1     <= bias2_q;
+      la_ph[1]      <= la_ph[0];
+      la_ph[2]      <= la_ph[1];
+      la_ph[3]      <= la_ph[2];
+      snx_ph[1]     <= snx_ph[0];
+      snx_ph[2]     <= snx_ph[1];
+      snx_ph[3]     <= snx_ph[2];
+      nmag_x_ph[1]  <= nmag_x_ph[0];
+      nmag_x_ph[2]  <= nmag_x_ph[1];
+      kx_ph[2]      <= kx_ph[1];
+      kx_ph[3]      <= kx_ph[2];
+      nzx_ph[2]     <= nzx_ph[1];
+      nzx_ph[3]     <= nzx_ph[2];
+      sny_ph[2]     <= sny_ph[1];
+      sny_ph[3]     <= sny_ph[2];
+      nmag_y_ph[2]  <= nmag_y_ph[1];
+      ky_ph[2]      <= ky_ph[1];
+      ky_ph[3]      <= ky_ph[2];
+      nzy_ph[2]     <= nzy_ph[1];
+      nzy_ph[3]     <= nzy_ph[2];
+      r1_ph[2]      <= r1_ph[1];
+      r1_ph[3]      <= r1_ph[2];
+      q1x_ph[3]     <= q1x_ph[2];
+      q1y_ph[3]     <= q1y_ph[2];
+      q1x_odd_ph[3] <= q1x_odd_ph[2];
+      q1y_odd_ph[3] <= q1y_odd_ph[2];
+      r1x_q         <= resid_x_q << k_positive(kx_ph[2]);
       for (phase = 1; phase < NPHASE; phase = phase + 1) begin
         sd_ph[phase]    <= sd_ph[phase-1];
         dzero_ph[phase] <= dzero_ph[phase-1];
@@ -309,11 +387,120 @@ module tn_setup_grad (
   end
 
   //--------------------------------------------------------------------------
-  // q2 = q1 +- corr, then saturation and sign, shared by x and y
+  // Edge 1 from the doubled area: E1 = |D| - (E0 + b0) - (E2 + b2) - b1
   //--------------------------------------------------------------------------
 
-  localparam integer Q2_W = 42;
-  localparam integer Q2_LOW = 21;
+  localparam integer E_W = 45;
+  localparam integer E_LOW = 23;
+
+  wire [E_W-1:0] e1_k = {{(E_W - 2) {1'b0}}, 2'd2} - {{(E_W - 2) {1'b0}}, bias0_ph1} -
+                        {{(E_W - 2) {1'b0}}, bias1_ph1} - {{(E_W - 2) {1'b0}}, bias2_ph1};
+  wire [E_W-1:0] e1_a = {1'b0, area_ph[1]};
+  wire [E_W-1:0] e1_b = ~e0_q;
+  wire [E_W-1:0] e1_c = ~e2_q;
+  wire [E_W-1:0] e1_s1 = e1_a ^ e1_b ^ e1_c;
+  wire [E_W-1:0] e1_c1 = {
+    (e1_a[E_W-2:0] & e1_b[E_W-2:0]) | (e1_a[E_W-2:0] & e1_c[E_W-2:0]) |
+                          (e1_b[E_W-2:0] & e1_c[E_W-2:0]),
+    1'b0
+  };
+  wire [E_W-1:0] e1_s2 = e1_s1 ^ e1_c1 ^ e1_k;
+  wire [E_W-1:0] e1_c2 = {
+    (e1_s1[E_W-2:0] & e1_c1[E_W-2:0]) | (e1_s1[E_W-2:0] & e1_k[E_W-2:0]) |
+                          (e1_c1[E_W-2:0] & e1_k[E_W-2:0]),
+    1'b0
+  };
+  reg [E_W-1:0] e1_sum_q;
+  reg [E_W-1:0] e1_carry_q;
+  reg [E_LOW:0] e1_low_q;
+
+  // E2 lands at slot 6 of the triangle's second window, and the sum resolves in two halves
+  always @(posedge clk) begin
+    if (slot_tick) begin
+      case (pos)
+        4'd6: begin
+          e1_sum_q   <= e1_s2;
+          e1_carry_q <= e1_c2;
+        end
+        4'd7: e1_low_q <= {1'b0, e1_sum_q[E_LOW-1:0]} + {1'b0, e1_carry_q[E_LOW-1:0]};
+        4'd8:
+        e1_q <= {
+          e1_sum_q[E_W-1:E_LOW] + e1_carry_q[E_W-1:E_LOW] + {{(E_W - E_LOW - 1) {1'b0}}, e1_low_q[E_LOW]},
+          e1_low_q[E_LOW-1:0]
+        };
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Steep planes go to the divider
+  //--------------------------------------------------------------------------
+
+  wire live2 = ph_valid[2] && !ph_eof[2] && !dzero_ph[2];
+  wire live3 = ph_valid[3] && !ph_eof[3] && !dzero_ph[3];
+  wire steep_x2 = !nzx_ph[2] && (kx_ph[2] > K_FAST);
+  wire steep_y2 = !nzy_ph[2] && (ky_ph[2] > K_FAST);
+  reg  steep_x3;
+  reg  steep_y3;
+  wire steep3 = live3 && (steep_x3 || steep_y3);
+
+  always @(posedge clk) begin
+    if (boundary) begin
+      steep_x3 <= steep_x2;
+      steep_y3 <= steep_y2;
+    end
+  end
+
+  wire div_x_idle;
+  wire div_x_done;
+  wire div_y_idle;
+  wire div_y_done;
+  wire [47:0] div_quot_x;
+  wire [47:0] div_quot_y;
+  wire div_take = slot_tick && (pos == 4'd11) && steep3;
+  wire div_x_start = live2 && steep_x2 && (div_x_idle || (div_x_done && div_take));
+  wire div_y_start = live2 && steep_y2 && (div_y_idle || (div_y_done && div_take));
+  wire div_ready = (!steep_x3 || div_x_done) && (!steep_y3 || div_y_done);
+
+  // The core holds at slot 10 until the triangle in its fourth window has its quotients.
+  assign div_wait = steep3 && !div_ready && (pos == 4'd10);
+
+  tn_setup_div u_div_x (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (div_x_start),
+      .start_n       (nmag_x_ph[2]),
+      .start_len     (nlen_x_ph[2]),
+      .start_area    (area_ph[2]),
+      .start_len_area(la_ph[2]),
+      .idle          (div_x_idle),
+      .take          (div_take),
+      .done          (div_x_done),
+      .quot          (div_quot_x)
+  );
+
+  tn_setup_div u_div_y (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (div_y_start),
+      .start_n       (nmag_y_ph[2]),
+      .start_len     (nlen_y_ph[2]),
+      .start_area    (area_ph[2]),
+      .start_len_area(la_ph[2]),
+      .idle          (div_y_idle),
+      .take          (div_take),
+      .done          (div_y_done),
+      .quot          (div_quot_y)
+  );
+
+  //--------------------------------------------------------------------------
+  // q2 + 1 = (q1 + 1) +- corr, shared by x and y
+  //--------------------------------------------------------------------------
+
+  localparam integer Q2_W = 34;
+  localparam integer Q2_LOW = 17;
 
   reg [Q2_W-1:0] q2_a;
   reg [Q2_W-1:0] q2_b;
@@ -322,11 +509,11 @@ module tn_setup_grad (
   always @(*) begin
     if (pos == 4'd8) begin
       q2_a   = {2'b00, q1x_ph[3]};
-      q2_b   = {8'd0, corr_x_q};
+      q2_b   = {corr_x_q};
       q2_sub = rsign_x_q;
     end else begin
       q2_a   = {2'b00, q1y_ph[3]};
-      q2_b   = {8'd0, corr_y_q};
+      q2_b   = {corr_y_q};
       q2_sub = rsign_y_q;
     end
   end
@@ -338,7 +525,10 @@ module tn_setup_grad (
   reg q2_cy_s1;
   reg [Q2_W-Q2_LOW-1:0] q2_a_hi_s1;
   reg [Q2_W-Q2_LOW-1:0] q2_b_hi_s1;
+  // Bit 0 of q2 + 1 is the half that the rounding drops.
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [Q2_W-1:0] q2_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (slot_tick) begin
@@ -350,39 +540,47 @@ module tn_setup_grad (
     end
   end
 
-  reg grad_sat;
+  //--------------------------------------------------------------------------
+  // Candidate gradient: (q2 + 1) / 2 or the divider's quotient, with its sign
+  //--------------------------------------------------------------------------
+
+  localparam integer G_W = 48;
+  localparam integer G_LOW = 24;
+
   reg grad_zero;
+  reg grad_steep;
   reg grad_neg;
+  reg [G_W-1:0] grad_quot;
 
   always @(*) begin
     if (pos == 4'd10) begin
-      grad_sat  = satx_ph[3];
-      grad_zero = nzx_ph[3];
-      grad_neg  = snx_ph[3] ^ sd_ph[3];
+      grad_zero  = nzx_ph[3];
+      grad_steep = steep_x3;
+      grad_neg   = snx_ph[3] ^ sd_ph[3];
+      grad_quot  = div_quot_x;
     end else begin
-      grad_sat  = saty_ph[3];
-      grad_zero = nzy_ph[3];
-      grad_neg  = sny_ph[3] ^ sd_ph[3];
+      grad_zero  = nzy_ph[3];
+      grad_steep = steep_y3;
+      grad_neg   = sny_ph[3] ^ sd_ph[3];
+      grad_quot  = div_quot_y;
     end
   end
 
-  localparam integer G_LOW = 20;
-
-  wire [37:0] grad_mag = grad_zero ? 38'd0 :
-                         (grad_sat || (|q2_s2[Q2_W-1:38])) ? GRAD_MAX : q2_s2[37:0];
-  wire [38:0] grad_inv = {1'b0, grad_mag} ^ {39{grad_neg}};
+  wire [G_W-1:0] grad_mag = grad_zero ? {G_W{1'b0}} :
+                            grad_steep ? grad_quot : {{(G_W - Q2_W + 1) {1'b0}}, q2_s2[Q2_W-1:1]};
+  wire [G_W-1:0] grad_inv = grad_mag ^ {G_W{grad_neg}};
   wire [G_LOW:0] grad_low_sum = {1'b0, grad_inv[G_LOW-1:0]} + {{G_LOW{1'b0}}, grad_neg};
   reg [G_LOW-1:0] grad_low_s1;
   reg grad_cy_s1;
-  reg [38-G_LOW:0] grad_hi_s1;
-  reg [38:0] grad_s2;
+  reg [G_W-G_LOW-1:0] grad_hi_s1;
+  reg [G_W-1:0] grad_s2;
 
   always @(posedge clk) begin
     if (slot_tick) begin
       grad_low_s1 <= grad_low_sum[G_LOW-1:0];
       grad_cy_s1  <= grad_low_sum[G_LOW];
-      grad_hi_s1  <= grad_inv[38:G_LOW];
-      grad_s2     <= {grad_hi_s1 + {{(38 - G_LOW) {1'b0}}, grad_cy_s1}, grad_low_s1};
+      grad_hi_s1  <= grad_inv[G_W-1:G_LOW];
+      grad_s2     <= {grad_hi_s1 + {{(G_W - G_LOW - 1) {1'b0}}, grad_cy_s1}, grad_low_s1};
     end
   end
 
@@ -397,12 +595,33 @@ module tn_setup_grad (
     end
   end
 
-  assign r1_ph1    = r1_ph[1];
-  assign r1_ph3    = r1_ph[3];
-  assign area_ph2  = area_ph[2];
-  assign sd_ph0    = sd_ph[0];
-  assign sd_ph1    = sd_ph[1];
-  assign sd_ph5    = sd_ph[LAST_PHASE];
+  //--------------------------------------------------------------------------
+  // Last residual: s = n * 2^24 + a - 2 * a * Qc, taken modulo 2^48 on the lanes
+  //--------------------------------------------------------------------------
+
+  // The lane forms r1 - (+-corr - e) * a, where e adds a back when q2 is even and the
+  // candidate (q2 + 1) / 2 dropped half of it.
+  wire even_x = !(q1x_odd_ph[3] ^ corr_x_q[0]);
+  wire even_y = !(q1y_odd_ph[3] ^ corr_y_q[0]);
+
+  assign fix_x_op = rsign_x_q ? corr_x_q[17:0] + {17'd0, even_x} : corr_x_q[17:0] - {17'd0, even_x};
+  assign fix_x_neg = !rsign_x_q;
+  assign fix_y_op = rsign_y_q ? corr_y_q[17:0] + {17'd0, even_y} : corr_y_q[17:0] - {17'd0, even_y};
+  assign fix_y_neg = !rsign_y_q;
+
+  // what the rounding step needs to know of each gradient
+  assign fix_on_x3 = !nzx_ph[3] && !steep_x3;
+  assign fix_on_y3 = !nzy_ph[3] && !steep_y3;
+  assign neg_x3 = snx_ph[3] ^ sd_ph[3];
+  assign neg_y3 = sny_ph[3] ^ sd_ph[3];
+
+  assign r1_ph1 = r1_ph[1];
+  assign r1_ph3 = r1_ph[3];
+  assign area_ph2 = area_ph[2];
+  assign area_ph3 = area_ph[3];
+  assign sd_ph0 = sd_ph[0];
+  assign sd_ph1 = sd_ph[1];
+  assign sd_ph5 = sd_ph[LAST_PHASE];
   assign dzero_ph5 = dzero_ph[LAST_PHASE];
 
 endmodule

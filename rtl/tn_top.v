@@ -156,10 +156,10 @@ module tn_top (
   wire         rs_od_late;
   wire [  1:0] rs_od_state_idx;
   wire [  2:0] rs_od_grad_idx;
-  wire [ 57:0] rs_od_zq;
+  wire [ 42:0] rs_od_zq;
   wire [255:0] rs_od_state;
-  wire [ 38:0] rs_od_gx;
-  wire [ 38:0] rs_od_gy;
+  wire [ 42:0] rs_od_gx;
+  wire [ 42:0] rs_od_gy;
   wire [ 19:0] rs_od_tile;
   wire [  3:0] od_state_free;
   wire [  7:0] od_grad_free;

@@ -55,7 +55,7 @@ module tn_setup_sva (
     su_bin_valid && (su_bin_kind == 2'd1) |-> (su_bin_record == '0));
   a_record_pad :
   assert property (@(posedge clk) disable iff (!rst_n)
-    su_bin_valid |-> (su_bin_record[511:484] == '0));
+    su_bin_valid |-> (su_bin_record[511:484] == '0) && (su_bin_record[402:396] == '0));
 
   // draw-state slots: a load only into a free slot, and never the one a release names
   a_load_free :
@@ -96,19 +96,28 @@ module tn_setup_core_sva (
     input logic [ 6:0] rshift_y_q,
     input logic        rzero_x_q,
     input logic        rzero_y_q,
-    input logic [41:0] q2_s2,
-    input logic        satx_ph   [2:3],
-    input logic        saty_ph   [2:3],
+    input logic [33:0] q2_s2,
+    input logic        steep_x3,
+    input logic        steep_y3,
     input logic        nzx_ph    [1:3],
     input logic        nzy_ph    [1:3],
+    input logic [33:0] corr_x_q,
+    input logic [33:0] corr_y_q,
+    input logic [47:0] fix_x_q,
+    input logic [47:0] fix_y_q,
+    input logic [43:0] area_ph4,
+    input logic        fix_on_x_ph4,
+    input logic        fix_on_y_ph4,
+    input logic        div_wait,
     input logic [ 5:0] ph_eof,
     input logic        dzero_ph  [0:5]
 );
 
   // EOF tokens and zero-area triangles run through the schedule on don't-care data
   wire live_tri = ph_valid[3] && !ph_eof[3] && !dzero_ph[3];
-  wire live_x = live_tri && !satx_ph[3] && !nzx_ph[3];
-  wire live_y = live_tri && !saty_ph[3] && !nzy_ph[3];
+  wire live_x = live_tri && !steep_x3 && !nzx_ph[3];
+  wire live_y = live_tri && !steep_y3 && !nzy_ph[3];
+  wire live4 = ph_valid[4] && !ph_eof[4] && !dzero_ph[4];
 
   a_pos_range :
   assert property (@(posedge clk) disable iff (!rst_n) pos <= 4'd11);
@@ -136,12 +145,44 @@ module tn_setup_core_sva (
     slot_tick && (pos == 4'd8) && live_y && !rzero_y_q |-> !rshift_y_q[6]);
   a_q2_positive :
   assert property (@(posedge clk) disable iff (!rst_n)
-    slot_tick && (((pos == 4'd10) && live_x) || ((pos == 4'd11) && live_y)) |-> !q2_s2[41]);
+    slot_tick && (((pos == 4'd10) && live_x) || ((pos == 4'd11) && live_y)) |-> !q2_s2[33]);
+
+  // The correction fits the lanes' 18-bit operand with the rounding bit added.
+  a_corr_narrow_x :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_tick && (pos == 4'd8) && live_x |-> corr_x_q < 34'd65536);
+  a_corr_narrow_y :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_tick && (pos == 4'd9) && live_y |-> corr_y_q < 34'd65536);
+
+  // The last residual of a lane-path gradient lies in [-2a, 4a), so one step rounds it.
+  function automatic logic in_window(input logic [47:0] s, input logic [43:0] a);
+    logic signed [49:0] value;
+    logic signed [49:0] area;
+    begin
+      value = {{2{s[47]}}, s};
+      area = {6'd0, a};
+      in_window = (value >= -2 * area) && (value < 4 * area);
+    end
+  endfunction
+
+  a_fix_window_x :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_tick && (pos == 4'd2) && live4 && fix_on_x_ph4 |-> in_window(fix_x_q, area_ph4));
+  a_fix_window_y :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_tick && (pos == 4'd3) && live4 && fix_on_y_ph4 |-> in_window(fix_y_q, area_ph4));
+
+  // the divider wait only ever holds slot 10
+  a_div_wait_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) div_wait |-> pos == 4'd10);
 
   c_large :
   cover property (@(posedge clk) disable iff (!rst_n) iss_take && iss_large);
   c_overlap :
   cover property (@(posedge clk) disable iff (!rst_n) ph_valid[0] && ph_valid[5]);
+  c_div_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) div_wait);
 
 endmodule
 
@@ -153,9 +194,14 @@ bind tn_setup_core tn_setup_core_sva u_sva (
     .rzero_x_q (u_grad.rzero_x_q),
     .rzero_y_q (u_grad.rzero_y_q),
     .q2_s2     (u_grad.q2_s2),
-    .satx_ph   (u_grad.satx_ph),
-    .saty_ph   (u_grad.saty_ph),
+    .steep_x3  (u_grad.steep_x3),
+    .steep_y3  (u_grad.steep_y3),
     .nzx_ph    (u_grad.nzx_ph),
     .nzy_ph    (u_grad.nzy_ph),
+    .corr_x_q  (u_grad.corr_x_q),
+    .corr_y_q  (u_grad.corr_y_q),
+    .area_ph4  (u_round.area_ph4),
+    .fix_on_x_ph4(u_round.fix_on_x_ph4),
+    .fix_on_y_ph4(u_round.fix_on_y_ph4),
     .dzero_ph  (u_grad.dzero_ph)
 );

@@ -5,7 +5,7 @@ BUILD ?= $(ROOT)/build/unit_setup
 SEED  ?= 1
 COUNT ?= 300
 
-RTL := $(addprefix $(ROOT)/rtl/,tn_setup.v tn_setup_core.v tn_setup_grad.v tn_setup_sched.v tn_setup_lane.v tn_setup_abn.v \
+RTL := $(addprefix $(ROOT)/rtl/,tn_setup.v tn_setup_core.v tn_setup_grad.v tn_setup_sched.v tn_setup_div.v tn_setup_round.v tn_setup_lane.v tn_setup_abn.v \
          tn_setup_seed.v tn_mul18.v)
 SVA := $(ROOT)/dv/sva/tn_setup_sva.sv
 

@@ -1,5 +1,9 @@
 #!/usr/bin/env python3
-"""Stimulus and expected records for the tn_setup unit testbench, from tnref.arith."""
+"""Stimulus and expected records for the tn_setup unit testbench.
+
+Edges, box and fields other than depth come from tnref.arith. The depth plane (ZA, GX,
+GY) is computed here from the Depth plane section of the Arithmetic document.
+"""
 import argparse
 import pathlib
 import random
@@ -10,6 +14,46 @@ from tnref import arith  # noqa: E402
 
 PKT_STATE, PKT_TRI, PKT_EOF = 1, 2, 3
 LIMIT = 1 << 21
+
+# record fields of the depth plane: name, lsb, width
+PLANE_W = 43
+PLANE_FIELDS = [("ZA", 267, PLANE_W), ("GX", 310, PLANE_W), ("GY", 353, PLANE_W)]
+PLANE_SPAN = (267, 403)
+
+
+def wrap(value, width=PLANE_W):
+    """Low bits of value as a two's complement number."""
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def gradient(numerator, area2):
+    """Exact quotient 32 * N / D with 18 fraction bits, rounded to nearest, ties away."""
+    n, a = abs(numerator), abs(area2)
+    q = (n * (1 << 24) + a) // (2 * a)
+    return -q if (numerator < 0) != (area2 < 0) else q
+
+
+def plane(xs, ys, zs, ax, ay):
+    dx1, dy1 = xs[1] - xs[0], ys[1] - ys[0]
+    dx2, dy2 = xs[2] - xs[0], ys[2] - ys[0]
+    area2 = dx1 * dy2 - dx2 * dy1
+    dz1, dz2 = zs[1] - zs[0], zs[2] - zs[0]
+    gx = gradient(dz1 * dy2 - dz2 * dy1, area2)
+    gy = gradient(dx1 * dz2 - dx2 * dz1, area2)
+    za = (zs[0] << 18) + ((gx * (ax - xs[0]) + gy * (ay - ys[0])) >> 5)
+    return {"ZA": wrap(za), "GX": wrap(gx), "GY": wrap(gy)}
+
+
+def record_bits(rec, xs, ys, zs, msaa):
+    """Record with the depth fields of this specification in place of the model's."""
+    value = arith.record_to_int(rec)
+    low, high = PLANE_SPAN
+    value &= ~(((1 << (high - low)) - 1) << low)
+    ax, ay = arith.record_anchor(rec, msaa)
+    for name, lsb, width in PLANE_FIELDS:
+        value |= (plane(xs, ys, zs, ax, ay)[name] & ((1 << width) - 1)) << lsb
+    return value
 
 
 def state_packet(cull, salt):
@@ -63,7 +107,7 @@ class Frame:
             if reason == "coord":
                 self.counts[3] += 1
             return
-        self.expect.append("R %064x %0128x" % (self.state, arith.record_to_int(rec)))
+        self.expect.append("R %064x %0128x" % (self.state, record_bits(rec, xs, ys, zs, self.msaa)))
 
     def probe(self, xs, ys, required):
         # A culled triangle on target may or may not get probes, a survivor always does
@@ -126,6 +170,17 @@ def build(seed, count):
     f.triangle([1000, 1001, 50000], [1000, 1002, 1003], [0, 16777215, 3], 1, 11)  # sliver
     f.triangle([5000, 5000 + 32767, 5000], [7000, 7000, 7000 + 32767], [1, 2, 3], 1, 12)
     f.triangle([5000, 5000 + 32768, 5000], [7000, 7000, 7000 + 32767], [1, 2, 3], 1, 13)
+    # slivers and steep planes: the lane path, its rounding step and the divider
+    f.triangle([128, 96 * 256 + 128, 48 * 256 + 131], [128, 32 * 256 + 128, 16 * 256 + 128],
+               [0, 0, (1 << 24) - 2], 1, 14)
+    f.triangle([2688, 2688 + 28657, 2688 + 17711], [15488, 15488 + 17711, 15488 + 10946],
+               [0x123456, 0xFEDCBA, 1], 1, 15)
+    f.triangle([64, 8191 * 256 + 200, 4096 * 256 + 132], [100 * 256, 120 * 256, 110 * 256 + 1],
+               [16, 0xFFFFF0, 16], 0, 16)
+    f.triangle([70 * 256, 73 * 256, 70 * 256], [70 * 256, 70 * 256, 73 * 256],
+               [0, (1 << 24) - 1, 1 << 23], 1, 17)
+    f.triangle([300 * 256, 300 * 256 + 1, 420 * 256], [20 * 256, 200 * 256, 21 * 256],
+               [(1 << 24) - 1, 0, 5], 1, 18)
     for cull in (1, 2, 0):
         f.draw_state(cull, rng)
         for facing in (0, 1):
