@@ -14,7 +14,7 @@ module fv_order_check #(
     input logic [15:0] rs_od_mask,
     input logic        rs_od_late,
     input logic        r1_advance,
-    input logic [89:0] rq_read
+    input logic [74:0] rq_read
 );
 
   localparam int CW = 5;
@@ -188,7 +188,7 @@ module fv_order #(
     else if (rs_alloc) alloc_count_q <= alloc_count_q + 1'b1;
   end
 
-  wire  [  57:0] rs_od_zq = 58'(alloc_count_q);
+  wire  [  42:0] rs_od_zq = 43'(alloc_count_q);
 
   // Quads leave for the shaders and for release in allocation order, so a
   // quad is known by its number among quads.
@@ -380,8 +380,8 @@ module fv_order #(
       .rs_od_grad_idx (rs_od_grad_idx),
       .rs_od_zq       (rs_od_zq),
       .rs_od_state    (256'd0),
-      .rs_od_gx       (39'd0),
-      .rs_od_gy       (39'd0),
+      .rs_od_gx       (43'd0),
+      .rs_od_gy       (43'd0),
       .rs_od_tile     (rs_od_tile),
       .od_state_free  (od_state_free),
       .od_grad_free   (od_grad_free),

@@ -51,7 +51,7 @@ module tn_order_sva (
     input logic [  5:0] ret_tag_q,
     input logic [  3:0] ret_discard_q,
     input logic         r1_advance,
-    input logic [ 89:0] rq_read,
+    input logic [ 74:0] rq_read,
     input logic [163:0] rt_read,
     input logic         rs_sb_inc,
     input logic [  7:0] rs_sb_inc_pos,

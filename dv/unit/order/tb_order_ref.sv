@@ -53,10 +53,12 @@ package tb_order_ref;
     longint z;
     dx = 256 * (pixel & 1) + (msaa4 ? off_x[sample] : 128);
     dy = 256 * (pixel >> 1) + (msaa4 ? off_y[sample] : 128);
-    plane = zq + gx * (dx / 32) + gy * (dy / 32);
-    z = (plane + (64'sd1 <<< 17)) >>> 18;
+    // The plane is kept modulo 2^43. Values near 2^42 never belong to a covered sample, so
+    // the rounding half is added before the wrap, as the hardware does.
+    plane = zq + gx * (dx / 32) + gy * (dy / 32) + (64'sd1 <<< 17);
+    plane = (plane <<< 21) >>> 21;
+    z = plane >>> 18;
     if (z < 0) z = 0;
-    if (z > 64'sd16777215) z = 64'sd16777215;
     if (d16) z = z >> 8;
     return 24'(z);
   endfunction
