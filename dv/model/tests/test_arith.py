@@ -1,6 +1,8 @@
 """Hand-computed checks of the reference arithmetic (pytest or plain python3)."""
 
+import math
 import os
+import random
 import sys
 from fractions import Fraction
 
@@ -27,13 +29,6 @@ def coverage_count(rec, width, height, msaa=arith.MSAA_1X):
                 if arith.covered(rec, 256 * px + ox, 256 * py + oy, msaa):
                     count += 1
     return count
-
-
-def test_seed_table():
-    assert len(arith.SEED) == 128
-    assert arith.SEED[0] == 130562
-    assert arith.SEED[127] == 65664
-    assert all(value < 1 << 17 for value in arith.SEED)
 
 
 def test_right_triangle_coverage():
@@ -101,28 +96,165 @@ def test_record_layout():
     assert (value >> 403) & 0xFFF == 40
     assert (value >> 483) & 1 == 1
     assert arith.int_to_record(value) == rec
+    mask = (1 << 43) - 1
+    assert rec["GX"] != 0 and rec["GY"] != 0
+    assert (value >> 267) & mask == rec["ZA"] & mask
+    assert (value >> 310) & mask == rec["GX"] & mask
+    assert (value >> 353) & mask == rec["GY"] & mask
+    assert (value >> 396) & 0x7F == 0
     # Anchor is tile (1, 1), so E at (32, 32) pixels
     assert rec["E1"] == rec["A1"] * (32 * 256 - 40 * 256) + rec["B1"] * (32 * 256 - 50 * 256)
+
+
+def exact_gradient(numerator, area2):
+    quotient = Fraction(32 * numerator * (1 << 18), area2)
+    magnitude = math.floor(abs(quotient) + Fraction(1, 2))
+    return magnitude if quotient >= 0 else -magnitude
+
+
+def plane_terms(tri):
+    xs, ys, zs = tri["x"], tri["y"], tri["z"]
+    dx1, dy1 = xs[1] - xs[0], ys[1] - ys[0]
+    dx2, dy2 = xs[2] - xs[0], ys[2] - ys[0]
+    area2 = dx1 * dy2 - dx2 * dy1
+    nx = (zs[1] - zs[0]) * dy2 - (zs[2] - zs[0]) * dy1
+    ny = dx1 * (zs[2] - zs[0]) - dx2 * (zs[1] - zs[0])
+    return area2, nx, ny
 
 
 def test_depth_plane():
     # Depth grows by 1000 per pixel in x, so the centre of pixel (3, 2) is at 3500
     rec = arith.setup_triangle(make_tri([(0, 0, 0), (16, 0, 16000), (0, 16, 0)]), 64, 64, 0)
-    assert rec["GX"] in (125 << 18, (125 << 18) - 1)
+    assert rec["GX"] == 125 << 18
     assert rec["GY"] == 0
     assert arith.sample_depth(rec, 3 * 256 + 128, 2 * 256 + 128, 0) == 3500
 
 
-def test_gradient_precision():
-    rng = np.random.default_rng(3)
-    for _ in range(2000):
-        area = int(rng.integers(1, 1 << 43))
-        numerator = int(rng.integers(-(1 << 45), 1 << 45))
-        exact = Fraction(numerator << 23, area)
-        if abs(exact) >= arith.GRAD_MAX:
+def test_sliver_example():
+    tri = make_tri([(0.5, 0.5, 0), (96.5, 32.5, 0),
+                    (48.5 + Fraction(3, 256), 16.5, (1 << 24) - 2)])
+    area2, nx, _ = plane_terms(tri)
+    assert area2 == -24576
+    assert nx == -((1 << 24) - 2) * 8192
+    assert arith.gradient(nx, area2) == 46912490526037
+    assert arith.wrap(46912490526037) == 2932025414997
+
+    rec = arith.setup_triangle(tri, 128, 64, 0)
+    assert rec["GX"] == 2932025414997
+    assert arith.int_to_record(arith.record_to_int(rec))["GX"] == 2932025414997
+    x, y = 93 * 256 + 128, 31 * 256 + 128
+    assert arith.covered(rec, x, y, 0)
+    assert arith.sample_depth(rec, x, y, 0) == 0
+
+
+def test_gradient_rounding():
+    # Ties go away from zero: 32 * 1 / 2**24 is half a unit of 2**-18
+    assert arith.gradient(1, 1 << 24) == 1
+    assert arith.gradient(-1, 1 << 24) == -1
+    assert arith.gradient(1, -(1 << 24)) == -1
+    assert arith.gradient(1, (1 << 24) + 1) == 0
+    assert arith.gradient(0, -5) == 0
+
+    rng = random.Random(3)
+    for _ in range(5000):
+        area2 = rng.choice([1, -1]) * rng.randint(1, 1 << rng.randint(1, 44))
+        numerator = rng.randint(-(1 << 46) + 1, (1 << 46) - 1)
+        assert arith.gradient(numerator, area2) == exact_gradient(numerator, area2)
+
+
+def test_wrap():
+    assert arith.wrap((1 << 42) - 1) == (1 << 42) - 1
+    assert arith.wrap(1 << 42) == -(1 << 42)
+    assert arith.wrap(-(1 << 42) - 1) == (1 << 42) - 1
+    values = np.array([-(1 << 50) - 7, -1, 0, 5 << 42], dtype=np.int64)
+    assert list(arith.wrap(values)) == [arith.wrap(int(v)) for v in values]
+
+
+def test_anchor_depth_uses_low_48_bits():
+    # D = -1, so the gradients need about 70 bits
+    tri = {"x": [0, (1 << 21) - 1, (1 << 21) - 2], "y": [0, (1 << 21) - 2, (1 << 21) - 3],
+           "z": [0, (1 << 24) - 1, 0]}
+    area2, nx, ny = plane_terms(tri)
+    assert area2 == -1
+    gx, gy = exact_gradient(nx, area2), exact_gradient(ny, area2)
+    assert max(abs(gx), abs(gy)) >= 1 << 66
+    rec = arith.setup_triangle(tri, 4096, 4096, 0)
+    ax, ay = arith.record_anchor(rec, 0)
+    mask = (1 << 48) - 1
+    low = ((gx & mask) * (ax - tri["x"][0]) + (gy & mask) * (ay - tri["y"][0])) >> 5
+    assert rec["ZA"] == arith.wrap((tri["z"][0] << 18) + low)
+    assert (rec["GX"], rec["GY"]) == (arith.wrap(gx), arith.wrap(gy))
+
+
+def random_triangle(rng, kind):
+    limit = (1 << 21) - 1
+    if kind == "sliver":
+        x0, y0 = rng.randint(0, 1 << 20), rng.randint(0, 1 << 20)
+        length = 1 << rng.randint(8, 20)
+        x1 = min(x0 + rng.randint(-length, length), limit)
+        y1 = min(y0 + rng.randint(-length, length), limit)
+        t = Fraction(rng.randint(1, 255), 256)
+        x2 = min(max(round(x0 + t * (x1 - x0)) + rng.randint(-3, 3), 0), limit)
+        y2 = min(max(round(y0 + t * (y1 - y0)) + rng.randint(-3, 3), 0), limit)
+        xs, ys = [max(x0, 0), max(x1, 0), x2], [max(y0, 0), max(y1, 0), y2]
+    else:
+        scale = 1 << (12 if kind == "small" else 21)
+        x0, y0 = rng.randint(0, 1 << 20), rng.randint(0, 1 << 20)
+        xs = [min(max(x0 + rng.randint(-scale, scale), 0), limit) for _ in range(3)]
+        ys = [min(max(y0 + rng.randint(-scale, scale), 0), limit) for _ in range(3)]
+    zs = [rng.choice([0, arith.Z_MAX, rng.randint(0, arith.Z_MAX)]) for _ in range(3)]
+    return {"x": xs, "y": ys, "z": zs}
+
+
+def candidate_samples(rng, tri, rec, msaa):
+    """Random samples of the box and samples next to points on every edge."""
+    offsets = arith.sample_offsets(msaa)
+    pixels = [(rng.randint(rec["xmin"], rec["xmax"]), rng.randint(rec["ymin"], rec["ymax"]))
+              for _ in range(40)]
+    for a, b in ((0, 1), (1, 2), (2, 0)):
+        for _ in range(40):
+            t = rng.random()
+            x = int(tri["x"][a] + t * (tri["x"][b] - tri["x"][a])) >> 8
+            y = int(tri["y"][a] + t * (tri["y"][b] - tri["y"][a])) >> 8
+            pixels += [(x + i, y + j) for i in (-1, 0, 1) for j in (-1, 0, 1)]
+    samples = set()
+    for px, py in pixels:
+        if rec["xmin"] <= px <= rec["xmax"] and rec["ymin"] <= py <= rec["ymax"]:
+            samples.update((256 * px + ox, 256 * py + oy) for ox, oy in offsets)
+    return sorted(samples)
+
+
+def test_plane_at_covered_samples():
+    rng = random.Random(11)
+    width = height = 4096
+    counted = {"sliver": 0, "small": 0, "large": 0}
+    for index in range(600):
+        kind = ("sliver", "small", "large")[index % 3]
+        msaa = index % 2
+        tri = random_triangle(rng, kind)
+        rec = arith.setup_triangle(tri, width, height, msaa)
+        if rec is None:
             continue
-        error = abs(arith.gradient(numerator, area) - exact)
-        assert error <= 2 + abs(exact) * Fraction(1, 1 << 28)
+        area2, nx, ny = plane_terms(tri)
+        gx, gy = exact_gradient(nx, area2), exact_gradient(ny, area2)
+        ax, ay = arith.record_anchor(rec, msaa)
+        x0, y0, z0 = tri["x"][0], tri["y"][0], tri["z"][0]
+        anchor_depth = (z0 << 18) + (gx * (ax - x0) + gy * (ay - y0)) // 32
+
+        for x, y in candidate_samples(rng, tri, rec, msaa):
+            if not arith.covered(rec, x, y, msaa):
+                continue
+            counted[kind] += 1
+            exact = z0 + Fraction(nx * (x - x0) + ny * (y - y0), area2)
+            assert min(tri["z"]) <= exact <= max(tri["z"])
+            assert (x - ax) % 32 == 0 and (y - ay) % 32 == 0
+            plane = anchor_depth + gx * (x - ax) // 32 + gy * (y - ay) // 32
+            assert -(1 << 42) <= plane < 1 << 42, (tri, x, y)
+            assert arith.plane_value(rec, x, y, msaa) == plane, (tri, x, y)
+            assert abs(Fraction(plane, 1 << 18) - exact) <= Fraction(1, 4) + Fraction(1, 1 << 18)
+            nearest = math.floor(exact + Fraction(1, 2))
+            assert abs(int(arith.sample_depth(rec, x, y, msaa)) - nearest) <= 1, (tri, x, y)
+    assert min(counted.values()) >= 200, counted
 
 
 def test_tile_overlap_boundaries():

@@ -70,8 +70,7 @@ def trace(scene):
             covered_pixels += inside
             if not inside.any():
                 continue
-            z24 = np.clip((arith.plane_value(rec, sx, sy, scene.msaa) + (1 << 17)) >> 18,
-                          0, arith.Z_MAX)
+            z24 = arith.depth_from_plane(arith.plane_value(rec, sx, sy, scene.msaa))
             z = z24 >> 8 if d16 else z24
             zbuf = depth[sample, y0:y1, x0:x1]
             sbuf = stencil[sample, y0:y1, x0:x1]

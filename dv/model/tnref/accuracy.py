@@ -1,4 +1,4 @@
-"""Depth accuracy against a float64 plane: python3 -m tnref.accuracy [--random N]."""
+"""Depth accuracy against float64 and the exact plane: python3 -m tnref.accuracy [--random N]."""
 
 import argparse
 import random
@@ -9,25 +9,42 @@ import numpy as np
 from . import arith, binning, cases
 from .scene import Scene, triangle_raw
 
-TERM_LIMIT = float(1 << 29)
+# float64 stays within 1/4 LSB of the plane while both terms are below this
+FLOAT_TERM_LIMIT = float(1 << 48)
 
 
 class Worst:
     def __init__(self):
-        self.inside = 0
-        self.outside = 0
+        self.float64 = 0
+        self.exact = 0
+        self.judged = 0
         self.samples = 0
+        self.exact_only = 0
+        self.float64_beyond = 0
         self.where = None
 
-    def add(self, errors, inside, where):
-        self.samples += errors.size
-        if inside.any():
-            worst = int(errors[inside].max())
-            if worst > self.inside:
-                self.inside = worst
-                self.where = where
-        if (~inside).any():
-            self.outside = max(self.outside, int(errors[~inside].max()))
+    def add(self, float_errors, exact_errors, float_valid, where):
+        self.samples += exact_errors.size
+        if float_valid.any():
+            self.float64 = max(self.float64, int(float_errors[float_valid].max()))
+        if (~float_valid).any():
+            self.exact_only += int((~float_valid).sum())
+            self.float64_beyond = max(self.float64_beyond,
+                                      int(float_errors[~float_valid].max()))
+        judged = int(np.where(float_valid, float_errors, exact_errors).max())
+        exact = int(exact_errors.max())
+        if max(judged, exact) > max(self.judged, self.exact, 1):
+            self.where = where
+        self.judged = max(self.judged, judged)
+        self.exact = max(self.exact, exact)
+
+
+def exact_nearest(z0, numerator, area2):
+    """z0 + numerator / area2 rounded to nearest (halves up), on an object array."""
+    if area2 < 0:
+        numerator, area2 = -numerator, -area2
+    total = z0 * area2 + numerator
+    return (2 * total + area2) // (2 * area2)
 
 
 def measure(scene, binned, worst):
@@ -36,12 +53,11 @@ def measure(scene, binned, worst):
         xs, ys, zs = tri["x"], tri["y"], tri["z"]
         dx1, dy1 = xs[1] - xs[0], ys[1] - ys[0]
         dx2, dy2 = xs[2] - xs[0], ys[2] - ys[0]
-        area2 = float(dx1 * dy2 - dx2 * dy1)
+        area2 = dx1 * dy2 - dx2 * dy1
         nx = (zs[1] - zs[0]) * dy2 - (zs[2] - zs[0]) * dy1
         ny = dx1 * (zs[2] - zs[0]) - dx2 * (zs[1] - zs[0])
         gx = 32.0 * nx / area2
         gy = 32.0 * ny / area2
-        saturated = max(abs(rec["GX"]), abs(rec["GY"])) >= arith.GRAD_MAX
 
         py, px = np.mgrid[rec["ymin"]:rec["ymax"] + 1, rec["xmin"]:rec["xmax"] + 1]
         for ox, oy in arith.sample_offsets(scene.msaa):
@@ -52,32 +68,49 @@ def measure(scene, binned, worst):
                 inside &= arith.edge_value(rec, k, sx, sy, scene.msaa) >= 0
             if not inside.any():
                 continue
+            sx, sy = sx[inside], sy[inside]
             plane = arith.plane_value(rec, sx, sy, scene.msaa)
-            hardware = np.clip((plane + (1 << 17)) >> 18, 0, arith.Z_MAX)[inside]
+            hardware = arith.depth_from_plane(plane)
 
-            term_x = gx * (sx[inside] - xs[0]) / 32.0
-            term_y = gy * (sy[inside] - ys[0]) / 32.0
-            exact = np.clip(np.floor(zs[0] + term_x + term_y + 0.5), 0, arith.Z_MAX)
-            errors = np.abs(hardware - exact.astype(np.int64))
-            bounded = (np.abs(term_x) < TERM_LIMIT) & (np.abs(term_y) < TERM_LIMIT)
-            bounded &= not saturated
-            worst.add(errors, bounded, (scene.name, position))
+            # float64 plane of the requirement
+            term_x = gx * (sx - xs[0]) / 32.0
+            term_y = gy * (sy - ys[0]) / 32.0
+            rounded = np.clip(np.floor(zs[0] + term_x + term_y + 0.5), 0, arith.Z_MAX)
+            float_errors = np.abs(hardware - rounded.astype(np.int64))
+            float_valid = (np.abs(term_x) < FLOAT_TERM_LIMIT) & (np.abs(term_y) < FLOAT_TERM_LIMIT)
+
+            # Exact plane; nx times an offset can reach 2**68, so Python integers
+            numerator = (nx * (sx - xs[0]).astype(object) + ny * (sy - ys[0]).astype(object))
+            exact = exact_nearest(zs[0], numerator, area2).astype(np.int64)
+            exact_errors = np.abs(hardware - exact)
+
+            worst.add(float_errors, exact_errors, float_valid, (scene.name, position))
 
 
 def random_scene(count, seed):
-    """Random triangles of every size up to the coordinate limit."""
+    """Random triangles of every size up to the coordinate limit, a third of them slivers."""
     rng = random.Random(seed)
+    limit = (1 << 21) - 1
     scene = Scene("random", 512, 512)
     scene.state()
-    for _ in range(count):
-        scale = rng.choice([1 << 8, 1 << 11, 1 << 14, 1 << 17, 1 << 20])
+    for index in range(count):
         centre_x = rng.randint(0, 512 * 256 - 1)
         centre_y = rng.randint(0, 512 * 256 - 1)
-        vertices = []
-        for _ in range(3):
-            x = min(max(centre_x + rng.randint(-scale, scale), 0), (1 << 21) - 1)
-            y = min(max(centre_y + rng.randint(-scale, scale), 0), (1 << 21) - 1)
-            vertices.append((x, y, rng.randint(0, arith.Z_MAX)))
+        if index % 3 == 2:
+            reach = 1 << rng.randint(10, 21)
+            x1 = min(max(centre_x + rng.randint(-reach, reach), 0), limit)
+            y1 = min(max(centre_y + rng.randint(-reach, reach), 0), limit)
+            x2 = min(max(2 * centre_x - x1 + rng.randint(-3, 3), 0), limit)
+            y2 = min(max(2 * centre_y - y1 + rng.randint(-3, 3), 0), limit)
+            points = [(centre_x + rng.randint(-2, 2), centre_y + rng.randint(-2, 2)),
+                      (x1, y1), (x2, y2)]
+        else:
+            scale = rng.choice([1 << 8, 1 << 11, 1 << 14, 1 << 17, 1 << 20])
+            points = [(min(max(centre_x + rng.randint(-scale, scale), 0), limit),
+                       min(max(centre_y + rng.randint(-scale, scale), 0), limit))
+                      for _ in range(3)]
+        vertices = [(x, y, rng.choice([0, arith.Z_MAX, rng.randint(0, arith.Z_MAX)]))
+                    for x, y in points]
         scene.packets.append(triangle_raw(vertices, rng.getrandbits(31)))
     scene.end()
     return scene
@@ -88,6 +121,16 @@ def uses_depth(scene):
                for packet in scene.packets)
 
 
+def report(label, worst):
+    print("%s: %d samples, worst %d LSB against float64 (terms below 2**48), "
+          "worst %d LSB against the exact plane" % (label, worst.samples, worst.float64,
+                                                    worst.exact))
+    if worst.exact_only:
+        print("  %d samples with a term of 2**48 or more are judged against the exact plane,"
+              " where float64 itself is up to %d LSB off" % (worst.exact_only,
+                                                              worst.float64_beyond))
+
+
 def main():
     parser = argparse.ArgumentParser(description="depth accuracy of the hardware plane")
     parser.add_argument("--random", type=int, default=300,
@@ -96,23 +139,23 @@ def main():
     args = parser.parse_args()
 
     worst = Worst()
-    for name in cases.names():
+    names = [name for name in cases.names() if uses_depth(cases.load(name, args.seed))]
+    for name in names:
         scene = cases.load(name, args.seed)
-        if uses_depth(scene):
-            measure(scene, binning.bin_scene(scene), worst)
-    scene_worst = worst.inside
-    print("depth scenes: worst error %d LSB" % scene_worst)
+        measure(scene, binning.bin_scene(scene), worst)
+    report("%d depth scenes" % len(names), worst)
 
     if args.random:
         scene = random_scene(args.random, args.seed)
         measure(scene, binning.bin_scene(scene), worst)
-        print("with %d random triangles: worst %d LSB within the bounds, %d outside"
-              % (args.random, worst.inside, worst.outside))
-    print("%d samples measured" % worst.samples)
+        report("with %d random triangles" % args.random, worst)
+
     if not worst.samples:
         print("FAIL: no covered sample to measure")
         sys.exit(1)
-    if worst.inside > 1:
+    print("figure: worst depth error %d LSB against float64, %d LSB against the exact plane"
+          % (worst.float64, worst.exact))
+    if worst.judged > 1 or worst.exact > 1:
         print("FAIL: error above one LSB at %s packet %d" % worst.where)
         sys.exit(1)
     print("PASS")

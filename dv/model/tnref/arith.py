@@ -39,8 +39,7 @@ BOP_ADD, BOP_SUB, BOP_REV_SUB, BOP_MIN, BOP_MAX = 0, 1, 2, 3, 4
 COORD_LIMIT = 1 << 21
 Z_MAX = (1 << 24) - 1
 ZFRAC = 18
-GRAD_W = 39
-GRAD_MAX = (1 << (GRAD_W - 1)) - 1
+PLANE_W = 43
 
 # Sample offsets in 1/256 pixel
 SAMPLE_OFFSETS = {
@@ -59,9 +58,9 @@ RECORD_FIELDS = [
     ("B1", 201, 22, True),
     ("A2", 223, 22, True),
     ("B2", 245, 22, True),
-    ("ZA", 267, 58, True),
-    ("GX", 325, 39, True),
-    ("GY", 364, 39, True),
+    ("ZA", 267, PLANE_W, True),
+    ("GX", 310, PLANE_W, True),
+    ("GY", 353, PLANE_W, True),
     ("xmin", 403, 12, False),
     ("ymin", 415, 12, False),
     ("xmax", 427, 12, False),
@@ -72,19 +71,6 @@ RECORD_FIELDS = [
 RECORD_BITS = 512
 
 EDGE_VERTICES = [(1, 2), (2, 0), (0, 1)]
-
-
-def bitlen(value):
-    return int(value).bit_length()
-
-
-def shl(value, shift):
-    return value << shift if shift >= 0 else value >> -shift
-
-
-def top17(value):
-    length = bitlen(value)
-    return shl(value, 17 - length), length - 17
 
 
 def tile_size(msaa):
@@ -104,43 +90,20 @@ def to_signed(value, width):
     return value - (1 << width) if value >> (width - 1) else value
 
 
-# Reciprocal seed table
+# Depth plane
 
-SEED = [((1 << 34) + (65536 + 512 * i + 256)) // (2 * (65536 + 512 * i + 256))
-        for i in range(128)]
-
-
-def reciprocal(area):
-    """R1 and La for a = |D|, with 1/a ~ R1 * 2**(-16-La)."""
-    length = bitlen(area)
-    mantissa = shl(area, 17 - length)
-    r0 = SEED[(mantissa >> 9) - 128]
-    error = (1 << 33) - mantissa * r0
-    r1 = r0 + ((r0 * (error >> 8)) >> 25)
-    return min(r1, (1 << 17) - 1), length
+def wrap(value):
+    """Low PLANE_W bits as two's complement, for Python ints or int64 arrays."""
+    half = 1 << (PLANE_W - 1)
+    return ((value + half) & ((1 << PLANE_W) - 1)) - half
 
 
 def gradient(numerator, area2):
-    """Depth gradient G with 18 fraction bits from N and D, saturated."""
-    magnitude = abs(numerator)
-    if magnitude == 0:
-        return 0
-    a = abs(area2)
-    r1, la = reciprocal(a)
-
-    nh, sn = top17(magnitude)
-    q1 = shl((nh * r1) >> 17, sn + 24 - la)
-    residual = (magnitude << 23) - q1 * a
-    if residual == 0:
-        correction = 0
-    else:
-        th, st = top17(abs(residual))
-        correction = shl(th * r1, st - 16 - la)
-    q2 = q1 + correction if residual >= 0 else q1 - correction
-
-    negative = (numerator < 0) != (area2 < 0)
-    value = -q2 if negative else q2
-    return max(-GRAD_MAX, min(GRAD_MAX, value))
+    """Exact gradient 32*N/D with 18 fraction bits, nearest, ties away from zero."""
+    magnitude = abs(int(numerator))
+    area = abs(int(area2))
+    quotient = ((magnitude << 24) + area) // (2 * area)
+    return -quotient if (numerator < 0) != (area2 < 0) else quotient
 
 
 # Packet decode
@@ -215,7 +178,7 @@ def setup_triangle_reason(tri, width, height, msaa, cull_mode=None):
     Reasons: "coord", "zero_area", "cull_back", "cull_front", "off_target".
     The cull mode comes from the argument, else from tri["cull"], else none.
     """
-    xs, ys, zs = _vertices(tri)
+    xs, ys, zs = ([int(value) for value in values] for values in _vertices(tri))
     facing = tri.get("facing", 1)
     if cull_mode is None:
         cull_mode = tri.get("cull", CULL_NONE)
@@ -257,11 +220,12 @@ def setup_triangle_reason(tri, width, height, msaa, cull_mode=None):
     dz1, dz2 = zs[1] - zs[0], zs[2] - zs[0]
     nx = dz1 * dy2 - dz2 * dy1
     ny = dx1 * dz2 - dx2 * dz1
+    # Gradients of a sliver can need 70 bits, so this stays in Python integers
     gx = gradient(nx, area2)
     gy = gradient(ny, area2)
-    rec["ZA"] = (zs[0] << ZFRAC) + ((gx * (ax - xs[0]) + gy * (ay - ys[0])) >> 5)
-    rec["GX"] = gx
-    rec["GY"] = gy
+    rec["ZA"] = wrap((zs[0] << ZFRAC) + ((gx * (ax - xs[0]) + gy * (ay - ys[0])) >> 5))
+    rec["GX"] = wrap(gx)
+    rec["GY"] = wrap(gy)
 
     rec["xmin"] = xmin
     rec["ymin"] = ymin
@@ -310,12 +274,14 @@ def covered(rec, x, y, msaa):
 
 
 def plane_value(rec, x, y, msaa):
+    """P from the record's 43-bit fields; int64 holds every product and sum."""
     ax, ay = record_anchor(rec, msaa)
-    return rec["ZA"] + rec["GX"] * ((x - ax) >> 5) + rec["GY"] * ((y - ay) >> 5)
+    return wrap(rec["ZA"] + rec["GX"] * ((x - ax) >> 5) + rec["GY"] * ((y - ay) >> 5))
 
 
 def depth_from_plane(plane):
-    return max(0, min(Z_MAX, (plane + (1 << 17)) >> 18))
+    """Clamped 24-bit z of P, for a Python int or an int64 array."""
+    return np.clip((plane + (1 << 17)) >> ZFRAC, 0, Z_MAX)
 
 
 def sample_depth(rec, x, y, msaa):

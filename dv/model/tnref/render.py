@@ -58,8 +58,7 @@ def _draw(scene, rec, state, color, depth, stencil, has_stencil):
         if not inside.any():
             continue
 
-        plane = arith.plane_value(rec, sx, sy, scene.msaa)
-        z = np.clip((plane + (1 << 17)) >> 18, 0, arith.Z_MAX)
+        z = arith.depth_from_plane(arith.plane_value(rec, sx, sy, scene.msaa))
         if scene.depth_format == arith.ZFMT_D16:
             z = z >> 8
 
