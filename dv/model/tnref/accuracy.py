@@ -1,6 +1,7 @@
 """Depth accuracy against float64 and the exact plane: python3 -m tnref.accuracy [--random N]."""
 
 import argparse
+import math
 import random
 import sys
 
@@ -87,16 +88,52 @@ def measure(scene, binned, worst):
             worst.add(float_errors, exact_errors, float_valid, (scene.name, position))
 
 
+def edge_sliver(rng, limit):
+    """Sliver whose long edge runs through one pixel centre to a vertex near the limit.
+
+    The edge direction is primitive, so the centre is the only sample on the
+    edge and |D| is one more than the number of steps to the far vertex. Most
+    of these slivers have plane terms of 2**48 LSB and more.
+    """
+    sample = (256 * rng.randint(1, 511) + 128, 256 * rng.randint(1, 511) + 128)
+    step = (0, 0)
+    while math.gcd(*step) != 1:
+        origin = (rng.randint(0, sample[0] - 1), rng.randint(0, sample[1] - 1))
+        step = (sample[0] - origin[0], sample[1] - origin[1])
+    count = min((limit - sample[0]) // step[0], (limit - sample[1]) // step[1])
+    far = (sample[0] + count * step[0], sample[1] + count * step[1])
+
+    # A third vertex with step[0]*ey - step[1]*ex = +-1, moved along the edge into range
+    ey = pow(step[0], -1, step[1]) if step[1] > 1 else 0
+    ex = (step[0] * ey - 1) // step[1]
+    depths = [rng.choice([0, arith.Z_MAX, rng.randint(0, arith.Z_MAX)]) for _ in range(3)]
+    for sign in (1, -1):
+        for shift in range(count + 1):
+            third = (far[0] - shift * step[0] + sign * ex, far[1] - shift * step[1] + sign * ey)
+            if 0 <= min(third) and max(third) <= limit:
+                break
+        vertices = [far + (depths[0],), origin + (depths[1],), third + (depths[2],)]
+        tri = {"x": [v[0] for v in vertices], "y": [v[1] for v in vertices], "z": depths}
+        rec = arith.setup_triangle(tri, 512, 512, arith.MSAA_1X)
+        if rec and arith.covered(rec, sample[0], sample[1], arith.MSAA_1X):
+            return vertices
+    raise AssertionError("no sliver covers %s" % (sample,))
+
+
 def random_scene(count, seed):
-    """Random triangles of every size up to the coordinate limit, a third of them slivers."""
+    """Random triangles of every size up to the coordinate limit, half of them slivers."""
     rng = random.Random(seed)
     limit = (1 << 21) - 1
     scene = Scene("random", 512, 512)
     scene.state()
     for index in range(count):
+        if index % 4 == 3:
+            scene.packets.append(triangle_raw(edge_sliver(rng, limit), rng.getrandbits(31)))
+            continue
+
         centre_x = rng.randint(0, 512 * 256 - 1)
         centre_y = rng.randint(0, 512 * 256 - 1)
-        if index % 3 == 2:
+        if index % 4 == 2:
             reach = 1 << rng.randint(10, 21)
             x1 = min(max(centre_x + rng.randint(-reach, reach), 0), limit)
             y1 = min(max(centre_y + rng.randint(-reach, reach), 0), limit)
