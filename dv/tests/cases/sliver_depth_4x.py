@@ -1,13 +1,8 @@
-"""The slivers of sliver_depth at 4x, where sample rows sit closer to their edges."""
+"""The slivers of sliver_depth at 4x, placed on sample 0 of the rotated grid."""
 
-from tnref import arith, cases
-from tnref.scene import Scene
+from tnref import arith
+from tnref.cases import module
 
 
 def build(seed):
-    scene = Scene("sliver_depth_4x", 128, 128, msaa=arith.MSAA_4X, clear_color=0xFF101010,
-                  clear_depth=0xFFFFFF, zstore=1)
-    scene.state(depth_test=1, depth_write=1, depth_func=arith.CMP_LESS)
-    cases.module("sliver_depth").slivers(scene)
-    scene.end()
-    return scene
+    return module("sliver_depth").build(seed, arith.MSAA_4X, "sliver_depth_4x")
