@@ -24,7 +24,7 @@ module tn_rast_cover (
     input  wire        bk_cv_pair,
     input  wire        bk_cv_end,
     input  wire [89:0] bk_cv_edge,
-    input  wire [57:0] bk_cv_z,
+    input  wire [42:0] bk_cv_z,
 
     input wire [8*20-1:0] slot_box,
     input wire [8*66-1:0] slot_a,
@@ -42,7 +42,7 @@ module tn_rast_cover (
     output wire        cv_qd_last,
     output wire        cv_qd_end,
     output wire [ 3:0] cv_qd_cover,
-    output wire [57:0] cv_qd_z
+    output wire [42:0] cv_qd_z
 );
 
   // The shared include holds every unit's constants, most of them unused here.

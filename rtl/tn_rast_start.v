@@ -28,7 +28,7 @@ module tn_rast_start (
     output reg  [  2:0] st_bk_slot,
     output reg  [ 19:0] st_bk_tile,
     output wire [191:0] st_bk_edge,
-    output wire [ 87:0] st_bk_z,
+    output wire [ 57:0] st_bk_z,
 
     output wire         st_state_req,
     output wire [151:0] st_state_data,
@@ -40,8 +40,8 @@ module tn_rast_start (
     output wire [8*20-1:0] slot_box,
     output wire [8*66-1:0] slot_a,
     output wire [8*66-1:0] slot_b,
-    output wire [8*39-1:0] slot_gx,
-    output wire [8*39-1:0] slot_gy,
+    output wire [8*43-1:0] slot_gx,
+    output wire [8*43-1:0] slot_gy,
     output wire [8*32-1:0] slot_handle,
     output wire [     7:0] slot_facing,
     output wire [     7:0] slot_empty
@@ -58,7 +58,7 @@ module tn_rast_start (
   localparam [2:0] IK_TBEGIN = 3'd2;
   localparam [2:0] IK_TEND = 3'd3;
 
-  // edge values are E >> 5, depth keeps the full plane width
+  // edge values are E >> 5, depth is the plane modulo 2^ZW
   localparam integer EW = 42;
   localparam integer EL = 21;
   localparam integer EH = EW - EL;
@@ -111,8 +111,8 @@ module tn_rast_start (
   reg [19:0] tab_box_q[0:7];
   reg [65:0] tab_a_q[0:7];
   reg [65:0] tab_b_q[0:7];
-  reg [38:0] tab_gx_q[0:7];
-  reg [38:0] tab_gy_q[0:7];
+  reg [TN_GRAD_W-1:0] tab_gx_q[0:7];
+  reg [TN_GRAD_W-1:0] tab_gy_q[0:7];
   reg [31:0] tab_handle_q[0:7];
   reg [7:0] tab_facing_q;
   reg [7:0] tab_empty_q;
@@ -245,8 +245,11 @@ module tn_rast_start (
   // slot table is written at that same edge, and from the table after that.
   wire [65:0] cur_a = lp_busy_q ? tab_a_q[lp_slot_q] : in_a;
   wire [65:0] cur_b = lp_busy_q ? tab_b_q[lp_slot_q] : in_b;
-  wire [38:0] cur_gx = lp_busy_q ? tab_gx_q[lp_slot_q] : in_gx;
-  wire [38:0] cur_gy = lp_busy_q ? tab_gy_q[lp_slot_q] : in_gy;
+  // The plane is kept modulo 2^ZW, so gradient bits shifted past it are not used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TN_GRAD_W-1:0] cur_gx = lp_busy_q ? tab_gx_q[lp_slot_q] : in_gx;
+  wire [TN_GRAD_W-1:0] cur_gy = lp_busy_q ? tab_gy_q[lp_slot_q] : in_gy;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // carry-save helpers at the widest accumulator
   function [ZW-1:0] csa_sum;
@@ -321,14 +324,7 @@ module tn_rast_start (
   endgenerate
 
   wire [2*ZW-1:0] term_z = digit_terms(
-      {
-        {(ZW - 43) {cur_gx[38]}}, cur_gx, 4'd0
-      },
-      {
-        {(ZW - 43) {cur_gy[38]}}, cur_gy, 4'd0
-      },
-      digit_x,
-      digit_y
+      {cur_gx[ZW-5:0], 4'd0}, {cur_gy[ZW-5:0], 4'd0}, digit_x, digit_y
   );
 
   // Accumulation. A first digit bypasses it, and the anchor value joins at
@@ -517,12 +513,12 @@ module tn_rast_start (
       assign st_bk_edge[EPACK*gi+:EPACK] = {out_ehc_q[gi], out_ehs_q[gi], out_elo_q[gi]};
     end
     for (gi = 0; gi < 8; gi = gi + 1) begin : g_view
-      assign slot_box[20*gi+:20]    = tab_box_q[gi];
-      assign slot_a[66*gi+:66]      = tab_a_q[gi];
-      assign slot_b[66*gi+:66]      = tab_b_q[gi];
-      assign slot_gx[39*gi+:39]     = tab_gx_q[gi];
-      assign slot_gy[39*gi+:39]     = tab_gy_q[gi];
-      assign slot_handle[32*gi+:32] = tab_handle_q[gi];
+      assign slot_box[20*gi+:20]              = tab_box_q[gi];
+      assign slot_a[66*gi+:66]                = tab_a_q[gi];
+      assign slot_b[66*gi+:66]                = tab_b_q[gi];
+      assign slot_gx[TN_GRAD_W*gi+:TN_GRAD_W] = tab_gx_q[gi];
+      assign slot_gy[TN_GRAD_W*gi+:TN_GRAD_W] = tab_gy_q[gi];
+      assign slot_handle[32*gi+:32]           = tab_handle_q[gi];
     end
   endgenerate
 
