@@ -296,6 +296,14 @@ is summed while the previous primitive's sum is being resolved. A record whose
 box starts in an earlier tile waits one clock, which keeps the tile compare
 off the step's data path.
 
+Depth values and gradients are held in ``TN_ZP_W`` (43) bits from the start
+stage to ``rs_od_zq``, and every partial sum wraps, as the Depth plane section
+of the Arithmetic document allows. Carries past bit 42 are dropped, and the
+final clamp only looks at bit 42, because a covered sample's plane value lies
+below 2**42. The resolving adds keep their split into a low and a high half
+for timing, with 29 low bits for the quad plane value and 22 for the sample
+depths (tn_rast_quad and tn_order_zcalc).
+
 ``cfg_msaa`` and ``cfg_depth_fmt`` are copied into tn_rast when the walker's
 ``TILE_BEGIN`` of tile (0, 0) is taken, which is the first tile of every
 render. tn_rast is empty at that point and the registers only change between
