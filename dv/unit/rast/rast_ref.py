@@ -12,10 +12,20 @@ TILE_BEGIN, STATE, PRIM, TILE_END = 0, 1, 2, 3
 EDGES = ((1, 2), (2, 0), (0, 1))
 SAMPLES_1X = ((128, 128),)
 SAMPLES_4X = ((96, 32), (224, 96), (32, 160), (160, 224))
+PLANE_W = 43
 
 
 def field(value, lsb, width):
     return (value & ((1 << width) - 1)) << lsb
+
+
+def wrap(value):
+    return signed(value, PLANE_W)
+
+
+def rounded_gradient(numerator, area):
+    magnitude = ((abs(numerator) << 24) + abs(area)) // (2 * abs(area))
+    return -magnitude if (numerator < 0) != (area < 0) else magnitude
 
 
 def signed(value, width):
@@ -58,17 +68,16 @@ class Triangle:
         self.ay = 256 * tile * (self.ymin // tile)
         nx = (z1 - z0) * dy2 - (z2 - z0) * dy1
         ny = dx1 * (z2 - z0) - dx2 * (z1 - z0)
-        limit = (1 << 38) - 1
-        self.gx = max(-limit, min(limit, round(32 * nx * (1 << 18) / area)))
-        self.gy = max(-limit, min(limit, round(32 * ny * (1 << 18) / area)))
-        self.za = z0 * (1 << 18) + (self.gx * (self.ax - x0) + self.gy * (self.ay - y0)) // 32
+        self.gx = rounded_gradient(nx, area)
+        self.gy = rounded_gradient(ny, area)
+        self.za = wrap(z0 * (1 << 18) + (self.gx * (self.ax - x0) + self.gy * (self.ay - y0)) // 32)
 
     def edge(self, k, x, y):
         coef_a, coef_b, xa, ya, bias = self.coef[k]
         return coef_a * (x - xa) + coef_b * (y - ya) - bias
 
     def plane(self, x, y):
-        return self.za + self.gx * (x - self.ax) // 32 + self.gy * (y - self.ay) // 32
+        return wrap(self.za + self.gx * (x - self.ax) // 32 + self.gy * (y - self.ay) // 32)
 
     def record(self):
         rec = 0
@@ -76,7 +85,8 @@ class Triangle:
             rec |= field(self.edge(k, self.ax, self.ay), 45 * k, 45)
             rec |= field(self.coef[k][0], 135 + 44 * k, 22)
             rec |= field(self.coef[k][1], 157 + 44 * k, 22)
-        rec |= field(self.za, 267, 58) | field(self.gx, 325, 39) | field(self.gy, 364, 39)
+        rec |= field(self.za, 267, PLANE_W) | field(self.gx, 310, PLANE_W)
+        rec |= field(self.gy, 353, PLANE_W)
         rec |= field(self.xmin, 403, 12) | field(self.ymin, 415, 12)
         rec |= field(self.xmax, 427, 12) | field(self.ymax, 439, 12)
         rec |= field(self.handle, 451, 32) | field(self.facing, 483, 1)
@@ -214,7 +224,7 @@ def check(tris, tile, width, height, msaa, d16, rows):
         if tag == 'S':
             state_table[values[0]] = values[1]
         elif tag == 'G':
-            grad_table[values[0]] = (signed(values[1], 39), signed(values[2], 39))
+            grad_table[values[0]] = (signed(values[1], PLANE_W), signed(values[2], PLANE_W))
         elif tag == 'Q':
             x, y, mask, late, handle, sidx, gidx, zq = values
             tri = by_handle.get(handle)
@@ -223,11 +233,11 @@ def check(tris, tile, width, height, msaa, d16, rows):
                 continue
             if state_table.get(sidx) != draw_state(tri.early):
                 errors.append('quad %d,%d of %x names a wrong draw state' % (x, y, handle))
-            if late and grad_table.get(gidx) != (tri.gx, tri.gy):
+            if late and grad_table.get(gidx) != (wrap(tri.gx), wrap(tri.gy)):
                 errors.append('late quad %d,%d of %x names a wrong gradient' % (x, y, handle))
             if late == 0 and tri.early == 0:
                 errors.append('quad %d,%d of %x is early in a late draw' % (x, y, handle))
-            current.append((x, y, mask, late, handle, signed(zq, 58)))
+            current.append((x, y, mask, late, handle, signed(zq, PLANE_W)))
         elif tag == 'T':
             tile_rows.append((values[0], current))
             current = []
