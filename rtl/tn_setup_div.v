@@ -1,70 +1,60 @@
-// Setup slow-path divider: one exact, rounded gradient magnitude for a steep plane
+// Setup slow-path divider: the quotient of one steep gradient, two bits per clock
 //
-// A steep gradient has a quotient too long for the reciprocal path, so we divide n * 2^24
-// by a one bit per clock and round the quotient to nearest. Only the low 48 bits of the
-// result are kept, which is all the plane needs. A result is held until the core takes
-// it, and the next division can start in the same clock.
+// We divide n * 2^24 by a with two restoring steps chained in each clock. The caller
+// aligns the numerator, keeps a steady for the whole division and rounds the raw
+// quotient. Only the low 50 quotient bits are kept, which covers the 48 that the plane
+// needs.
 
 module tn_setup_div (
     input wire clk,
     input wire rst_n,
 
     input  wire        start,
-    input  wire [46:0] start_n,
-    input  wire [ 5:0] start_len,
-    input  wire [43:0] start_area,
-    input  wire [ 5:0] start_len_area,
+    input  wire [46:0] start_num,
+    input  wire [43:0] start_rem,
+    input  wire [ 5:0] start_count,
+    input  wire [43:0] area,
     output wire        idle,
 
     input  wire        take,
     output wire        done,
-    output reg  [47:0] quot
+    output reg  [49:0] quot
 );
 
-  localparam integer REM_W = 45;
-  localparam integer LOW_W = 23;
-  localparam integer HIGH_W = REM_W - LOW_W;
-  localparam integer NUM_W = 71;
-  localparam integer QUOT_W = 49;
+  localparam integer REM_W = 44;
+  localparam integer NUM_W = 47;
+  localparam integer QUOT_W = 50;
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_RUN = 2'd1;
   localparam [1:0] ST_DONE = 2'd2;
 
-  reg [       1:0] state_q;
-  reg [      43:0] area_q;
-  reg [ NUM_W-1:0] num_q;
-  reg [       6:0] count_q;
-  reg [ REM_W-2:0] rem_q;
-  reg [QUOT_W-2:0] quot_q;
+  reg [      1:0] state_q;
+  reg [NUM_W-1:0] num_q;
+  reg [      5:0] count_q;
+  reg [REM_W-1:0] rem_q;
 
   assign idle = (state_q == ST_IDLE);
   assign done = (state_q == ST_DONE);
 
-  // one restoring step: shift in the next numerator bit, subtract a when it fits
-  wire [REM_W-1:0] shifted = {rem_q, num_q[NUM_W-1]};
-  wire [REM_W-1:0] divisor = {1'b0, area_q};
+  // two restoring steps per clock
+  wire [REM_W:0] shifted_a = {rem_q, num_q[NUM_W-1]};
+  wire [REM_W+1:0] diff_a = {1'b0, shifted_a} - {2'b00, area};
+  wire fits_a = !diff_a[REM_W+1];
+  wire [REM_W-1:0] reduced_a = fits_a ? diff_a[REM_W-1:0] : shifted_a[REM_W-1:0];
 
-  // The subtract is split in two halves with the upper one formed for both borrows, so the
-  // step fits one clock.
-  wire [LOW_W:0] diff_low = {1'b1, shifted[LOW_W-1:0]} - {1'b0, divisor[LOW_W-1:0]};
-  wire [HIGH_W:0] diff_high_nb = {1'b1, shifted[REM_W-1:LOW_W]} - {1'b0, divisor[REM_W-1:LOW_W]};
-  wire [HIGH_W:0] diff_high_b = {1'b1, shifted[REM_W-1:LOW_W]} + {1'b1, ~divisor[REM_W-1:LOW_W]};
-  wire borrow_low = !diff_low[LOW_W];
-  wire fits = borrow_low ? diff_high_b[HIGH_W] : diff_high_nb[HIGH_W];
-  wire [REM_W-2:0] reduced = {
-    borrow_low ? diff_high_b[HIGH_W-2:0] : diff_high_nb[HIGH_W-2:0], diff_low[LOW_W-1:0]
-  };
+  wire [REM_W:0] shifted_b = {reduced_a, num_q[NUM_W-2]};
+  wire [REM_W+1:0] diff_b = {1'b0, shifted_b} - {2'b00, area};
+  wire fits_b = !diff_b[REM_W+1];
+  wire [REM_W-1:0] reduced = fits_b ? diff_b[REM_W-1:0] : shifted_b[REM_W-1:0];
+  wire [1:0] digit = {fits_a, fits_b};
 
-  wire last_step = (count_q == 7'd0);
-  wire [QUOT_W-1:0] quot_next = {quot_q, fits};
-  wire [QUOT_W-2:0] rounded = quot_next[QUOT_W-1:1] + {{(QUOT_W - 2) {1'b0}}, quot_next[0]};
-  wire load = start && (idle || (done && take));
+  wire last_step = (count_q == 6'd0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ST_IDLE;
-    end else if (load) begin
+    end else if (start) begin
       state_q <= ST_RUN;
     end else if ((state_q == ST_RUN) && last_step) begin
       state_q <= ST_DONE;
@@ -73,36 +63,18 @@ module tn_setup_div (
     end
   end
 
-  // The first bitlen(a) - 1 steps of n * 2^24 can never subtract, so the remainder starts
-  // with those bits and the numerator with the rest, left-justified. The quotient then
-  // takes bitlen(n) + 25 - bitlen(a) steps. Only steep gradients come here, where n has at
-  // least six bits more than a, so the shifts never turn negative.
-  wire [ 5:0] skip_shift = start_len + 6'd1 - start_len_area;
-  wire [ 6:0] num_shift = 7'd46 - {1'b0, start_len} + {1'b0, start_len_area};
-  // those bits are below a, so fewer than 44
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [46:0] rem_start = start_n >> skip_shift;
-  /* verilator lint_on UNUSEDSIGNAL */
-
+  // zeros follow the numerator, as the low 24 bits of n * 2^24
   always @(posedge clk) begin
-    if (load) begin
-      area_q  <= start_area;
-      num_q   <= {start_n, 24'd0} << num_shift;
-      count_q <= {1'b0, start_len} + 7'd24 - {1'b0, start_len_area};
-      rem_q   <= rem_start[REM_W-2:0];
-      quot_q  <= {(QUOT_W - 1) {1'b0}};
+    if (start) begin
+      num_q   <= start_num;
+      count_q <= start_count;
+      rem_q   <= start_rem;
+      quot    <= {QUOT_W{1'b0}};
     end else if (state_q == ST_RUN) begin
-      num_q   <= num_q << 1;
-      count_q <= count_q - 7'd1;
-      rem_q   <= fits ? reduced : shifted[REM_W-2:0];
-      quot_q  <= quot_next[QUOT_W-2:0];
-    end
-  end
-
-  // rounded result, (q + 1) / 2
-  always @(posedge clk) begin
-    if ((state_q == ST_RUN) && last_step) begin
-      quot <= rounded;
+      num_q   <= num_q << 2;
+      count_q <= count_q - 6'd1;
+      rem_q   <= reduced;
+      quot    <= {quot[QUOT_W-3:0], digit};
     end
   end
 

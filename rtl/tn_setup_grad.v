@@ -2,9 +2,9 @@
 //
 // Each gradient is the quotient n * 2^24 / a from a seeded reciprocal, one residual
 // correction and a last residual that rounds it exactly, all on the multiplier lanes. A
-// steep plane, whose quotient is too long for that, goes to tn_setup_div instead and the
-// core waits for it. The anchor depth is formed with the unrounded candidates and fixed up
-// with adders once the last residual has decided the rounding.
+// steep plane, whose quotient is too long for that, goes to one of two tn_setup_div pairs
+// that take turns by window. The anchor depth is formed with the unrounded candidates and
+// fixed up with adders once the last residual has decided the rounding.
 
 module tn_setup_grad (
     input  wire       clk,
@@ -453,47 +453,127 @@ module tn_setup_grad (
     end
   end
 
-  wire div_x_idle;
-  wire div_x_done;
-  wire div_y_idle;
-  wire div_y_done;
-  wire [47:0] div_quot_x;
-  wire [47:0] div_quot_y;
+  // Two dividers per gradient take turns by window, so a division can run from the start
+  // of its triangle's third window to slot 10 of the fourth while the next one starts.
+  localparam integer NBANK = 2;
+
+  reg div_bank_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      div_bank_q <= 1'b0;
+    end else if (boundary) begin
+      div_bank_q <= !div_bank_q;
+    end
+  end
+
+  wire [NBANK-1:0] div_x_idle;
+  wire [NBANK-1:0] div_x_done;
+  wire [NBANK-1:0] div_y_idle;
+  wire [NBANK-1:0] div_y_done;
+  wire [49:0] div_quot_x[0:NBANK-1];
+  wire [49:0] div_quot_y[0:NBANK-1];
+  wire [NBANK-1:0] bank2 = {div_bank_q, !div_bank_q};
+  wire [NBANK-1:0] bank3 = ~bank2;
   wire div_take = slot_tick && (pos == 4'd11) && steep3;
-  wire div_x_start = live2 && steep_x2 && (div_x_idle || (div_x_done && div_take));
-  wire div_y_start = live2 && steep_y2 && (div_y_idle || (div_y_done && div_take));
-  wire div_ready = (!steep_x3 || div_x_done) && (!steep_y3 || div_y_done);
+  wire [NBANK-1:0] div_x_take = bank3 & {NBANK{div_take && steep_x3}};
+  wire [NBANK-1:0] div_y_take = bank3 & {NBANK{div_take && steep_y3}};
+  wire [NBANK-1:0] div_x_start = bank2 & {NBANK{live2 && steep_x2}} &
+                                 (div_x_idle | (div_x_done & div_x_take));
+  wire [NBANK-1:0] div_y_start = bank2 & {NBANK{live2 && steep_y2}} &
+                                 (div_y_idle | (div_y_done & div_y_take));
+  wire div_x_ready = |(div_x_done & bank3);
+  wire div_y_ready = |(div_y_done & bank3);
+  wire div_ready = (!steep_x3 || div_x_ready) && (!steep_y3 || div_y_ready);
 
   // The core holds at slot 10 until the triangle in its fourth window has its quotients.
   assign div_wait = steep3 && !div_ready && (pos == 4'd10);
 
-  tn_setup_div u_div_x (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start         (div_x_start),
-      .start_n       (nmag_x_ph[2]),
-      .start_len     (nlen_x_ph[2]),
-      .start_area    (area_ph[2]),
-      .start_len_area(la_ph[2]),
-      .idle          (div_x_idle),
-      .take          (div_take),
-      .done          (div_x_done),
-      .quot          (div_quot_x)
-  );
+  // The first bitlen(a) - 1 steps of n * 2^24 can never subtract, so the remainder starts
+  // with those bits and the numerator with the rest, left-justified. The quotient then
+  // has bitlen(n) + 25 - bitlen(a) bits. Only steep gradients come here, where n has at
+  // least six bits more than a, so the shifts never turn negative.
+  function automatic [5:0] div_skip(input [5:0] len_n, input [5:0] len_a);
+    begin
+      div_skip = len_n + 6'd1 - len_a;
+    end
+  endfunction
 
-  tn_setup_div u_div_y (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start         (div_y_start),
-      .start_n       (nmag_y_ph[2]),
-      .start_len     (nlen_y_ph[2]),
-      .start_area    (area_ph[2]),
-      .start_len_area(la_ph[2]),
-      .idle          (div_y_idle),
-      .take          (div_take),
-      .done          (div_y_done),
-      .quot          (div_quot_y)
-  );
+  function automatic [6:0] div_last(input [5:0] len_n, input [5:0] len_a);
+    begin
+      div_last = {1'b0, len_n} + 7'd24 - {1'b0, len_a};
+    end
+  endfunction
+
+  wire [5:0] skip_x = div_skip(nlen_x_ph[2], la_ph[2]);
+  wire [5:0] skip_y = div_skip(nlen_y_ph[2], la_ph[2]);
+  wire [6:0] last_x = div_last(nlen_x_ph[2], la_ph[2]);
+  wire [6:0] last_y = div_last(nlen_y_ph[2], la_ph[2]);
+  // those bits are below a, so fewer than 44
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [46:0] rem_start_x = nmag_x_ph[2] >> skip_x;
+  wire [46:0] rem_start_y = nmag_y_ph[2] >> skip_y;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [46:0] num_start_x = nmag_x_ph[2] << (6'd47 - skip_x);
+  wire [46:0] num_start_y = nmag_y_ph[2] << (6'd47 - skip_y);
+
+  // An odd bit count gets one more step past the end of the numerator, which doubles the
+  // quotient and adds a bit. The rounding then reads one bit higher.
+  reg [NBANK-1:0] pad_x_q;
+  reg [NBANK-1:0] pad_y_q;
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < NBANK; bank = bank + 1) begin : g_div
+      // divisor, held for the division
+      reg [43:0] div_area;
+
+      always @(posedge clk) begin
+        if (div_x_start[bank] || div_y_start[bank]) begin
+          div_area <= area_ph[2];
+        end
+        if (div_x_start[bank]) begin
+          pad_x_q[bank] <= !last_x[0];
+        end
+        if (div_y_start[bank]) begin
+          pad_y_q[bank] <= !last_y[0];
+        end
+      end
+
+      tn_setup_div u_div_x (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .start      (div_x_start[bank]),
+          .start_num  (num_start_x),
+          .start_rem  (rem_start_x[43:0]),
+          .start_count(last_x[6:1]),
+          .area       (div_area),
+          .idle       (div_x_idle[bank]),
+          .take       (div_x_take[bank]),
+          .done       (div_x_done[bank]),
+          .quot       (div_quot_x[bank])
+      );
+
+      tn_setup_div u_div_y (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .start      (div_y_start[bank]),
+          .start_num  (num_start_y),
+          .start_rem  (rem_start_y[43:0]),
+          .start_count(last_y[6:1]),
+          .area       (div_area),
+          .idle       (div_y_idle[bank]),
+          .take       (div_y_take[bank]),
+          .done       (div_y_done[bank]),
+          .quot       (div_quot_y[bank])
+      );
+    end
+  endgenerate
+
+  wire [49:0] div_raw_x = div_bank_q ? div_quot_x[0] : div_quot_x[1];
+  wire [49:0] div_raw_y = div_bank_q ? div_quot_y[0] : div_quot_y[1];
+  wire div_pad_x = div_bank_q ? pad_x_q[0] : pad_x_q[1];
+  wire div_pad_y = div_bank_q ? pad_y_q[0] : pad_y_q[1];
 
   //--------------------------------------------------------------------------
   // q2 + 1 = (q1 + 1) +- corr, shared by x and y
@@ -550,26 +630,33 @@ module tn_setup_grad (
   reg grad_zero;
   reg grad_steep;
   reg grad_neg;
-  reg [G_W-1:0] grad_quot;
+  reg [49:0] grad_raw;
+  reg grad_pad;
 
   always @(*) begin
     if (pos == 4'd10) begin
       grad_zero  = nzx_ph[3];
       grad_steep = steep_x3;
       grad_neg   = snx_ph[3] ^ sd_ph[3];
-      grad_quot  = div_quot_x;
+      grad_raw   = div_raw_x;
+      grad_pad   = div_pad_x;
     end else begin
       grad_zero  = nzy_ph[3];
       grad_steep = steep_y3;
       grad_neg   = sny_ph[3] ^ sd_ph[3];
-      grad_quot  = div_quot_y;
+      grad_raw   = div_raw_y;
+      grad_pad   = div_pad_y;
     end
   end
 
+  // The divider's rounding bit rides on the carry-in, since -(h + r) = ~h + (1 - r).
+  wire [G_W-1:0] div_half = grad_pad ? grad_raw[49:2] : grad_raw[48:1];
+  wire div_round = grad_pad ? grad_raw[1] : grad_raw[0];
+  wire grad_carry = grad_neg ^ (grad_steep && !grad_zero && div_round);
   wire [G_W-1:0] grad_mag = grad_zero ? {G_W{1'b0}} :
-                            grad_steep ? grad_quot : {{(G_W - Q2_W + 1) {1'b0}}, q2_s2[Q2_W-1:1]};
+                            grad_steep ? div_half : {{(G_W - Q2_W + 1) {1'b0}}, q2_s2[Q2_W-1:1]};
   wire [G_W-1:0] grad_inv = grad_mag ^ {G_W{grad_neg}};
-  wire [G_LOW:0] grad_low_sum = {1'b0, grad_inv[G_LOW-1:0]} + {{G_LOW{1'b0}}, grad_neg};
+  wire [G_LOW:0] grad_low_sum = {1'b0, grad_inv[G_LOW-1:0]} + {{G_LOW{1'b0}}, grad_carry};
   reg [G_LOW-1:0] grad_low_s1;
   reg grad_cy_s1;
   reg [G_W-G_LOW-1:0] grad_hi_s1;

@@ -205,3 +205,41 @@ bind tn_setup_core tn_setup_core_sva u_sva (
     .fix_on_y_ph4(u_round.fix_on_y_ph4),
     .dzero_ph  (u_grad.dzero_ph)
 );
+
+module tn_setup_grad_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       live2,
+    input logic       steep_x2,
+    input logic       steep_y2,
+    input logic [1:0] bank2,
+    input logic [1:0] div_x_idle,
+    input logic [1:0] div_y_idle,
+    input logic [1:0] div_x_start,
+    input logic [1:0] div_y_start,
+    input logic [1:0] div_x_take,
+    input logic [1:0] div_y_take,
+    input logic [1:0] div_x_done,
+    input logic [1:0] div_y_done
+);
+
+  // The two dividers of a gradient take turns by window, and nothing but the slot 10 wait
+  // keeps a division from being lost. A steep gradient in its third window must find its
+  // own divider starting, running or done, and a take must find a finished quotient.
+  a_div_x_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    live2 && steep_x2 |-> |(bank2 & (~div_x_idle | div_x_start)));
+  a_div_y_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    live2 && steep_y2 |-> |(bank2 & (~div_y_idle | div_y_start)));
+  a_div_x_take :
+  assert property (@(posedge clk) disable iff (!rst_n) |div_x_take |-> |(div_x_take & div_x_done));
+  a_div_y_take :
+  assert property (@(posedge clk) disable iff (!rst_n) |div_y_take |-> |(div_y_take & div_y_done));
+
+  c_div_both_banks :
+  cover property (@(posedge clk) disable iff (!rst_n) &(~div_x_idle));
+
+endmodule
+
+bind tn_setup_grad tn_setup_grad_sva u_sva (.*);
