@@ -6,7 +6,7 @@ from tnref import arith
 from tnref.patterns import mixed_frame
 from tnref.scene import Scene
 
-PLUSARGS = "+reset_frame=1 +reset_at=7000"
+PLUSARGS = "+reset_frame=1 +reset_at=7200"
 
 
 def build(seed):

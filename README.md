@@ -34,22 +34,26 @@ testbench and checkers are SystemVerilog.
 
 - Packet decode of draw states, triangles and end of frame; four draw-state
   slots; setup on three pipelined 18x18 multiplier lanes under one static
-  schedule (12 clocks per small triangle), with a table-seeded Newton-Raphson
-  reciprocal and residual-corrected depth gradients; zero-area, facing and
-  off-target cull; early tail-cache probes.
+  schedule (12 clocks per small triangle), with exact, correctly rounded depth
+  gradients (a residual on the lanes, and two-bit-per-clock dividers for steep
+  planes and slivers) and a depth plane kept modulo 2**43; zero-area, facing
+  and off-target cull; early tail-cache probes.
 - Exact triangle-tile overlap test with block stepping over large triangles.
 - Tile lists of run-length primitive entries and draw-state entries in 64-byte
-  chunks, a 32-line write-back tail cache with a 32-entry pending-append
+  chunks, a 48-line write-back tail cache held in a register file with a
+  two-clock lookup, up to 32 fills outstanding, a 32-entry pending-append
   queue, write combining, and a tile-table clear at the start of every pass.
 - Overflow declared in triangle order against a reserve of 96 granules,
   partial render with raw save of color and depth, pool reset and resume;
   triangles larger than the reserve are appended in tile order and split
   between tiles.
-- Raster-order tile walker with chunk prefetch, a 32-record buffer, a
-  draw-state cache, pointer bounds checks and bounded chain walks.
+- Raster-order tile walker with chunk prefetch, a 60-record ring and the
+  draw-state cache in the same register-file macros, pointer bounds checks and
+  bounded chain walks.
 - Rasterizer with eight primitive slots, shift-and-add start values, traversal
-  of two-row segments of 8x8-quad blocks with a sample-box quad mask, quads at 1x
-  and one sample index per clock at 4x, the top-left rule, per-sample depth,
+  of two-row segments of 8x8-quad blocks with a sample-box quad mask, an exact
+  coverage test of two candidates per clock that passes on only covered quads,
+  quads at 1x and one sample index per clock at 4x, the top-left rule, per-sample depth,
   and early or late depth and stencil decided per quad against a per-position
   scoreboard. A new tile's quads run late while the old tile's late quads
   drain, and the ordered queue hands the depth buffer over.
@@ -60,8 +64,8 @@ testbench and checkers are SystemVerilog.
   three-stage fixed-point blend in RGBA8, RGB10A2 and RGB565.
 - Tile buffers: two color buffers in ping-pong and one depth buffer (D24S8 or
   D16) behind the RAM wrapper, fast clear, every depth and stencil function
-  and operation, a background save and clear or reload engine for the depth
-  buffer, 4x box resolve, writeback with row swizzle, and depth store at frame
+  and operation, a depth handover by 8x8 block in the order the new tile's
+  quads need them, with block reloads ahead of color traffic, 4x box resolve, writeback with row swizzle, and depth store at frame
   end.
 - AXI4 master with per-client IDs, INCR bursts of up to 16 beats that never
   cross 4 KiB, APB registers, frame sequencer and level interrupts.
@@ -81,11 +85,11 @@ The test command is `make ci` (lint, elab, test and mutants), which
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the behavioral and the ASAP7 build; waivers in `rtl/tn_lint.vlt` and in the source, each with its reason |
 | `make elab` | Yosys elaboration of `tn_top`: no latch, no combinational loop, no undriven or multiply driven net |
-| `make test` | unit testbenches of tn_setup, tn_order and tn_tile, the reference model's own tests, the depth-accuracy measurement, then every top-level scene in Verilator against the reference model, bit for bit, with the bound checkers on |
+| `make test` | unit testbenches of tn_setup, tn_order, tn_tile and tn_rast (with the traversal's own quad rate), the reference model's own tests, the depth-accuracy measurement, then every top-level scene in Verilator against the reference model, bit for bit, with the bound checkers on; a scene runs one or several frames |
 | `make mutants` | the deliberate test faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
 | `make formal` | the SymbiYosys proofs in `dv/formal/` (outside CI) |
 | `make model` | the two Murphi protocol models (rumur, outside CI) |
-| `make synth` | synthesis of `tn_top` on ASAP7 and pre-placement timing at the slow corner (outside CI); `SYNTH_TOP=tn_rast` synthesizes one unit alone |
+| `make synth` | synthesis of `tn_top` on ASAP7, then the report of `make synth-report`: cells, flops and area per unit with the macros apart, and pre-placement timing at the slow corner after high-fanout buffering, with the worst path of every unit (outside CI); `SYNTH_TOP=tn_rast` synthesizes one unit alone |
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with SymbiYosys, Python 3 with
 NumPy, the OpenROAD flow with ASAP7 for `make synth`, and for `make model`
