@@ -382,9 +382,9 @@ the records and the granules taken from the top. A triangle whose bounding box
 holds ``n`` tiles has the worst case ``W = n + 2`` (a record, a chunk per tile
 and a draw-state record). The block admits it at its ``REC`` item only when
 ``F >= 96 + W``. The reserve of 96 granules covers the work admitted before
-and still in flight, which can take at most 65 granules: a chunk for each of
+and still in flight, which can take at most 81 granules: a chunk for each of
 the 32 queued appends and the one being applied, and a chunk to close the
-open run of each of the 32 tail-cache lines. The rest covers the admission
+open run of each of the 48 tail-cache lines. The rest covers the admission
 flags, which are registered and so one clock behind ``F``. The pool therefore
 never runs dry, and an overflow is never caused by an allocation.
 

@@ -23,8 +23,9 @@ Units
 unit       job
 =========  ===============================================================
 tn_setup   packet decode, draw-state slots, three 18x18 multiplier lanes
-           under one static schedule, edge and depth planes, reciprocal,
-           cull, early tail-cache probe
+           under one static schedule, edge and depth planes, reciprocal
+           and residual, dividers for steep planes, cull, early tail-cache
+           probe
 tn_bin     tile range of the bounding box, overlap test per tile at one
            tile per clock, hierarchical stepping over large triangles
 tn_list    tile-table clear, record and chunk allocation, 48-line tail

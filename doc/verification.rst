@@ -142,7 +142,7 @@ arithmetic must be exact and NumPy arrays for the per-sample work.
 module             contents
 =================  ==========================================================
 ``arith``          triangle setup into a primitive record or a cull reason,
-                   reciprocal seed table, gradients, coverage, sample depth,
+                   exact rounded gradients, coverage, sample depth,
                    tile overlap test, color formats, blend, depth and stencil,
                    4x resolve, the shader cluster model
 ``scene``          packet encoders, register writes and the case-file writer
@@ -265,6 +265,19 @@ cull_and_drop     64x64        a triangle before any draw state, an unknown
 cull_modes        64x64        cull modes 0 to 3, each with both facing bits and
                                both windings. Four triangles are culled, and the
                                winding never decides
+slivers_1x        128x96       slivers whose sample boxes meet many quads while
+                               covering few samples or none, additive blend; the
+                               rasterizer checker fails on any empty quad that
+                               reaches the depth stage or tn_order
+slivers_4x        96x64, 4x    the same at 4x
+sliver_depth      256x128      the Arithmetic document's sliver example and thin,
+                               long, steep and far-vertex slivers (plane terms up
+                               to 2**57), each probed by flat triangles at its
+                               exact depth and one LSB off; also at 4x
+                               (``sliver_depth_4x``)
+sliver_planes     128x128      slivers whose huge gradient terms cancel at
+                               covered samples, checked through stored depth;
+                               also at 4x (``sliver_planes_4x``)
 ================  ===========  ===================================================
 
 Modes and per-sample operations:
@@ -348,7 +361,7 @@ tail_refill_race              1024x256   ``+mem_lat=100``  four sweeps over all
                                                            reversed) and one long
                                                            triangle per tile row,
                                                            so tails are evicted
-                                                           from the 32-line cache
+                                                           from the 48-line cache
                                                            and appended again
 ============================  =========  ================  ======================
 
@@ -502,51 +515,59 @@ random_frames_1x      6, 72x64 to      the same at 1x for every color and depth
 
 Measurement scenes. Each is also checked bit for bit:
 
-==================  ==========  ========================  ==========================
-scene               target      plusargs                  what it measures
-==================  ==========  ========================  ==========================
-bin_rate_mesh       1920x1080   ``+mem_lat=100``,         binning rate on 2,400
-                                ``+max_cycles=4000000``   strip-mesh triangles of
-                                                          16-pixel cells (a row
-                                                          crosses 60 tiles) and 480
-                                                          triangles four tiles wide
-                                                          and one high
-bin_rate_scattered  1920x1080   as bin_rate_mesh          binning rate on 2,880
-                                                          triangles of 6 to 24
-                                                          pixels at random places
-quad_rate           128x128     ``+sh_lat=20``,           released quads per clock
-                                ``+mem_lat=100``          on 1,536 overlapping
-                                                          triangles with 8 to
-                                                          16-pixel boxes under LESS,
-                                                          in bursts of eight per
-                                                          tile
-quad_rate_small     128x128     as quad_rate              the same with 2,048
-                                                          triangles of 2 to 6 pixels
-tile_change         128x128     ``+mem_lat=100``          idle rasterizer clocks per
-                                                          tile change, with four
-                                                          full layers per tile
-                                                          (about 1,000 quads, more
-                                                          than a 256-beat
-                                                          writeback)
-==================  ==========  ========================  ==========================
+====================  ==========  ========================  ==========================
+scene                 target      plusargs                  what it measures
+====================  ==========  ========================  ==========================
+bin_rate_mesh         1920x1080   ``+mem_lat=100``,         binning rate on 2,400
+                                  ``+max_cycles=4000000``   strip-mesh triangles of
+                                                            16-pixel cells (a row
+                                                            crosses 60 tiles) and 480
+                                                            triangles four tiles wide
+                                                            and one high
+bin_rate_scattered    1920x1080   as bin_rate_mesh          binning rate on 2,880
+                                                            triangles of 6 to 24
+                                                            pixels at random places
+quad_rate             128x128     ``+sh_lat=20``,           released quads per clock
+                                  ``+mem_lat=100``          on 1,536 overlapping
+                                                            triangles with 8 to
+                                                            16-pixel boxes under LESS,
+                                                            in bursts of eight per
+                                                            tile
+quad_rate_small       128x128     as quad_rate              the same with 2,048
+                                                            triangles of 2 to 6 pixels
+tile_change           128x128     ``+mem_lat=100``          idle rasterizer clocks per
+                                                            tile change, with four
+                                                            full layers per tile
+                                                            (about 1,000 quads, more
+                                                            than a 256-beat
+                                                            writeback)
+overflow_tile_change  128x64      ``+mem_lat=100``          idle rasterizer clocks per
+                                                            1x tile change in resumed
+                                                            renders, where every tile
+                                                            saves and reloads, with
+                                                            each tile's first
+                                                            triangles in its
+                                                            bottom-right corner
+====================  ==========  ========================  ==========================
 
 Depth accuracy
 --------------
 
-``python3 -m tnref.accuracy`` evaluates every covered sample of the scenes
-with a depth test, and 300 random triangles from one pixel up to the
-coordinate limit, against the float64 plane of the Arithmetic document. It
-fails when a sample within the stated bounds is more than one 24-bit LSB
-off. Samples outside the bounds (saturated gradients or plane terms of 2**29
-and more) are counted but not judged.
+``python3 -m tnref.accuracy`` evaluates every covered sample of every frame
+of the scenes with a depth test, and 300 random triangles (half of them
+slivers with an edge through a pixel centre) from one pixel up to the
+coordinate limit. Each sample is compared with the float64 plane where both
+plane terms are below 2**48, and with the exact plane, computed with
+integers and rounded to nearest, everywhere, as the Accuracy section of the
+Arithmetic document says. It fails when either error is more than one 24-bit
+LSB. No sample is excluded.
 
-===========================================  =========================
-run                                          worst error within bounds
-===========================================  =========================
-scenes, seed 1                               1 LSB
-scenes and 300 random triangles, seed 1      1 LSB
-scenes and 2,000 random triangles, seed 7    1 LSB
-===========================================  =========================
+===========================================  ===============  ===============
+run                                          against float64  against exact
+===========================================  ===============  ===============
+scenes and 300 random triangles, seed 1      1 LSB            1 LSB
+scenes and 2,000 random triangles, seed 7    1 LSB            1 LSB
+===========================================  ===============  ===============
 
 Model self-tests
 ----------------
@@ -590,6 +611,30 @@ The tests run under pytest or as plain scripts::
   python3 dv/model/tests/test_render.py
   python3 dv/model/tests/test_check.py
   python3 dv/model/tests/test_scenes.py
+
+Unit testbenches
+----------------
+
+The four hardest units also have testbenches of their own in ``dv/unit``,
+each with expected values computed from the specification, not from the
+design. ``make test-unit`` runs them.
+
+=========  =================================================================
+unit       what it checks
+=========  =================================================================
+tn_setup   every record field against ``gen_vectors.py`` (written from the
+           Arithmetic document), slivers and steep planes included, and the
+           rate of 12 clocks per small triangle with random depth
+tn_order   releases, blends and late depth against a reference in the
+           testbench, all 64 returns permuted or reversed, same-word blends,
+           late quads of early-depth draws with some or all pixels
+           discarded, and at least 0.99 quads released per clock
+tn_tile    depth-port forwarding, handover by block, save and reload in
+           resumed renders, writeback and read errors
+tn_rast    quads, masks and depths against ``rast_ref.py`` at 1x and 4x,
+           and the traversal's own rate on the mix of ``quad_rate`` with
+           every port ready, which must reach 0.9 quads per clock
+=========  =================================================================
 
 Formal proofs
 -------------
