@@ -72,7 +72,8 @@ the current tree; ``make test`` runs the top-level tests.
        engine; only accesses to pending words wait.
      - top-level tests ``overflow_depth_split`` and ``overflow_4x``;
        tile-change idle figure for resumed renders
-     - tests pass; figure not yet measured
+     - tests pass; ``overflow_tile_change`` measures 361 idle clocks, target
+       missed (see row 16)
    * - 6
      - After reset or a change of buffer base or target size, the tile table
        holds stale entries and the walker follows a stale head.
@@ -110,7 +111,8 @@ the current tree; ``make test`` runs the top-level tests.
      - Run-length entries over a sequential record region, state entries
        fetched in parallel, and the rate workload of 8 to 16-pixel boxes.
      - quad-rate measurement at 100-cycle memory latency
-     - ``quad_rate`` at 0.828 quads per clock, target missed (see the README)
+     - ``quad_rate`` at 0.934 quads per clock, met, after the rasterizer's
+       exact two-candidate coverage test
    * - 10
      - With tags tied to queue entries, a returned quad holds its tag until
        every older quad returns, giving 0.83 to 0.88 quads per clock.
@@ -137,7 +139,8 @@ the current tree; ``make test`` runs the top-level tests.
        several misses in flight.
      - bin-rate measurement on a 1920x1080 mesh; Murphi model
        ``tail_cache.m`` for the refill ordering
-     - model and ``tail_refill_race`` pass; 12.06 clocks per triangle on the mesh, target missed by 0.5%
+     - model and ``tail_refill_race`` pass; 12.12 clocks per triangle on the
+       mesh, target missed by 1% (see row 17)
    * - 13
      - The plan claimed 34-bit gradients, but one reciprocal limb and one
        residual correction give about 31.
@@ -153,3 +156,72 @@ the current tree; ``make test`` runs the top-level tests.
      - Small means within 128 pixels of the anchor, still one limb.
      - bin-rate measurement including one-by-four-tile triangles
      - included in ``bin_rate_mesh``; see row 12
+
+A second reading of the plan against the requirements worked four more cases
+through it. Each was then tested on the design, and the rows below give the
+outcome.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 26 18 8
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+     - status
+   * - 15
+     - A draw allows early depth and its shader discards a pixel. Run early,
+       the pixel writes depth before the discard is known; run late (behind a
+       pending late quad, or while the old tile drains), it wrote nothing.
+       The result then depends on shader latency.
+     - data corruption
+     - The Interface specification makes the discard act on color only in
+       draws that allow early depth, whether a quad runs early or late, and
+       wholly discarded quads too. The late path of tn_order broke this and
+       now tests discarded pixels of such draws.
+     - top-level tests ``discard_early_runs_late`` and
+       ``discard_early_behind_late``; tn_order unit cases
+       ``late_discard_1x`` and ``late_discard_4x``
+     - failed before the fix, pass now
+   * - 16
+     - In a partial render at 1x every depth word of the new tile is pending
+       at the handover. Saving and refilling them one beat a clock, with the
+       old tile's color save on the same channel, keeps the new tile's first
+       quads waiting for hundreds of clocks, and the ordered queue fills.
+     - target miss
+     - The depth buffer is handed over by 8x8 block, each saved and
+       reloaded as a unit, in the order that waiting quads need them, with
+       block reloads ahead of color traffic and the next tile's color read
+       ahead.
+     - ``overflow_tile_change`` (resumed renders, first triangles in each
+       tile's bottom-right corner)
+     - 565 idle clocks before the fix, 361 now against 64; still open, listed
+       in the README
+   * - 17
+     - Small triangles at random places each touch tiles that miss in the
+       tail cache. With 100-cycle memory, more appends wait than the pending
+       queue holds and more lines are in refill than the cache has, so a
+       scattered stream bins at about 16 to 19 clocks per triangle.
+     - target miss
+     - 48 lines in a register file with a two-clock lookup, up to 32 fills in
+       flight, probes queued instead of dropped. The 12-clock target now
+       applies to the scattered stream too.
+     - ``bin_rate_scattered``
+     - 18.6 clocks per triangle before, 12.85 now against 12; still open,
+       listed in the README
+   * - 18
+     - A sliver with a huge gradient: rounding the gradient to about 31
+       significant bits moves a covered sample on its edge by tens of LSBs,
+       and the old specification excluded such slivers from the accuracy
+       figure, which the requirements do not allow.
+     - accuracy miss
+     - Gradients are exact quotients rounded to 18 fraction bits, and the
+       anchor depth, gradients and plane values are kept modulo 2**43, which
+       never changes a covered sample. Steep planes and slivers go to
+       dividers in tn_setup.
+     - ``sliver_depth``, ``sliver_depth_4x``, ``sliver_planes``,
+       ``sliver_planes_4x``; the depth-accuracy measurement against float64
+       and the exact plane
+     - pass, worst error one LSB

@@ -53,10 +53,11 @@ testbench and checkers are SystemVerilog.
 - Rasterizer with eight primitive slots, shift-and-add start values, traversal
   of two-row segments of 8x8-quad blocks with a sample-box quad mask, an exact
   coverage test of two candidates per clock that passes on only covered quads,
-  quads at 1x and one sample index per clock at 4x, the top-left rule, per-sample depth,
-  and early or late depth and stencil decided per quad against a per-position
-  scoreboard. A new tile's quads run late while the old tile's late quads
-  drain, and the ordered queue hands the depth buffer over.
+  quads at 1x and one sample index per clock at 4x, the top-left rule,
+  per-sample depth, and early or late depth and stencil decided per quad
+  against a per-position scoreboard. A new tile's quads run late while the
+  old tile's late quads drain, and the ordered queue hands the depth buffer
+  over.
 - Ordered retirement after the ordered queues of "Imposing Coarse-Grained
   Reconfiguration to General Purpose Processors": a 64-tag pool
   freed at return, a 128-entry queue with sequence numbers, invalid-but-ready
@@ -64,9 +65,9 @@ testbench and checkers are SystemVerilog.
   three-stage fixed-point blend in RGBA8, RGB10A2 and RGB565.
 - Tile buffers: two color buffers in ping-pong and one depth buffer (D24S8 or
   D16) behind the RAM wrapper, fast clear, every depth and stencil function
-  and operation, a depth handover by 8x8 block in the order the new tile's
-  quads need them, with block reloads ahead of color traffic, 4x box resolve, writeback with row swizzle, and depth store at frame
-  end.
+  and operation, a depth handover by 8x8 block in the order that the new
+  tile's quads need the blocks, with block reloads ahead of color traffic,
+  4x box resolve, writeback with row swizzle, and depth store at frame end.
 - AXI4 master with per-client IDs, INCR bursts of up to 16 beats that never
   cross 4 KiB, APB registers, frame sequencer and level interrupts.
 - Software register header in `include/tn_regs.h`.
@@ -106,53 +107,78 @@ to its last quad of the frame; every such quad is retired.
 
 | target (requirements) | scene or target | measured | status |
 |---|---|---|---|
-| one triangle binned every 12 clocks, up to four tiles, 100-cycle memory | `bin_rate_mesh` (1920x1080 mesh) | 12.06 clocks per triangle | missed by 0.5% |
-| (reported) scattered stream | `bin_rate_scattered` | 18.6 clocks per triangle | |
-| at least 0.9 quads retired per clock, 8 to 16-pixel boxes, returns permuted across 64 tags, shader latency 20, memory latency 100 | `quad_rate` | 0.828 quads per clock | missed |
-| (reported) smaller triangles | `quad_rate_small` | 0.358 quads per clock | |
-| at most 64 idle rasterizer clocks per tile change at 1x | `tile_change` | 27 clocks at most | met |
-| depth within one 24-bit LSB of float64 | `python3 -m tnref.accuracy` in `make test` | worst error 1 LSB | met |
+| one triangle binned every 12 clocks, up to four tiles, 100-cycle memory | `bin_rate_mesh` (1920x1080 mesh and one-by-four-tile triangles) | 12.12 clocks per triangle | missed by 1% |
+| the same, small triangles at random places | `bin_rate_scattered` | 12.85 clocks per triangle | missed by 7% |
+| at least 0.9 quads retired per clock, 8 to 16-pixel boxes, returns permuted across 64 tags, shader latency 20, memory latency 100 | `quad_rate` | 0.934 quads per clock | met |
+| (reported) smaller triangles | `quad_rate_small` | 0.412 quads per clock | |
+| (reported) rasterizer traversal alone on the `quad_rate` mix | `make test-unit`, tn_rast rate case | 0.918 quads per clock | |
+| at most 64 idle rasterizer clocks per tile change at 1x | `tile_change` | 6 clocks at most | met |
+| the same in resumed renders, where every tile saves and reloads | `overflow_tile_change` | 361 clocks at most | missed |
+| depth within one 24-bit LSB of float64 | `python3 -m tnref.accuracy` in `make test` | worst error 1 LSB, against float64 and against the exact plane | met |
 
 Synthesis of the whole design with `make synth` (OpenROAD flow, ASAP7, slow
-corner, one clock of 1.667 ns, timed before placement on data pins and
-outputs, with the reset tree left to placement):
+corner, one clock of 1.667 ns). Timing is taken before placement, after the
+flow's high-fanout buffering (`repair_design` on the synthesized netlist), on
+data pins and outputs, with the reset tree left to placement. The register
+files (tile buffers, ordered-queue return data, walker record ring, tail-cache
+lines) are macros and counted apart; a unit's area is that of its standard
+cells.
 
-| figure | value |
-|---|---|
-| cells | 390,501 |
-| area | 58,855 um2, with the tile buffers, ordered-queue RAMs and walker record buffer in register-file macros |
-| worst slack | -545 ps (target 0) |
-| worst slack per unit | tn_setup +318, tn_bin +122, tn_list -114, tn_walk -459, tn_rast -197, tn_order -191, tn_tile +379, tn_axi +278 ps |
+| unit | cells | flops | area (um2) | macros (um2) | worst slack (ps) |
+|---|---|---|---|---|---|
+| tn_setup | 64,097 | 8,885 | 8,742.0 | | +133.5 |
+| tn_bin | 11,828 | 1,800 | 1,675.1 | | +443.0 |
+| tn_list | 63,934 | 9,830 | 8,654.2 | 2 (468.2) | +114.3 |
+| tn_walk | 19,443 | 3,131 | 2,647.9 | 8 (1,872.6) | +338.6 |
+| tn_rast | 82,846 | 8,208 | 10,361.8 | | +88.2 |
+| tn_order | 76,701 | 9,384 | 10,364.1 | 5 (1,404.5) | +129.9 |
+| tn_tile | 45,447 | 5,545 | 5,747.5 | 12 (3,370.8) | +329.2 |
+| tn_axi | 8,143 | 1,371 | 1,124.8 | | +473.0 |
+| tn_top | 373,059 | 48,156 | 49,373.5 in cells, 56,489.5 with the macros | 27 (7,116.0) | +88.2 (target 0) |
+
+The total was 58,855 um2 with a worst slack of -482 ps after buffering
+(-545 ps before) ahead of the unit timing and area work.
 
 ## Known issues
 
-- The quad rate misses its target (0.828 of 0.9 quads per clock). The
-  rasterizer is the limit: 13% of the quads it sends to the exact test are
-  empty, and its emitter idles about 6% of the time. Testing every quad of a
-  segment in one clock would close the gap at the cost of about 144 adders.
-  The ordered queue sustains 0.99 quads per clock in its own testbench.
-- The binning rate on the mesh is 12.06 clocks per triangle against 12; the
-  excess is start-up and a few pending-queue stalls.
-- The tile-change idle figure is not measured for resumed renders, where each
-  tile reloads first; the tile unit's own testbench shows about 125 clocks
-  before the first depth test of a reloading tile.
-- The clock target is missed before placement: worst slack -545 ps at
-  1.667 ns after two rounds of fixes (from -3,716 ps). The worst paths run
-  from the configuration registers and the rasterizer's ready through the
-  walker's output stage into its record RAM, and through the list unit's tail
-  cache, the rasterizer's start unit and the ordered queue's tables. High-fanout
-  nets are not buffered before placement, so part of this is that. Layout
-  has not been run, and there is no `make pnr` target yet.
-- Formal proofs are bounded at small depths except the tag proof; the release
-  bound is proved only for quads accepted in the first clocks after reset.
-- `make mutants`: of the 30 deliberate test faults, 27 are killed, M23 is
+- The tile-change target is missed in resumed renders: `overflow_tile_change`
+  measures up to 361 idle rasterizer clocks per 1x tile change against 64
+  (565 before the depth handover by block). The new tile's first quad tests
+  early and waits for its block: about 30 clocks until its first test, 16
+  to save the block, about 100 of memory latency and 16 beats of reload.
+  Running those quads late instead hides the reload but then holds the
+  release back, because the rasterizer stays late for the rest of the tile
+  and late quads release at about 0.8 per clock. Final renders meet the
+  target (`tile_change`, 6 clocks).
+- The binning rate misses 12 clocks per triangle: 12.12 on the mesh and 12.85
+  on the scattered stream. On the scattered stream the decision stage stalls
+  on a full pending-append queue, on combine-buffer room behind the AXI
+  master's limit of 60 outstanding writes, on tail-cache port conflicts and
+  on the fill limit. In the setup alone, small triangles whose gradient
+  quotients need 43 to 50 bits take up to 25 clocks in the divider, so random
+  depth runs 0 to 3% over 12 clocks in the setup unit testbench.
+- The clock is met before placement only. Layout has not been run, and there
+  is no `make pnr` target yet, so routed timing, hold at the fast corner and
+  the gate-level check of the netlist from unknown values are still open.
+  The worst path (+88 ps) runs from the rasterizer's issue stage into the
+  block stage's depth adders.
+- The formal proofs are bounded. The release bound (24 clocks under a fair
+  return environment) is judged for quads accepted up to clock 12 of a
+  36-clock run; unbounded runs did not finish. The list proofs stay within
+  the first pass (chunk uniqueness to 56 clocks, past one overflow and resume
+  but before any chunk of the second pass, and chunk ownership to 21
+  clocks); across a pool reset these rules are checked in simulation only.
+- The release watchdog in simulation (`a_release_progress`, 8,192 clocks)
+  is set from a measured worst case, not a proof. A run of empty tiles in a
+  reloading 4x render under AXI backpressure keeps the oldest queue entry
+  for up to about 4,200 clocks, because an empty tile still pays a full raw
+  save and reload.
+- `make mutants`: of the 30 deliberate test faults, 25 are killed, M23 is
   proved equivalent by eqy (`dv/mutants/m23_eqy.sh`, waived with that reason
-  in `dv/mutants/waivers.tsv`), and two survive, listed in
-  `dv/mutants/known_survivors.txt`: M13 changes only an internal column
-  register of tn_bin that is reloaded before use (no equivalence proof yet),
-  and for M31 no test walks a chunk chain that reaches the chain bound
-  exactly.
-- Only one frame runs per simulation, so switching the sample mode, formats or
-  target size between frames, and a register write during a frame, are not
-  tested at the top level.
+  in `dv/mutants/waivers.tsv`), and four survive as open test gaps, listed
+  with their reasons in `dv/mutants/known_survivors.txt`: M13 (tn_bin column
+  register, no equivalence proof), M31 (the chain bound is reachable only
+  through a corrupted chunk link, which the testbench cannot make), M44 (a
+  compare in the list unit's combine buffer that changes no output seen so
+  far) and M46 (a tail-cache victim choice that only slows binning).
 - No coverage run yet.
