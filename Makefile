@@ -41,7 +41,8 @@ elab:
 
 # Scenes that also run on further seeds (memory contents, latencies, reset values)
 SEEDED_SCENES := many_small mesh_256x128 stencil_ops msaa_4x_depth discard_late \
-  late_then_early_backpressure backpressure_mesh overflow_mid_draw reset_in_flight stray_return
+  late_then_early_backpressure backpressure_mesh overflow_mid_draw reset_in_flight stray_return \
+  frame_formats target_size_change random_frames_1x discard_early_runs_late overflow_tile_edges
 
 # Tests: unit testbenches of the hardest units, then the top level
 test: test-unit test-top
