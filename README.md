@@ -173,9 +173,11 @@ The total was 58,855 um2 with a worst slack of -482 ps after buffering
   reloading 4x render under AXI backpressure keeps the oldest queue entry
   for up to about 4,200 clocks, because an empty tile still pays a full raw
   save and reload.
-- `make mutants`: of the 30 deliberate test faults, 25 are killed, M23 is
+- `make mutants`: of the 30 deliberate test faults, 25 are killed, M23 was
   proved equivalent by eqy (`dv/mutants/m23_eqy.sh`, waived with that reason
-  in `dv/mutants/waivers.tsv`), and four survive as open test gaps, listed
+  in `dv/mutants/waivers.tsv`) before tn_setup_core was split into its
+  schedule modules, and that proof has not yet been run to completion on the
+  split core, and four survive as open test gaps, listed
   with their reasons in `dv/mutants/known_survivors.txt`: M13 (tn_bin column
   register, no equivalence proof), M31 (the chain bound is reachable only
   through a corrupted chunk link, which the testbench cannot make), M44 (a
