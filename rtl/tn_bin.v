@@ -4,7 +4,9 @@
 // it moves, and feeds a two-stage sign test at one tile per clock. Boxes wider
 // than one 4x4-tile block test a whole block row first and then visit only
 // the blocks that passed, so a long thin triangle costs about one clock per
-// block instead of one per tile. Results leave in raster order through a small
+// block instead of one per tile. Each edge's block test is linear in the
+// block column, so the blocks that pass in a row are contiguous and the tile
+// walk runs from the first to the last with no gap to skip. Results leave in raster order through a small
 // FIFO as REC, APPEND and TRI_END items. When tn_list marks a triangle as
 // large at its REC, the record is held until its TRI_END leaves, so the list
 // unit can write it again if an overflow splits the triangle's appends.
@@ -147,11 +149,9 @@ module tn_bin (
 
   // walker decode
   wire bn_box_one_block = (bn_nbx_m1_s0 == {BX_W{1'b0}});
-  wire bn_at_block_start = (bn_sub_s0 == 2'd0);
-  wire bn_block_skip = bn_at_block_start && !bn_mask_s0[bn_bx_s0];
   wire bn_last_in_block = (bn_sub_s0 == 2'd3) || (bn_dtx_s0[7:0] == bn_ntx_m1_s0);
-  wire bn_tile_issue = (bn_state_s0 == WK_TILE) && !bn_block_skip && bn_credit;
-  wire bn_block_done = (bn_state_s0 == WK_TILE) && (bn_block_skip || bn_tile_issue && bn_last_in_block);
+  wire bn_tile_issue = (bn_state_s0 == WK_TILE) && bn_credit;
+  wire bn_block_done = bn_tile_issue && bn_last_in_block;
   wire bn_row_done = bn_block_done && (bn_bx_s0 == bn_blast_s0);
   wire bn_last_row = (bn_dty_s0 == bn_nty_m1_s0);
   wire bn_last_row_in_block = (bn_dty_s0[1:0] == 2'b11);
@@ -313,8 +313,6 @@ module tn_bin (
           bn_row_s0[k*STEP_W+:STEP_W] <= row + step_b;
           bn_col_s0[k*STEP_W+:STEP_W] <= bn_last_row_in_block ? {STEP_W{1'b0}}
                                                               : bn_col_start_s0[k*STEP_W+:STEP_W];
-        end else if (bn_block_skip && (bn_state_s0 == WK_TILE)) begin
-          bn_col_s0[k*STEP_W+:STEP_W] <= col + {step_a[STEP_W-3:0], 2'b00};
         end else if (bn_tile_issue) begin
           bn_col_s0[k*STEP_W+:STEP_W] <= col + step_a;
         end
@@ -465,9 +463,6 @@ module tn_bin (
                 bn_dtx_s0 <= {1'b0, bn_bfirst_s0, 2'b00};
               end
             end
-          end else if (bn_block_skip) begin
-            bn_bx_s0  <= bn_bx_s0 + 1'b1;
-            bn_dtx_s0 <= bn_dtx_s0 + 9'd4;
           end else if (bn_tile_issue) begin
             bn_dtx_s0 <= bn_dtx_s0 + 9'd1;
             if (bn_last_in_block) begin

@@ -22,13 +22,24 @@ module tn_bin_sva (
     input wire         bn_pend_taken,
     input wire         bn_pend_keep,
     input wire [511:0] bn_lst_record,
-    input wire [  2:0] bn_state_s0
+    input wire [  2:0] bn_state_s0,
+    input wire [ 63:0] bn_mask_s0,
+    input wire [  5:0] bn_bx_s0,
+    input wire [  1:0] bn_sub_s0
 );
 
   localparam [1:0] KIND_REC = 2'd0;
   localparam [1:0] KIND_APPEND = 2'd1;
   localparam [1:0] KIND_END = 2'd2;
   localparam [1:0] KIND_EOF = 2'd3;
+
+  localparam [2:0] WK_TILE = 3'd4;
+
+  // the passing blocks of a block row are contiguous, so the tile walk
+  // never enters a block that failed its test
+  a_block_row_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bn_state_s0 == WK_TILE && bn_sub_s0 == 2'd0 |-> bn_mask_s0[bn_bx_s0]);
 
   // setup side holds its item
   a_su_hold :
