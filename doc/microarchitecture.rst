@@ -121,6 +121,44 @@ pass) and ``ls_top_granule`` (lowest granule taken from the top, ``G`` when
 none) hold their values through the render that follows, for the walker's
 bounds checks.
 
+Setup unit
+----------
+
+tn_setup_core runs every triangle through six windows of 12 slots. A small
+triangle enters at a window boundary and moves one phase per window, so six
+triangles overlap and one leaves every 12 clocks. The three multiplier lanes,
+every capture and every bank shift are fixed by the slot alone. A large
+triangle runs alone at four clocks per slot, which leaves room for its extra
+limbs. The record leaves in slot 2 of the last window and waits there only
+when tn_bin is not ready.
+
+A gradient whose first estimate exceeds 2**30 (a steep plane or a sliver) is
+too long for the lane path and goes to a divider. Each gradient has two
+dividers that take turns by window. A division starts in the first clock of
+its triangle's third window and must be done when the quotient is taken in
+slot 10 (x) or 11 (y) of the fourth window, because the schedule does not
+wait for it.
+
+The divider (``tn_setup_div``) runs radix-2 SRT steps on a carry-save
+remainder, four chained steps per clock, so no step carries a borrow across
+the remainder. Each step picks its digit from -1, 0 or +1 with a four-bit
+add of the top bits of sum and carry. The divisor is shifted up to bit 49,
+and the numerator is placed so that the remainder starts below it with every
+bit of ``n`` already inside. The quotient of ``n * 2**24 / a`` has
+``bitlen(n) + 25 - bitlen(a)`` bits, which is at most 63 for a small
+triangle (``|N| < 2**39``), and leading zero digits round the step count up
+to a multiple of four. The digits are converted on the fly into the quotient
+and the quotient less one, and the sign of the last remainder, resolved in
+two halves over two clocks, picks the floor. The worst small sliver thus
+takes 16 clocks of steps and two of sign, and its quotient is ready in slot 7
+of the fourth window. The rounding of the Arithmetic document is then one
+add, ``(q + 1) / 2`` on the low 49 bits of the floor.
+
+We compared this with a third pair of two-bit-per-clock dividers in the
+rotation. Such a pair can start a y division no earlier than slot 8 of the
+second window, which leaves about 27 clocks for up to 32, so it cannot hold
+the 12-clock window for every small triangle.
+
 List unit
 ---------
 

@@ -64,14 +64,10 @@ module tn_setup_core (
   // The record leaves at slot 2 of the last window, after the rounding step has settled
   // the gradients and the anchor depth.
   wire out_due = ph_valid[LAST_PHASE] && (pos == 4'd2);
-  wire div_wait;
   wire hold = out_valid && out_due;
-  wire adv = !hold && !div_wait;
+  wire adv = !hold;
   wire slot_tick = adv && (!mode_large || (sub == 2'd3));
-
-  // The divider wait only holds slot 10, so the boundary is formed without it and
-  // s_axis_tready does not see the wait logic.
-  wire boundary = !hold && (!mode_large || (sub == 2'd3)) && (pos == LAST_POS);
+  wire boundary = slot_tick && (pos == LAST_POS);
   wire out_tick = slot_tick && out_due;
 
   assign iss_take = boundary && iss_valid && (iss_large ? ~|ph_valid : !mode_large);
@@ -226,9 +222,8 @@ module tn_setup_core (
       .pos       (pos),
       .slot_tick (slot_tick),
       .boundary  (boundary),
-      .ph_valid  (ph_valid[3:2]),
-      .ph_eof    (ph_eof[3:2]),
-      .div_wait  (div_wait),
+      .ph_valid2 (ph_valid[2]),
+      .ph_eof2   (ph_eof[2]),
       .dx1_ph0   (dx1_ph[0]),
       .dy1_ph0   (dy1_ph[0]),
       .dx2_ph0   (dx2_ph[0]),

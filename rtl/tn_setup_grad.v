@@ -7,14 +7,13 @@
 // fixed up with adders once the last residual has decided the rounding.
 
 module tn_setup_grad (
-    input  wire       clk,
-    input  wire       rst_n,
-    input  wire [3:0] pos,
-    input  wire       slot_tick,
-    input  wire       boundary,
-    input  wire [3:2] ph_valid,
-    input  wire [3:2] ph_eof,
-    output wire       div_wait,
+    input wire       clk,
+    input wire       rst_n,
+    input wire [3:0] pos,
+    input wire       slot_tick,
+    input wire       boundary,
+    input wire       ph_valid2,
+    input wire       ph_eof2,
 
     input wire [21:0] dx1_ph0,
     input wire [21:0] dy1_ph0,
@@ -438,13 +437,11 @@ module tn_setup_grad (
   // Steep planes go to the divider
   //--------------------------------------------------------------------------
 
-  wire live2 = ph_valid[2] && !ph_eof[2] && !dzero_ph[2];
-  wire live3 = ph_valid[3] && !ph_eof[3] && !dzero_ph[3];
+  wire live2 = ph_valid2 && !ph_eof2 && !dzero_ph[2];
   wire steep_x2 = !nzx_ph[2] && (kx_ph[2] > K_FAST);
   wire steep_y2 = !nzy_ph[2] && (ky_ph[2] > K_FAST);
   reg  steep_x3;
   reg  steep_y3;
-  wire steep3 = live3 && (steep_x3 || steep_y3);
 
   always @(posedge clk) begin
     if (boundary) begin
@@ -453,8 +450,9 @@ module tn_setup_grad (
     end
   end
 
-  // Two dividers per gradient take turns by window, so a division can run from the start
-  // of its triangle's third window to slot 10 of the fourth while the next one starts.
+  // Two dividers per gradient take turns by window. A division starts in the first clock
+  // of its triangle's third window and is done by slot 7 of the fourth, 18 clocks for the
+  // 63-bit quotient of the worst small sliver, while the next triangle starts the other.
   localparam integer NBANK = 2;
 
   reg div_bank_q;
@@ -467,113 +465,80 @@ module tn_setup_grad (
     end
   end
 
-  wire [NBANK-1:0] div_x_idle;
-  wire [NBANK-1:0] div_x_done;
-  wire [NBANK-1:0] div_y_idle;
-  wire [NBANK-1:0] div_y_done;
-  wire [49:0] div_quot_x[0:NBANK-1];
-  wire [49:0] div_quot_y[0:NBANK-1];
+  wire             div_go = slot_tick && (pos == 4'd0) && live2;
   wire [NBANK-1:0] bank2 = {div_bank_q, !div_bank_q};
-  wire [NBANK-1:0] bank3 = ~bank2;
-  wire div_take = slot_tick && (pos == 4'd11) && steep3;
-  wire [NBANK-1:0] div_x_take = bank3 & {NBANK{div_take && steep_x3}};
-  wire [NBANK-1:0] div_y_take = bank3 & {NBANK{div_take && steep_y3}};
-  wire [NBANK-1:0] div_x_start = bank2 & {NBANK{live2 && steep_x2}} &
-                                 (div_x_idle | (div_x_done & div_x_take));
-  wire [NBANK-1:0] div_y_start = bank2 & {NBANK{live2 && steep_y2}} &
-                                 (div_y_idle | (div_y_done & div_y_take));
-  wire div_x_ready = |(div_x_done & bank3);
-  wire div_y_ready = |(div_y_done & bank3);
-  wire div_ready = (!steep_x3 || div_x_ready) && (!steep_y3 || div_y_ready);
+  wire [NBANK-1:0] div_x_start = bank2 & {NBANK{div_go && steep_x2}};
+  wire [NBANK-1:0] div_y_start = bank2 & {NBANK{div_go && steep_y2}};
+  // The schedule takes the quotient without a wait, and the checker asserts it is done.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NBANK-1:0] div_x_done;
+  wire [NBANK-1:0] div_y_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [     48:0] div_quot_x                                        [0:NBANK-1];
+  wire [     48:0] div_quot_y                                        [0:NBANK-1];
 
-  // The core holds at slot 10 until the triangle in its fourth window has its quotients.
-  assign div_wait = steep3 && !div_ready && (pos == 4'd10);
-
-  // The first bitlen(a) - 1 steps of n * 2^24 can never subtract, so the remainder starts
-  // with those bits and the numerator with the rest, left-justified. The quotient then
-  // has bitlen(n) + 25 - bitlen(a) bits. Only steep gradients come here, where n has at
-  // least six bits more than a, so the shifts never turn negative.
-  function automatic [5:0] div_skip(input [5:0] len_n, input [5:0] len_a);
-    begin
-      div_skip = len_n + 6'd1 - len_a;
-    end
-  endfunction
-
+  // The quotient n * 2^24 / a has bitlen(n) + 25 - bitlen(a) bits, which we round up to
+  // whole clocks with leading zero digits. The divisor is shifted up to bit 49 and the
+  // numerator so that the remainder starts below it, which puts every bit of n in the
+  // first remainder and leaves nothing to shift in.
   function automatic [6:0] div_last(input [5:0] len_n, input [5:0] len_a);
     begin
       div_last = {1'b0, len_n} + 7'd24 - {1'b0, len_a};
     end
   endfunction
 
-  wire [5:0] skip_x = div_skip(nlen_x_ph[2], la_ph[2]);
-  wire [5:0] skip_y = div_skip(nlen_y_ph[2], la_ph[2]);
-  wire [6:0] last_x = div_last(nlen_x_ph[2], la_ph[2]);
-  wire [6:0] last_y = div_last(nlen_y_ph[2], la_ph[2]);
-  // those bits are below a, so fewer than 44
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [46:0] rem_start_x = nmag_x_ph[2] >> skip_x;
-  wire [46:0] rem_start_y = nmag_y_ph[2] >> skip_y;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [46:0] num_start_x = nmag_x_ph[2] << (6'd47 - skip_x);
-  wire [46:0] num_start_y = nmag_y_ph[2] << (6'd47 - skip_y);
+  function automatic [51:0] div_numerator(input [46:0] n, input [5:0] len_n, input [1:0] lead);
+    begin
+      div_numerator = {5'd0, n} << (6'd46 - len_n + {4'd0, lead});
+    end
+  endfunction
 
-  // An odd bit count gets one more step past the end of the numerator, which doubles the
-  // quotient and adds a bit. The rounding then reads one bit higher.
-  reg [NBANK-1:0] pad_x_q;
-  reg [NBANK-1:0] pad_y_q;
+  wire [ 6:0] last_x = div_last(nlen_x_ph[2], la_ph[2]);
+  wire [ 6:0] last_y = div_last(nlen_y_ph[2], la_ph[2]);
+  wire [51:0] rem_start_x = div_numerator(nmag_x_ph[2], nlen_x_ph[2], last_x[1:0]);
+  wire [51:0] rem_start_y = div_numerator(nmag_y_ph[2], nlen_y_ph[2], last_y[1:0]);
+  // its top bit is set, so only the rest is kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [49:0] divisor_start = {6'd0, area_ph[2]} << (6'd50 - la_ph[2]);
+  /* verilator lint_on UNUSEDSIGNAL */
 
   genvar bank;
   generate
     for (bank = 0; bank < NBANK; bank = bank + 1) begin : g_div
-      // divisor, held for the division
-      reg [43:0] div_area;
+      reg [48:0] div_area;
 
       always @(posedge clk) begin
         if (div_x_start[bank] || div_y_start[bank]) begin
-          div_area <= area_ph[2];
-        end
-        if (div_x_start[bank]) begin
-          pad_x_q[bank] <= !last_x[0];
-        end
-        if (div_y_start[bank]) begin
-          pad_y_q[bank] <= !last_y[0];
+          div_area <= divisor_start[48:0];
         end
       end
 
       tn_setup_div u_div_x (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .start      (div_x_start[bank]),
-          .start_num  (num_start_x),
-          .start_rem  (rem_start_x[43:0]),
-          .start_count(last_x[6:1]),
-          .area       (div_area),
-          .idle       (div_x_idle[bank]),
-          .take       (div_x_take[bank]),
-          .done       (div_x_done[bank]),
-          .quot       (div_quot_x[bank])
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .dq_start      (div_x_start[bank]),
+          .dq_start_rem  (rem_start_x),
+          .dq_start_count(last_x[6:2]),
+          .dq_divisor    ({1'b1, div_area}),
+          .dq_done       (div_x_done[bank]),
+          .dq_quot       (div_quot_x[bank])
       );
 
       tn_setup_div u_div_y (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .start      (div_y_start[bank]),
-          .start_num  (num_start_y),
-          .start_rem  (rem_start_y[43:0]),
-          .start_count(last_y[6:1]),
-          .area       (div_area),
-          .idle       (div_y_idle[bank]),
-          .take       (div_y_take[bank]),
-          .done       (div_y_done[bank]),
-          .quot       (div_quot_y[bank])
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .dq_start      (div_y_start[bank]),
+          .dq_start_rem  (rem_start_y),
+          .dq_start_count(last_y[6:2]),
+          .dq_divisor    ({1'b1, div_area}),
+          .dq_done       (div_y_done[bank]),
+          .dq_quot       (div_quot_y[bank])
       );
     end
   endgenerate
 
-  wire [49:0] div_raw_x = div_bank_q ? div_quot_x[0] : div_quot_x[1];
-  wire [49:0] div_raw_y = div_bank_q ? div_quot_y[0] : div_quot_y[1];
-  wire div_pad_x = div_bank_q ? pad_x_q[0] : pad_x_q[1];
-  wire div_pad_y = div_bank_q ? pad_y_q[0] : pad_y_q[1];
+  wire [48:0] div_raw_x = div_bank_q ? div_quot_x[0] : div_quot_x[1];
+  wire [48:0] div_raw_y = div_bank_q ? div_quot_y[0] : div_quot_y[1];
 
   //--------------------------------------------------------------------------
   // q2 + 1 = (q1 + 1) +- corr, shared by x and y
@@ -630,8 +595,7 @@ module tn_setup_grad (
   reg grad_zero;
   reg grad_steep;
   reg grad_neg;
-  reg [49:0] grad_raw;
-  reg grad_pad;
+  reg [48:0] grad_raw;
 
   always @(*) begin
     if (pos == 4'd10) begin
@@ -639,19 +603,17 @@ module tn_setup_grad (
       grad_steep = steep_x3;
       grad_neg   = snx_ph[3] ^ sd_ph[3];
       grad_raw   = div_raw_x;
-      grad_pad   = div_pad_x;
     end else begin
       grad_zero  = nzy_ph[3];
       grad_steep = steep_y3;
       grad_neg   = sny_ph[3] ^ sd_ph[3];
       grad_raw   = div_raw_y;
-      grad_pad   = div_pad_y;
     end
   end
 
   // The divider's rounding bit rides on the carry-in, since -(h + r) = ~h + (1 - r).
-  wire [G_W-1:0] div_half = grad_pad ? grad_raw[49:2] : grad_raw[48:1];
-  wire div_round = grad_pad ? grad_raw[1] : grad_raw[0];
+  wire [G_W-1:0] div_half = grad_raw[48:1];
+  wire div_round = grad_raw[0];
   wire grad_carry = grad_neg ^ (grad_steep && !grad_zero && div_round);
   wire [G_W-1:0] grad_mag = grad_zero ? {G_W{1'b0}} :
                             grad_steep ? div_half : {{(G_W - Q2_W + 1) {1'b0}}, q2_s2[Q2_W-1:1]};

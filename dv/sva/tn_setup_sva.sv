@@ -108,7 +108,9 @@ module tn_setup_core_sva (
     input logic [43:0] area_ph4,
     input logic        fix_on_x_ph4,
     input logic        fix_on_y_ph4,
-    input logic        div_wait,
+    input logic [ 1:0] div_x_done,
+    input logic [ 1:0] div_y_done,
+    input logic        div_bank_q,
     input logic [ 5:0] ph_eof,
     input logic        dzero_ph  [0:5]
 );
@@ -173,16 +175,25 @@ module tn_setup_core_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     slot_tick && (pos == 4'd3) && live4 && fix_on_y_ph4 |-> in_window(fix_y_q, area_ph4));
 
-  // the divider wait only ever holds slot 10
-  a_div_wait_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) div_wait |-> pos == 4'd10);
+  // A steep quotient is taken at slot 10 (x) or 11 (y) of the fourth window with no
+  // wait, so its divider must be done by then.
+  wire div_x_ready = div_bank_q ? div_x_done[0] : div_x_done[1];
+  wire div_y_ready = div_bank_q ? div_y_done[0] : div_y_done[1];
+
+  a_div_x_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_tick && (pos == 4'd10) && live_tri && steep_x3 && !nzx_ph[3] |-> div_x_ready);
+  a_div_y_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_tick && (pos == 4'd11) && live_tri && steep_y3 && !nzy_ph[3] |-> div_y_ready);
 
   c_large :
   cover property (@(posedge clk) disable iff (!rst_n) iss_take && iss_large);
   c_overlap :
   cover property (@(posedge clk) disable iff (!rst_n) ph_valid[0] && ph_valid[5]);
-  c_div_wait :
-  cover property (@(posedge clk) disable iff (!rst_n) div_wait);
+  c_div_steep :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    slot_tick && (pos == 4'd10) && live_tri && steep_x3 && !mode_large);
 
 endmodule
 
@@ -203,42 +214,29 @@ bind tn_setup_core tn_setup_core_sva u_sva (
     .area_ph4  (u_round.area_ph4),
     .fix_on_x_ph4(u_round.fix_on_x_ph4),
     .fix_on_y_ph4(u_round.fix_on_y_ph4),
+    .div_x_done(u_grad.div_x_done),
+    .div_y_done(u_grad.div_y_done),
+    .div_bank_q(u_grad.div_bank_q),
     .dzero_ph  (u_grad.dzero_ph)
 );
 
 module tn_setup_grad_sva (
     input logic       clk,
     input logic       rst_n,
-    input logic       live2,
-    input logic       steep_x2,
-    input logic       steep_y2,
-    input logic [1:0] bank2,
-    input logic [1:0] div_x_idle,
-    input logic [1:0] div_y_idle,
     input logic [1:0] div_x_start,
     input logic [1:0] div_y_start,
-    input logic [1:0] div_x_take,
-    input logic [1:0] div_y_take,
     input logic [1:0] div_x_done,
     input logic [1:0] div_y_done
 );
 
-  // The two dividers of a gradient take turns by window, and nothing but the slot 10 wait
-  // keeps a division from being lost. A steep gradient in its third window must find its
-  // own divider starting, running or done, and a take must find a finished quotient.
-  a_div_x_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    live2 && steep_x2 |-> |(bank2 & (~div_x_idle | div_x_start)));
-  a_div_y_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    live2 && steep_y2 |-> |(bank2 & (~div_y_idle | div_y_start)));
-  a_div_x_take :
-  assert property (@(posedge clk) disable iff (!rst_n) |div_x_take |-> |(div_x_take & div_x_done));
-  a_div_y_take :
-  assert property (@(posedge clk) disable iff (!rst_n) |div_y_take |-> |(div_y_take & div_y_done));
+  // a division never starts on a divider that is still busy
+  a_div_x_free :
+  assert property (@(posedge clk) disable iff (!rst_n) |(div_x_start & ~div_x_done) == 1'b0);
+  a_div_y_free :
+  assert property (@(posedge clk) disable iff (!rst_n) |(div_y_start & ~div_y_done) == 1'b0);
 
   c_div_both_banks :
-  cover property (@(posedge clk) disable iff (!rst_n) &(~div_x_idle));
+  cover property (@(posedge clk) disable iff (!rst_n) &(~div_x_done));
 
 endmodule
 

@@ -6,6 +6,7 @@ GY) is computed here from the Depth plane section of the Arithmetic document.
 """
 import argparse
 import pathlib
+import math
 import random
 import sys
 
@@ -144,6 +145,36 @@ def small_tri(rng, width, height, span):
     return xs, ys
 
 
+def sliver_tri(rng, width, height):
+    """A small sliver from a tile corner: |D| of 1 to 3 with edges up to 128 pixels long."""
+    tiles_x, tiles_y = max(1, width // 32 - 5), max(1, height // 32 - 5)
+    bx = rng.randrange(tiles_x) * 8192
+    by = rng.randrange(tiles_y) * 8192
+    while True:
+        dx1 = rng.randrange(1, 32767)
+        dy1 = rng.randrange(1, 32767)
+        if math.gcd(dx1, dy1) == 1:
+            break
+    # dx1 * dy2 - dx2 * dy1 = area with 0 <= dx2 < dx1, found by the extended gcd
+    area = rng.choice([1, 1, 2, 3]) * rng.choice([1, -1])
+    inverse = pow(dy1, -1, dx1) if dx1 > 1 else 0
+    dx2 = (-area * inverse) % dx1 if dx1 > 1 else 0
+    dy2 = (area + dx2 * dy1) // dx1
+    if not 0 <= dy2 < 32768:
+        return sliver_tri(rng, width, height)
+    xs = [bx, bx + dx1, bx + dx2]
+    ys = [by, by + dy1, by + dy2]
+    return xs, ys
+
+
+def steep_tri(rng, width, height):
+    """A triangle a few pixels across, for depth planes with large gradients."""
+    while True:
+        xs, ys = small_tri(rng, width, height, rng.choice([3, 40, 600]))
+        if (xs[1] - xs[0]) * (ys[2] - ys[0]) != (xs[2] - xs[0]) * (ys[1] - ys[0]):
+            return xs, ys
+
+
 def random_z(rng):
     return [rng.choice([0, (1 << 24) - 1, rng.getrandbits(24), rng.getrandbits(12)])
             for _ in range(3)]
@@ -218,15 +249,25 @@ def build(seed, count):
         f.close()
         frames.append(f)
 
-    # rate: small triangles only, tn_bin always ready
+    # rate: small triangles only, tn_bin always ready; one in four a sliver and one in four
+    # a steep plane, both with extreme depths half the time
     f = Frame(1920, 1080, 0, "always")
     f.draw_state(0, rng)
     for i in range(count):
-        xs, ys = small_tri(rng, 1800, 1000, 32 * 256)
-        xs, ys = [x + 4 * 256 for x in xs], [y + 4 * 256 for y in ys]
-        xs[1] += 4096
-        ys[2] += 4096
-        f.triangle(xs, ys, random_z(rng), 1, i)
+        if i % 4 == 1:
+            xs, ys = sliver_tri(rng, 1800, 1000)
+        elif i % 4 == 3:
+            xs, ys = steep_tri(rng, 1800, 1000)
+        else:
+            xs, ys = small_tri(rng, 1800, 1000, 32 * 256)
+            xs, ys = [x + 4 * 256 for x in xs], [y + 4 * 256 for y in ys]
+            xs[1] += 4096
+            ys[2] += 4096
+        zs = random_z(rng)
+        if i % 2 == 1 and rng.random() < 0.5:
+            zs = rng.choice([[0, (1 << 24) - 1, 0], [(1 << 24) - 1, 0, (1 << 24) - 1],
+                             [0, (1 << 24) - 1, (1 << 23)]])
+        f.triangle(xs, ys, zs, 1, i)
     f.close()
     frames.append(f)
     return frames

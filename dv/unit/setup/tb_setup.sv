@@ -257,6 +257,7 @@ module tb_setup;
     string dir;
     bit more;
     int unsigned width_m1, height_m1, tiles_m1, msaa, ready_mode;
+    real rate;
     if (!$value$plusargs("vec=%s", dir)) dir = ".";
     stim_fd = $fopen({dir, "/stim.txt"}, "r");
     exp_fd  = $fopen({dir, "/expect.txt"}, "r");
@@ -283,9 +284,13 @@ module tb_setup;
       frame_done = 1'b0;
       tri_out = 0;
       run_frame(!always_ready, more);
-      if (always_ready && tri_out > 1)
+      // the setup window is 12 clocks for every small triangle
+      if (always_ready && tri_out > 1) begin
+        rate = real'(last_tri_cycle - first_tri_cycle) / real'(tri_out - 1);
         $display("rate: %0d small triangles, %.2f clocks per triangle with tn_bin always ready",
-                 tri_out, real'(last_tri_cycle - first_tri_cycle) / real'(tri_out - 1));
+                 tri_out, rate);
+        if (rate > 12.0) fail($sformatf("%.3f clocks per triangle, above 12", rate));
+      end
     end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tn_setup unit test failed");

@@ -35,9 +35,9 @@ testbench and checkers are SystemVerilog.
 - Packet decode of draw states, triangles and end of frame; four draw-state
   slots; setup on three pipelined 18x18 multiplier lanes under one static
   schedule (12 clocks per small triangle), with exact, correctly rounded depth
-  gradients (a residual on the lanes, and two-bit-per-clock dividers for steep
-  planes and slivers) and a depth plane kept modulo 2**43; zero-area, facing
-  and off-target cull; early tail-cache probes.
+  gradients (a residual on the lanes, and carry-save SRT dividers at four bits
+  per clock for steep planes and slivers) and a depth plane kept modulo
+  2**43; zero-area, facing and off-target cull; early tail-cache probes.
 - Exact triangle-tile overlap test with block stepping over large triangles.
 - Tile lists of run-length primitive entries and draw-state entries in 64-byte
   chunks, a 48-line write-back tail cache held in a register file with a
