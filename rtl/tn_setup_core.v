@@ -54,47 +54,47 @@ module tn_setup_core (
   // Slot counter and phase valids
   //--------------------------------------------------------------------------
 
-  reg [3:0] pos;
-  reg [1:0] sub;
-  reg [NPHASE-1:0] ph_valid;
-  reg [NPHASE-1:0] ph_eof;
-  reg [NPHASE-1:0] ph_large;
+  reg [3:0] su_pos_q;
+  reg [1:0] su_sub_q;
+  reg [NPHASE-1:0] su_valid_ph;
+  reg [NPHASE-1:0] su_eof_ph;
+  reg [NPHASE-1:0] su_large_ph;
 
-  wire mode_large = |(ph_valid & ph_large);
+  wire su_large_mode = |(su_valid_ph & su_large_ph);
   // The record leaves at slot 2 of the last window, after the rounding step has settled
   // the gradients and the anchor depth.
-  wire out_due = ph_valid[LAST_PHASE] && (pos == 4'd2);
-  wire hold = out_valid && out_due;
-  wire adv = !hold;
-  wire slot_tick = adv && (!mode_large || (sub == 2'd3));
-  wire boundary = slot_tick && (pos == LAST_POS);
-  wire out_tick = slot_tick && out_due;
+  wire su_out_due = su_valid_ph[LAST_PHASE] && (su_pos_q == 4'd2);
+  wire su_hold = out_valid && su_out_due;
+  wire su_adv = !su_hold;
+  wire su_slot_tick = su_adv && (!su_large_mode || (su_sub_q == 2'd3));
+  wire su_boundary = su_slot_tick && (su_pos_q == LAST_POS);
+  wire su_out_tick = su_slot_tick && su_out_due;
 
-  assign iss_take = boundary && iss_valid && (iss_large ? ~|ph_valid : !mode_large);
+  assign iss_take = su_boundary && iss_valid && (iss_large ? ~|su_valid_ph : !su_large_mode);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pos <= 4'd0;
-      sub <= 2'd0;
-    end else if (adv) begin
-      sub <= mode_large ? sub + 2'd1 : 2'd0;
-      if (slot_tick) begin
-        pos <= (pos == LAST_POS) ? 4'd0 : pos + 4'd1;
+      su_pos_q <= 4'd0;
+      su_sub_q <= 2'd0;
+    end else if (su_adv) begin
+      su_sub_q <= su_large_mode ? su_sub_q + 2'd1 : 2'd0;
+      if (su_slot_tick) begin
+        su_pos_q <= (su_pos_q == LAST_POS) ? 4'd0 : su_pos_q + 4'd1;
       end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ph_valid <= {NPHASE{1'b0}};
-      ph_eof   <= {NPHASE{1'b0}};
-      ph_large <= {NPHASE{1'b0}};
-    end else if (boundary) begin
-      ph_valid <= {ph_valid[NPHASE-2:0], iss_take};
-      ph_eof   <= {ph_eof[NPHASE-2:0], iss_eof};
-      ph_large <= {ph_large[NPHASE-2:0], iss_large};
-    end else if (out_tick) begin
-      ph_valid[LAST_PHASE] <= 1'b0;
+      su_valid_ph <= {NPHASE{1'b0}};
+      su_eof_ph   <= {NPHASE{1'b0}};
+      su_large_ph <= {NPHASE{1'b0}};
+    end else if (su_boundary) begin
+      su_valid_ph <= {su_valid_ph[NPHASE-2:0], iss_take};
+      su_eof_ph   <= {su_eof_ph[NPHASE-2:0], iss_eof};
+      su_large_ph <= {su_large_ph[NPHASE-2:0], iss_large};
+    end else if (su_out_tick) begin
+      su_valid_ph[LAST_PHASE] <= 1'b0;
     end
   end
 
@@ -102,60 +102,60 @@ module tn_setup_core (
   // Phase banks
   //--------------------------------------------------------------------------
 
-  reg     [21:0] dx1_ph   [0:LAST_PHASE];
-  reg     [21:0] dy1_ph   [0:LAST_PHASE];
-  reg     [21:0] dx2_ph   [0:LAST_PHASE];
-  reg     [21:0] dy2_ph   [0:LAST_PHASE];
-  reg     [47:0] box_ph   [0:LAST_PHASE];
-  reg     [31:0] handle_ph[0:LAST_PHASE];
-  reg            facing_ph[0:LAST_PHASE];
-  reg     [ 1:0] slot_ph  [0:LAST_PHASE];
-  reg     [21:0] ax0_ph   [         0:4];
-  reg     [21:0] ay0_ph   [         0:4];
-  reg     [23:0] z0_ph    [         0:4];
-  reg     [21:0] ax1_ph0;
-  reg     [21:0] ay1_ph0;
-  reg     [24:0] dz1_ph0;
-  reg     [24:0] dz2_ph0;
-  reg     [21:0] ex0_ph0;
-  reg     [21:0] ey0_ph0;
+  reg     [21:0] su_dx1_ph   [0:LAST_PHASE];
+  reg     [21:0] su_dy1_ph   [0:LAST_PHASE];
+  reg     [21:0] su_dx2_ph   [0:LAST_PHASE];
+  reg     [21:0] su_dy2_ph   [0:LAST_PHASE];
+  reg     [47:0] su_box_ph   [0:LAST_PHASE];
+  reg     [31:0] su_handle_ph[0:LAST_PHASE];
+  reg            su_facing_ph[0:LAST_PHASE];
+  reg     [ 1:0] su_slot_ph  [0:LAST_PHASE];
+  reg     [21:0] su_ax0_ph   [         0:4];
+  reg     [21:0] su_ay0_ph   [         0:4];
+  reg     [23:0] su_z0_ph    [         0:4];
+  reg     [21:0] su_ax1_ph0;
+  reg     [21:0] su_ay1_ph0;
+  reg     [24:0] su_dz1_ph0;
+  reg     [24:0] su_dz2_ph0;
+  reg     [21:0] su_ex0_ph0;
+  reg     [21:0] su_ey0_ph0;
 
   integer        phase;
 
   // issue data, carried to the end
   always @(posedge clk) begin
-    if (boundary) begin
-      dx1_ph[0]    <= iss_dx1;
-      dy1_ph[0]    <= iss_dy1;
-      dx2_ph[0]    <= iss_dx2;
-      dy2_ph[0]    <= iss_dy2;
-      box_ph[0]    <= iss_box;
-      handle_ph[0] <= iss_handle;
-      facing_ph[0] <= iss_facing;
-      slot_ph[0]   <= iss_slot;
-      ax0_ph[0]    <= iss_ax0;
-      ay0_ph[0]    <= iss_ay0;
-      z0_ph[0]     <= iss_z0;
-      ax1_ph0      <= iss_ax1;
-      ay1_ph0      <= iss_ay1;
-      dz1_ph0      <= iss_dz1;
-      dz2_ph0      <= iss_dz2;
-      ex0_ph0      <= iss_ex0;
-      ey0_ph0      <= iss_ey0;
+    if (su_boundary) begin
+      su_dx1_ph[0]    <= iss_dx1;
+      su_dy1_ph[0]    <= iss_dy1;
+      su_dx2_ph[0]    <= iss_dx2;
+      su_dy2_ph[0]    <= iss_dy2;
+      su_box_ph[0]    <= iss_box;
+      su_handle_ph[0] <= iss_handle;
+      su_facing_ph[0] <= iss_facing;
+      su_slot_ph[0]   <= iss_slot;
+      su_ax0_ph[0]    <= iss_ax0;
+      su_ay0_ph[0]    <= iss_ay0;
+      su_z0_ph[0]     <= iss_z0;
+      su_ax1_ph0      <= iss_ax1;
+      su_ay1_ph0      <= iss_ay1;
+      su_dz1_ph0      <= iss_dz1;
+      su_dz2_ph0      <= iss_dz2;
+      su_ex0_ph0      <= iss_ex0;
+      su_ey0_ph0      <= iss_ey0;
       for (phase = 1; phase < NPHASE; phase = phase + 1) begin
-        dx1_ph[phase]    <= dx1_ph[phase-1];
-        dy1_ph[phase]    <= dy1_ph[phase-1];
-        dx2_ph[phase]    <= dx2_ph[phase-1];
-        dy2_ph[phase]    <= dy2_ph[phase-1];
-        box_ph[phase]    <= box_ph[phase-1];
-        handle_ph[phase] <= handle_ph[phase-1];
-        facing_ph[phase] <= facing_ph[phase-1];
-        slot_ph[phase]   <= slot_ph[phase-1];
+        su_dx1_ph[phase]    <= su_dx1_ph[phase-1];
+        su_dy1_ph[phase]    <= su_dy1_ph[phase-1];
+        su_dx2_ph[phase]    <= su_dx2_ph[phase-1];
+        su_dy2_ph[phase]    <= su_dy2_ph[phase-1];
+        su_box_ph[phase]    <= su_box_ph[phase-1];
+        su_handle_ph[phase] <= su_handle_ph[phase-1];
+        su_facing_ph[phase] <= su_facing_ph[phase-1];
+        su_slot_ph[phase]   <= su_slot_ph[phase-1];
       end
       for (phase = 1; phase < 5; phase = phase + 1) begin
-        ax0_ph[phase] <= ax0_ph[phase-1];
-        ay0_ph[phase] <= ay0_ph[phase-1];
-        z0_ph[phase]  <= z0_ph[phase-1];
+        su_ax0_ph[phase] <= su_ax0_ph[phase-1];
+        su_ay0_ph[phase] <= su_ay0_ph[phase-1];
+        su_z0_ph[phase]  <= su_z0_ph[phase-1];
       end
     end
   end
@@ -164,215 +164,215 @@ module tn_setup_core (
   // Gradient path and lane schedule
   //--------------------------------------------------------------------------
 
-  wire [         44:0] area_q;
-  wire [         47:0] nx_q;
-  wire [         47:0] ny_q;
-  wire [         44:0] e0_q;
-  wire [         44:0] e1_q;
-  wire [         47:0] fix_x_q;
-  wire [         47:0] fix_y_q;
-  wire [         44:0] e2_q;
-  wire [         17:0] r1_raw_q;
-  wire [         16:0] q1_raw_x_q;
-  wire [         16:0] q1_raw_y_q;
-  wire [         47:0] resid_x_q;
-  wire [         47:0] resid_y_q;
-  wire [         33:0] th_r1_x_q;
-  wire [         33:0] th_r1_y_q;
-  wire [         47:0] za_q;
+  wire [         44:0] su_area_q;
+  wire [         47:0] su_nx_q;
+  wire [         47:0] su_ny_q;
+  wire [         44:0] su_e0_q;
+  wire [         44:0] su_e1_q;
+  wire [         47:0] su_fix_x_q;
+  wire [         47:0] su_fix_y_q;
+  wire [         44:0] su_e2_q;
+  wire [         17:0] su_r1_raw_q;
+  wire [         16:0] su_q1_raw_x_q;
+  wire [         16:0] su_q1_raw_y_q;
+  wire [         47:0] su_resid_x_q;
+  wire [         47:0] su_resid_y_q;
+  wire [         33:0] su_th_r1_x_q;
+  wire [         33:0] su_th_r1_y_q;
+  wire [         47:0] su_za_q;
 
-  wire [         16:0] abn_mant;
-  wire [         16:0] mant_q;
-  wire [         16:0] r0_q;
-  wire [         16:0] r1_ph1;
-  wire [         16:0] r1_ph3;
-  wire [         16:0] nh_x_q;
-  wire [         16:0] nh_y_q;
-  wire [         16:0] q1m_x_q;
-  wire [         16:0] q1m_y_q;
-  wire [         43:0] area_ph2;
-  wire [         43:0] area_ph3;
-  wire [         63:0] ninit_x_q;
-  wire [         63:0] ninit_y_q;
-  wire                 bias0_q;
-  wire                 bias2_q;
-  wire [         47:0] gx_q;
-  wire [         47:0] gy_q;
-  wire [         47:0] r1x_q;
-  wire [         47:0] r1y_q;
-  wire [         17:0] fix_x_op;
-  wire                 fix_x_neg;
-  wire [         17:0] fix_y_op;
-  wire                 fix_y_neg;
-  wire                 fix_on_x3;
-  wire                 fix_on_y3;
-  wire                 neg_x3;
-  wire                 neg_y3;
-  wire [  TN_ZP_W-1:0] rec_za;
-  wire [TN_GRAD_W-1:0] rec_gx;
-  wire [TN_GRAD_W-1:0] rec_gy;
-  wire                 sd_ph0;
-  wire                 sd_ph1;
-  wire                 sd_ph5;
-  wire                 dzero_ph5;
+  wire [         16:0] su_abn_mant_s4;
+  wire [         16:0] su_mant_q;
+  wire [         16:0] su_r0_q;
+  wire [         16:0] su_r1_ph1;
+  wire [         16:0] su_r1_ph3;
+  wire [         16:0] su_nh_x_q;
+  wire [         16:0] su_nh_y_q;
+  wire [         16:0] su_q1m_x_q;
+  wire [         16:0] su_q1m_y_q;
+  wire [         43:0] su_area_ph2;
+  wire [         43:0] su_area_ph3;
+  wire [         63:0] su_ninit_x_q;
+  wire [         63:0] su_ninit_y_q;
+  wire                 su_bias0_q;
+  wire                 su_bias2_q;
+  wire [         47:0] su_gx_q;
+  wire [         47:0] su_gy_q;
+  wire [         47:0] su_r1x_q;
+  wire [         47:0] su_r1y_q;
+  wire [         17:0] su_fix_x_op;
+  wire                 su_fix_x_neg;
+  wire [         17:0] su_fix_y_op;
+  wire                 su_fix_y_neg;
+  wire                 su_fix_on_x_ph3;
+  wire                 su_fix_on_y_ph3;
+  wire                 su_neg_x_ph3;
+  wire                 su_neg_y_ph3;
+  wire [  TN_ZP_W-1:0] su_rec_za;
+  wire [TN_GRAD_W-1:0] su_rec_gx;
+  wire [TN_GRAD_W-1:0] su_rec_gy;
+  wire                 su_sd_ph0;
+  wire                 su_sd_ph1;
+  wire                 su_sd_ph5;
+  wire                 su_dzero_ph5;
 
   tn_setup_grad u_grad (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .pos       (pos),
-      .slot_tick (slot_tick),
-      .boundary  (boundary),
-      .ph_valid2 (ph_valid[2]),
-      .ph_eof2   (ph_eof[2]),
-      .dx1_ph0   (dx1_ph[0]),
-      .dy1_ph0   (dy1_ph[0]),
-      .dx2_ph0   (dx2_ph[0]),
-      .dy2_ph0   (dy2_ph[0]),
-      .ex0_ph0   (ex0_ph0),
-      .ey0_ph0   (ey0_ph0),
-      .area_q    (area_q),
-      .nx_q      (nx_q),
-      .ny_q      (ny_q),
-      .r1_raw_q  (r1_raw_q),
-      .q1_raw_x_q(q1_raw_x_q),
-      .q1_raw_y_q(q1_raw_y_q),
-      .resid_x_q (resid_x_q),
-      .resid_y_q (resid_y_q),
-      .th_r1_x_q (th_r1_x_q),
-      .th_r1_y_q (th_r1_y_q),
-      .e0_q      (e0_q),
-      .e2_q      (e2_q),
-      .abn_mant  (abn_mant),
-      .mant_q    (mant_q),
-      .r0_q      (r0_q),
-      .r1_ph1    (r1_ph1),
-      .r1_ph3    (r1_ph3),
-      .nh_x_q    (nh_x_q),
-      .nh_y_q    (nh_y_q),
-      .q1m_x_q   (q1m_x_q),
-      .q1m_y_q   (q1m_y_q),
-      .area_ph2  (area_ph2),
-      .area_ph3  (area_ph3),
-      .ninit_x_q (ninit_x_q),
-      .ninit_y_q (ninit_y_q),
-      .bias0_q   (bias0_q),
-      .bias2_q   (bias2_q),
-      .gx_q      (gx_q),
-      .gy_q      (gy_q),
-      .r1x_q     (r1x_q),
-      .r1y_q     (r1y_q),
-      .fix_x_op  (fix_x_op),
-      .fix_x_neg (fix_x_neg),
-      .fix_y_op  (fix_y_op),
-      .fix_y_neg (fix_y_neg),
-      .e1_q      (e1_q),
-      .fix_on_x3 (fix_on_x3),
-      .fix_on_y3 (fix_on_y3),
-      .neg_x3    (neg_x3),
-      .neg_y3    (neg_y3),
-      .sd_ph0    (sd_ph0),
-      .sd_ph1    (sd_ph1),
-      .sd_ph5    (sd_ph5),
-      .dzero_ph5 (dzero_ph5)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .su_pos_q       (su_pos_q),
+      .su_slot_tick   (su_slot_tick),
+      .su_boundary    (su_boundary),
+      .su_valid_ph2   (su_valid_ph[2]),
+      .su_eof_ph2     (su_eof_ph[2]),
+      .su_dx1_ph0     (su_dx1_ph[0]),
+      .su_dy1_ph0     (su_dy1_ph[0]),
+      .su_dx2_ph0     (su_dx2_ph[0]),
+      .su_dy2_ph0     (su_dy2_ph[0]),
+      .su_ex0_ph0     (su_ex0_ph0),
+      .su_ey0_ph0     (su_ey0_ph0),
+      .su_area_q      (su_area_q),
+      .su_nx_q        (su_nx_q),
+      .su_ny_q        (su_ny_q),
+      .su_r1_raw_q    (su_r1_raw_q),
+      .su_q1_raw_x_q  (su_q1_raw_x_q),
+      .su_q1_raw_y_q  (su_q1_raw_y_q),
+      .su_resid_x_q   (su_resid_x_q),
+      .su_resid_y_q   (su_resid_y_q),
+      .su_th_r1_x_q   (su_th_r1_x_q),
+      .su_th_r1_y_q   (su_th_r1_y_q),
+      .su_e0_q        (su_e0_q),
+      .su_e2_q        (su_e2_q),
+      .su_abn_mant_s4 (su_abn_mant_s4),
+      .su_mant_q      (su_mant_q),
+      .su_r0_q        (su_r0_q),
+      .su_r1_ph1      (su_r1_ph1),
+      .su_r1_ph3      (su_r1_ph3),
+      .su_nh_x_q      (su_nh_x_q),
+      .su_nh_y_q      (su_nh_y_q),
+      .su_q1m_x_q     (su_q1m_x_q),
+      .su_q1m_y_q     (su_q1m_y_q),
+      .su_area_ph2    (su_area_ph2),
+      .su_area_ph3    (su_area_ph3),
+      .su_ninit_x_q   (su_ninit_x_q),
+      .su_ninit_y_q   (su_ninit_y_q),
+      .su_bias0_q     (su_bias0_q),
+      .su_bias2_q     (su_bias2_q),
+      .su_gx_q        (su_gx_q),
+      .su_gy_q        (su_gy_q),
+      .su_r1x_q       (su_r1x_q),
+      .su_r1y_q       (su_r1y_q),
+      .su_fix_x_op    (su_fix_x_op),
+      .su_fix_x_neg   (su_fix_x_neg),
+      .su_fix_y_op    (su_fix_y_op),
+      .su_fix_y_neg   (su_fix_y_neg),
+      .su_e1_q        (su_e1_q),
+      .su_fix_on_x_ph3(su_fix_on_x_ph3),
+      .su_fix_on_y_ph3(su_fix_on_y_ph3),
+      .su_neg_x_ph3   (su_neg_x_ph3),
+      .su_neg_y_ph3   (su_neg_y_ph3),
+      .su_sd_ph0      (su_sd_ph0),
+      .su_sd_ph1      (su_sd_ph1),
+      .su_sd_ph5      (su_sd_ph5),
+      .su_dzero_ph5   (su_dzero_ph5)
   );
 
   tn_setup_sched u_sched (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .pos       (pos),
-      .sub       (sub),
-      .adv       (adv),
-      .mode_large(mode_large),
-      .ph_valid  (ph_valid),
-      .dx1_ph0   (dx1_ph[0]),
-      .dy1_ph0   (dy1_ph[0]),
-      .dx2_ph0   (dx2_ph[0]),
-      .dy2_ph0   (dy2_ph[0]),
-      .ex0_ph0   (ex0_ph0),
-      .ey0_ph0   (ey0_ph0),
-      .ax1_ph0   (ax1_ph0),
-      .ay1_ph0   (ay1_ph0),
-      .dz1_ph0   (dz1_ph0),
-      .dz2_ph0   (dz2_ph0),
-      .dx1_ph1   (dx1_ph[1]),
-      .dy1_ph1   (dy1_ph[1]),
-      .ax0_ph1   (ax0_ph[1]),
-      .ay0_ph1   (ay0_ph[1]),
-      .ax0_ph4   (ax0_ph[4]),
-      .ay0_ph4   (ay0_ph[4]),
-      .z0_ph4    (z0_ph[4]),
-      .sd_ph0    (sd_ph0),
-      .sd_ph1    (sd_ph1),
-      .abn_mant  (abn_mant),
-      .mant_q    (mant_q),
-      .r0_q      (r0_q),
-      .r1_ph1    (r1_ph1),
-      .r1_ph3    (r1_ph3),
-      .nh_x_q    (nh_x_q),
-      .nh_y_q    (nh_y_q),
-      .q1m_x_q   (q1m_x_q),
-      .q1m_y_q   (q1m_y_q),
-      .area_ph2  (area_ph2),
-      .area_ph3  (area_ph3),
-      .ninit_x_q (ninit_x_q),
-      .ninit_y_q (ninit_y_q),
-      .bias0_q   (bias0_q),
-      .bias2_q   (bias2_q),
-      .gx_q      (gx_q),
-      .gy_q      (gy_q),
-      .r1x_q     (r1x_q),
-      .r1y_q     (r1y_q),
-      .fix_x_op  (fix_x_op),
-      .fix_x_neg (fix_x_neg),
-      .fix_y_op  (fix_y_op),
-      .fix_y_neg (fix_y_neg),
-      .area_q    (area_q),
-      .nx_q      (nx_q),
-      .ny_q      (ny_q),
-      .e0_q      (e0_q),
-      .e2_q      (e2_q),
-      .r1_raw_q  (r1_raw_q),
-      .q1_raw_x_q(q1_raw_x_q),
-      .q1_raw_y_q(q1_raw_y_q),
-      .resid_x_q (resid_x_q),
-      .resid_y_q (resid_y_q),
-      .th_r1_x_q (th_r1_x_q),
-      .th_r1_y_q (th_r1_y_q),
-      .fix_x_q   (fix_x_q),
-      .fix_y_q   (fix_y_q),
-      .za_q      (za_q)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .su_pos_q      (su_pos_q),
+      .su_sub_q      (su_sub_q),
+      .su_adv        (su_adv),
+      .su_large_mode (su_large_mode),
+      .su_valid_ph   (su_valid_ph),
+      .su_dx1_ph0    (su_dx1_ph[0]),
+      .su_dy1_ph0    (su_dy1_ph[0]),
+      .su_dx2_ph0    (su_dx2_ph[0]),
+      .su_dy2_ph0    (su_dy2_ph[0]),
+      .su_ex0_ph0    (su_ex0_ph0),
+      .su_ey0_ph0    (su_ey0_ph0),
+      .su_ax1_ph0    (su_ax1_ph0),
+      .su_ay1_ph0    (su_ay1_ph0),
+      .su_dz1_ph0    (su_dz1_ph0),
+      .su_dz2_ph0    (su_dz2_ph0),
+      .su_dx1_ph1    (su_dx1_ph[1]),
+      .su_dy1_ph1    (su_dy1_ph[1]),
+      .su_ax0_ph1    (su_ax0_ph[1]),
+      .su_ay0_ph1    (su_ay0_ph[1]),
+      .su_ax0_ph4    (su_ax0_ph[4]),
+      .su_ay0_ph4    (su_ay0_ph[4]),
+      .su_z0_ph4     (su_z0_ph[4]),
+      .su_sd_ph0     (su_sd_ph0),
+      .su_sd_ph1     (su_sd_ph1),
+      .su_abn_mant_s4(su_abn_mant_s4),
+      .su_mant_q     (su_mant_q),
+      .su_r0_q       (su_r0_q),
+      .su_r1_ph1     (su_r1_ph1),
+      .su_r1_ph3     (su_r1_ph3),
+      .su_nh_x_q     (su_nh_x_q),
+      .su_nh_y_q     (su_nh_y_q),
+      .su_q1m_x_q    (su_q1m_x_q),
+      .su_q1m_y_q    (su_q1m_y_q),
+      .su_area_ph2   (su_area_ph2),
+      .su_area_ph3   (su_area_ph3),
+      .su_ninit_x_q  (su_ninit_x_q),
+      .su_ninit_y_q  (su_ninit_y_q),
+      .su_bias0_q    (su_bias0_q),
+      .su_bias2_q    (su_bias2_q),
+      .su_gx_q       (su_gx_q),
+      .su_gy_q       (su_gy_q),
+      .su_r1x_q      (su_r1x_q),
+      .su_r1y_q      (su_r1y_q),
+      .su_fix_x_op   (su_fix_x_op),
+      .su_fix_x_neg  (su_fix_x_neg),
+      .su_fix_y_op   (su_fix_y_op),
+      .su_fix_y_neg  (su_fix_y_neg),
+      .su_area_q     (su_area_q),
+      .su_nx_q       (su_nx_q),
+      .su_ny_q       (su_ny_q),
+      .su_e0_q       (su_e0_q),
+      .su_e2_q       (su_e2_q),
+      .su_r1_raw_q   (su_r1_raw_q),
+      .su_q1_raw_x_q (su_q1_raw_x_q),
+      .su_q1_raw_y_q (su_q1_raw_y_q),
+      .su_resid_x_q  (su_resid_x_q),
+      .su_resid_y_q  (su_resid_y_q),
+      .su_th_r1_x_q  (su_th_r1_x_q),
+      .su_th_r1_y_q  (su_th_r1_y_q),
+      .su_fix_x_q    (su_fix_x_q),
+      .su_fix_y_q    (su_fix_y_q),
+      .su_za_q       (su_za_q)
   );
 
   tn_setup_round u_round (
-      .clk      (clk),
-      .pos      (pos),
-      .slot_tick(slot_tick),
-      .boundary (boundary),
-      .fix_on_x3(fix_on_x3),
-      .fix_on_y3(fix_on_y3),
-      .neg_x3   (neg_x3),
-      .neg_y3   (neg_y3),
-      .area_ph3 (area_ph3),
-      .fix_x_q  (fix_x_q),
-      .fix_y_q  (fix_y_q),
-      .ax0_ph4  (ax0_ph[4]),
-      .ay0_ph4  (ay0_ph[4]),
-      .gx_q     (gx_q[TN_GRAD_W-1:0]),
-      .gy_q     (gy_q[TN_GRAD_W-1:0]),
-      .za_q     (za_q),
-      .rec_za   (rec_za),
-      .rec_gx   (rec_gx),
-      .rec_gy   (rec_gy)
+      .clk            (clk),
+      .su_pos_q       (su_pos_q),
+      .su_slot_tick   (su_slot_tick),
+      .su_boundary    (su_boundary),
+      .su_fix_on_x_ph3(su_fix_on_x_ph3),
+      .su_fix_on_y_ph3(su_fix_on_y_ph3),
+      .su_neg_x_ph3   (su_neg_x_ph3),
+      .su_neg_y_ph3   (su_neg_y_ph3),
+      .su_area_ph3    (su_area_ph3),
+      .su_fix_x_q     (su_fix_x_q),
+      .su_fix_y_q     (su_fix_y_q),
+      .su_ax0_ph4     (su_ax0_ph[4]),
+      .su_ay0_ph4     (su_ay0_ph[4]),
+      .su_gx_q        (su_gx_q[TN_GRAD_W-1:0]),
+      .su_gy_q        (su_gy_q[TN_GRAD_W-1:0]),
+      .su_za_q        (su_za_q),
+      .su_rec_za      (su_rec_za),
+      .su_rec_gx      (su_rec_gx),
+      .su_rec_gy      (su_rec_gy)
   );
 
   // edge values wait for the record
-  reg [134:0] edge_ph[2:LAST_PHASE];
+  reg [134:0] su_edge_ph[2:LAST_PHASE];
 
   always @(posedge clk) begin
-    if (boundary) begin
-      edge_ph[2] <= {e2_q, e1_q, e0_q};
+    if (su_boundary) begin
+      su_edge_ph[2] <= {su_e2_q, su_e1_q, su_e0_q};
       for (phase = 3; phase < NPHASE; phase = phase + 1) begin
-        edge_ph[phase] <= edge_ph[phase-1];
+        su_edge_ph[phase] <= su_edge_ph[phase-1];
       end
     end
   end
@@ -395,43 +395,44 @@ module tn_setup_core (
     end
   endfunction
 
-  wire         sd5 = sd_ph5;
-  wire [ 47:0] box5 = box_ph[LAST_PHASE];
-  wire [511:0] record;
+  wire [ 47:0] su_box_ph5 = su_box_ph[LAST_PHASE];
+  wire [511:0] su_record;
 
-  assign record[TN_REC_E0+:TN_EDGE_W] = edge_ph[LAST_PHASE][44:0];
-  assign record[TN_REC_E1+:TN_EDGE_W] = edge_ph[LAST_PHASE][89:45];
-  assign record[TN_REC_E2+:TN_EDGE_W] = edge_ph[LAST_PHASE][134:90];
-  assign record[TN_REC_A0+:TN_DELTA_W] = delta_between(
-      dy2_ph[LAST_PHASE], dy1_ph[LAST_PHASE], !sd5
+  assign su_record[TN_REC_E0+:TN_EDGE_W] = su_edge_ph[LAST_PHASE][44:0];
+  assign su_record[TN_REC_E1+:TN_EDGE_W] = su_edge_ph[LAST_PHASE][89:45];
+  assign su_record[TN_REC_E2+:TN_EDGE_W] = su_edge_ph[LAST_PHASE][134:90];
+  assign su_record[TN_REC_A0+:TN_DELTA_W] = delta_between(
+      su_dy2_ph[LAST_PHASE], su_dy1_ph[LAST_PHASE], !su_sd_ph5
   );
-  assign record[TN_REC_B0+:TN_DELTA_W] = delta_between(dx2_ph[LAST_PHASE], dx1_ph[LAST_PHASE], sd5);
-  assign record[TN_REC_A1+:TN_DELTA_W] = orient(dy2_ph[LAST_PHASE], sd5);
-  assign record[TN_REC_B1+:TN_DELTA_W] = orient(dx2_ph[LAST_PHASE], !sd5);
-  assign record[TN_REC_A2+:TN_DELTA_W] = orient(dy1_ph[LAST_PHASE], !sd5);
-  assign record[TN_REC_B2+:TN_DELTA_W] = orient(dx1_ph[LAST_PHASE], sd5);
-  assign record[TN_REC_ZA+:TN_ZP_W] = rec_za;
-  assign record[TN_REC_GX+:TN_GRAD_W] = rec_gx;
-  assign record[TN_REC_GY+:TN_GRAD_W] = rec_gy;
-  assign record[TN_REC_XMIN-1:TN_REC_PLANE_END] = {(TN_REC_XMIN - TN_REC_PLANE_END) {1'b0}};
-  assign record[TN_REC_XMIN+:TN_PIX_W] = box5[11:0];
-  assign record[TN_REC_YMIN+:TN_PIX_W] = box5[23:12];
-  assign record[TN_REC_XMAX+:TN_PIX_W] = box5[35:24];
-  assign record[TN_REC_YMAX+:TN_PIX_W] = box5[47:36];
-  assign record[TN_REC_HANDLE+:TN_HANDLE_W] = handle_ph[LAST_PHASE];
-  assign record[TN_REC_FACING] = facing_ph[LAST_PHASE];
-  assign record[TN_RECORD_W-1:TN_REC_USED_W] = {(TN_RECORD_W - TN_REC_USED_W) {1'b0}};
+  assign su_record[TN_REC_B0+:TN_DELTA_W] = delta_between(
+      su_dx2_ph[LAST_PHASE], su_dx1_ph[LAST_PHASE], su_sd_ph5
+  );
+  assign su_record[TN_REC_A1+:TN_DELTA_W] = orient(su_dy2_ph[LAST_PHASE], su_sd_ph5);
+  assign su_record[TN_REC_B1+:TN_DELTA_W] = orient(su_dx2_ph[LAST_PHASE], !su_sd_ph5);
+  assign su_record[TN_REC_A2+:TN_DELTA_W] = orient(su_dy1_ph[LAST_PHASE], !su_sd_ph5);
+  assign su_record[TN_REC_B2+:TN_DELTA_W] = orient(su_dx1_ph[LAST_PHASE], su_sd_ph5);
+  assign su_record[TN_REC_ZA+:TN_ZP_W] = su_rec_za;
+  assign su_record[TN_REC_GX+:TN_GRAD_W] = su_rec_gx;
+  assign su_record[TN_REC_GY+:TN_GRAD_W] = su_rec_gy;
+  assign su_record[TN_REC_XMIN-1:TN_REC_PLANE_END] = {(TN_REC_XMIN - TN_REC_PLANE_END) {1'b0}};
+  assign su_record[TN_REC_XMIN+:TN_PIX_W] = su_box_ph5[11:0];
+  assign su_record[TN_REC_YMIN+:TN_PIX_W] = su_box_ph5[23:12];
+  assign su_record[TN_REC_XMAX+:TN_PIX_W] = su_box_ph5[35:24];
+  assign su_record[TN_REC_YMAX+:TN_PIX_W] = su_box_ph5[47:36];
+  assign su_record[TN_REC_HANDLE+:TN_HANDLE_W] = su_handle_ph[LAST_PHASE];
+  assign su_record[TN_REC_FACING] = su_facing_ph[LAST_PHASE];
+  assign su_record[TN_RECORD_W-1:TN_REC_USED_W] = {(TN_RECORD_W - TN_REC_USED_W) {1'b0}};
 
-  wire out_eof = ph_eof[LAST_PHASE];
-  wire out_culled = !out_eof && dzero_ph5;
+  wire su_out_eof = su_eof_ph[LAST_PHASE];
+  wire su_out_culled = !su_out_eof && su_dzero_ph5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid  <= 1'b0;
       cull_pulse <= 1'b0;
     end else begin
-      cull_pulse <= out_tick && out_culled;
-      if (out_tick && !out_culled) begin
+      cull_pulse <= su_out_tick && su_out_culled;
+      if (su_out_tick && !su_out_culled) begin
         out_valid <= 1'b1;
       end else if (out_ready) begin
         out_valid <= 1'b0;
@@ -440,11 +441,11 @@ module tn_setup_core (
   end
 
   always @(posedge clk) begin
-    if (out_tick) begin
-      out_kind   <= out_eof ? TN_BIN_EOF : TN_BIN_TRI;
-      out_record <= out_eof ? {TN_RECORD_W{1'b0}} : record;
-      out_slot   <= slot_ph[LAST_PHASE];
-      cull_slot  <= slot_ph[LAST_PHASE];
+    if (su_out_tick) begin
+      out_kind   <= su_out_eof ? TN_BIN_EOF : TN_BIN_TRI;
+      out_record <= su_out_eof ? {TN_RECORD_W{1'b0}} : su_record;
+      out_slot   <= su_slot_ph[LAST_PHASE];
+      cull_slot  <= su_slot_ph[LAST_PHASE];
     end
   end
 

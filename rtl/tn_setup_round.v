@@ -7,24 +7,24 @@
 
 module tn_setup_round (
     input  wire        clk,
-    input  wire [ 3:0] pos,
-    input  wire        slot_tick,
-    input  wire        boundary,
-    input  wire        fix_on_x3,
-    input  wire        fix_on_y3,
-    input  wire        neg_x3,
-    input  wire        neg_y3,
-    input  wire [43:0] area_ph3,
-    input  wire [47:0] fix_x_q,
-    input  wire [47:0] fix_y_q,
-    input  wire [21:0] ax0_ph4,
-    input  wire [21:0] ay0_ph4,
-    input  wire [42:0] gx_q,
-    input  wire [42:0] gy_q,
-    input  wire [47:0] za_q,
-    output wire [42:0] rec_za,
-    output wire [42:0] rec_gx,
-    output wire [42:0] rec_gy
+    input  wire [ 3:0] su_pos_q,
+    input  wire        su_slot_tick,
+    input  wire        su_boundary,
+    input  wire        su_fix_on_x_ph3,
+    input  wire        su_fix_on_y_ph3,
+    input  wire        su_neg_x_ph3,
+    input  wire        su_neg_y_ph3,
+    input  wire [43:0] su_area_ph3,
+    input  wire [47:0] su_fix_x_q,
+    input  wire [47:0] su_fix_y_q,
+    input  wire [21:0] su_ax0_ph4,
+    input  wire [21:0] su_ay0_ph4,
+    input  wire [42:0] su_gx_q,
+    input  wire [42:0] su_gy_q,
+    input  wire [47:0] su_za_q,
+    output wire [42:0] su_rec_za,
+    output wire [42:0] su_rec_gx,
+    output wire [42:0] su_rec_gy
 );
 
   // The shared include holds every unit's constants, so most are unused here.
@@ -33,20 +33,20 @@ module tn_setup_round (
   /* verilator lint_on UNUSEDPARAM */
 
   // fourth-window facts the rounding step needs
-  reg fix_on_x_ph4;
-  reg fix_on_y_ph4;
-  reg neg_x_ph4;
-  reg neg_y_ph4;
+  reg su_fix_on_x_ph4;
+  reg su_fix_on_y_ph4;
+  reg su_neg_x_ph4;
+  reg su_neg_y_ph4;
 
-  reg [43:0] area_ph4;
+  reg [43:0] su_area_ph4;
 
   always @(posedge clk) begin
-    if (boundary) begin
-      fix_on_x_ph4 <= fix_on_x3;
-      fix_on_y_ph4 <= fix_on_y3;
-      neg_x_ph4    <= neg_x3;
-      neg_y_ph4    <= neg_y3;
-      area_ph4     <= area_ph3;
+    if (su_boundary) begin
+      su_fix_on_x_ph4 <= su_fix_on_x_ph3;
+      su_fix_on_y_ph4 <= su_fix_on_y_ph3;
+      su_neg_x_ph4    <= su_neg_x_ph3;
+      su_neg_y_ph4    <= su_neg_y_ph3;
+      su_area_ph4     <= su_area_ph3;
     end
   end
 
@@ -54,55 +54,55 @@ module tn_setup_round (
   localparam integer S_W = 48;
   localparam integer S_LOW = 24;
 
-  wire                 fix_pick_y = (pos == 4'd3);
-  wire [      S_W-1:0] fix_s = fix_pick_y ? fix_y_q : fix_x_q;
-  wire [      S_W-1:0] twice_area = {3'd0, area_ph4, 1'b0};
-  wire [      S_LOW:0] fix_low = {1'b1, fix_s[S_LOW-1:0]} - {1'b0, twice_area[S_LOW-1:0]};
-  reg                  fix_borrow_s1;
-  reg  [S_W-S_LOW-1:0] fix_hi_s1;
-  reg                  fix_neg_s1;
-  reg  [          1:0] step_x_q;
-  reg  [          1:0] step_y_q;
+  wire                 su_fix_pick_y = (su_pos_q == 4'd3);
+  wire [      S_W-1:0] su_fix_s = su_fix_pick_y ? su_fix_y_q : su_fix_x_q;
+  wire [      S_W-1:0] su_twice_area = {3'd0, su_area_ph4, 1'b0};
+  wire [      S_LOW:0] su_fix_low = {1'b1, su_fix_s[S_LOW-1:0]} - {1'b0, su_twice_area[S_LOW-1:0]};
+  reg                  su_fix_borrow_s1;
+  reg  [S_W-S_LOW-1:0] su_fix_hi_s1;
+  reg                  su_fix_neg_s1;
+  reg  [          1:0] su_step_x_q;
+  reg  [          1:0] su_step_y_q;
 
   always @(posedge clk) begin
-    if (slot_tick) begin
-      fix_borrow_s1 <= !fix_low[S_LOW];
-      fix_hi_s1     <= fix_s[S_W-1:S_LOW];
-      fix_neg_s1    <= fix_s[S_W-1];
+    if (su_slot_tick) begin
+      su_fix_borrow_s1 <= !su_fix_low[S_LOW];
+      su_fix_hi_s1     <= su_fix_s[S_W-1:S_LOW];
+      su_fix_neg_s1    <= su_fix_s[S_W-1];
     end
   end
 
-  wire [S_W-S_LOW:0] fix_high = {1'b1, fix_hi_s1} - {1'b0, twice_area[S_W-1:S_LOW]} -
-                                {{(S_W - S_LOW) {1'b0}}, fix_borrow_s1};
-  wire fix_up = fix_high[S_W-S_LOW];
+  wire [S_W-S_LOW:0] su_fix_high = {1'b1, su_fix_hi_s1} - {1'b0, su_twice_area[S_W-1:S_LOW]} -
+                                {{(S_W - S_LOW) {1'b0}}, su_fix_borrow_s1};
+  wire su_fix_up = su_fix_high[S_W-S_LOW];
   // bit 1 raises the magnitude by one, bit 0 lowers it
-  wire [1:0] fix_step = {fix_up && !fix_neg_s1, fix_neg_s1};
+  wire [1:0] su_fix_step = {su_fix_up && !su_fix_neg_s1, su_fix_neg_s1};
 
   always @(posedge clk) begin
-    if (slot_tick) begin
-      if (pos == 4'd3) begin
-        step_x_q <= fix_on_x_ph4 ? fix_step : 2'b00;
+    if (su_slot_tick) begin
+      if (su_pos_q == 4'd3) begin
+        su_step_x_q <= su_fix_on_x_ph4 ? su_fix_step : 2'b00;
       end
-      if (pos == 4'd4) begin
-        step_y_q <= fix_on_y_ph4 ? fix_step : 2'b00;
+      if (su_pos_q == 4'd4) begin
+        su_step_y_q <= su_fix_on_y_ph4 ? su_fix_step : 2'b00;
       end
     end
   end
 
   // Signed change of each gradient and of the anchor sum
-  wire        dec_x = step_x_q[0] ^ neg_x_ph4;
-  wire        dec_y = step_y_q[0] ^ neg_y_ph4;
-  wire        move_x = |step_x_q;
-  wire        move_y = |step_y_q;
-  wire [23:0] off_x = {{2{ax0_ph4[21]}}, ax0_ph4};
-  wire [23:0] off_y = {{2{ay0_ph4[21]}}, ay0_ph4};
-  wire [23:0] adj_x = !move_x ? 24'd0 : dec_x ? ~off_x : off_x;
-  wire [23:0] adj_y = !move_y ? 24'd0 : dec_y ? ~off_y : off_y;
-  reg  [23:0] adj_q;
+  wire        su_dec_x = su_step_x_q[0] ^ su_neg_x_ph4;
+  wire        su_dec_y = su_step_y_q[0] ^ su_neg_y_ph4;
+  wire        su_move_x = |su_step_x_q;
+  wire        su_move_y = |su_step_y_q;
+  wire [23:0] su_off_x = {{2{su_ax0_ph4[21]}}, su_ax0_ph4};
+  wire [23:0] su_off_y = {{2{su_ay0_ph4[21]}}, su_ay0_ph4};
+  wire [23:0] su_adj_x = !su_move_x ? 24'd0 : su_dec_x ? ~su_off_x : su_off_x;
+  wire [23:0] su_adj_y = !su_move_y ? 24'd0 : su_dec_y ? ~su_off_y : su_off_y;
+  reg  [23:0] su_adj_q;
 
   always @(posedge clk) begin
-    if (slot_tick && (pos == 4'd5)) begin
-      adj_q <= adj_x + adj_y + {23'd0, move_x && dec_x} + {23'd0, move_y && dec_y};
+    if (su_slot_tick && (su_pos_q == 4'd5)) begin
+      su_adj_q <= su_adj_x + su_adj_y + {23'd0, su_move_x && su_dec_x} + {23'd0, su_move_y && su_dec_y};
     end
   end
 
@@ -112,19 +112,19 @@ module tn_setup_round (
 
   localparam integer R_LOW = 24;
 
-  reg [TN_GRAD_W-1:0] gx_ph5;
-  reg [TN_GRAD_W-1:0] gy_ph5;
-  reg [1:0] dgx_ph5;
-  reg [1:0] dgy_ph5;
-  reg [23:0] adj_ph5;
+  reg [TN_GRAD_W-1:0] su_gx_ph5;
+  reg [TN_GRAD_W-1:0] su_gy_ph5;
+  reg [1:0] su_dgx_ph5;
+  reg [1:0] su_dgy_ph5;
+  reg [23:0] su_adj_ph5;
 
   always @(posedge clk) begin
-    if (boundary) begin
-      gx_ph5  <= gx_q;
-      gy_ph5  <= gy_q;
-      dgx_ph5 <= {move_x, dec_x};
-      dgy_ph5 <= {move_y, dec_y};
-      adj_ph5 <= adj_q;
+    if (su_boundary) begin
+      su_gx_ph5  <= su_gx_q;
+      su_gy_ph5  <= su_gy_q;
+      su_dgx_ph5 <= {su_move_x, su_dec_x};
+      su_dgy_ph5 <= {su_move_y, su_dec_y};
+      su_adj_ph5 <= su_adj_q;
     end
   end
 
@@ -135,43 +135,43 @@ module tn_setup_round (
     end
   endfunction
 
-  wire [TN_GRAD_W-1:0] gx_step = step_of(dgx_ph5);
-  wire [TN_GRAD_W-1:0] gy_step = step_of(dgy_ph5);
-  wire [47:0] za_adj = {{24{adj_ph5[23]}}, adj_ph5};
+  wire [TN_GRAD_W-1:0] su_gx_step = step_of(su_dgx_ph5);
+  wire [TN_GRAD_W-1:0] su_gy_step = step_of(su_dgy_ph5);
+  wire [47:0] su_za_adj = {{24{su_adj_ph5[23]}}, su_adj_ph5};
 
-  reg [R_LOW:0] gx_low_q;
-  reg [R_LOW:0] gy_low_q;
-  reg [R_LOW:0] za_low_q;
-  reg [TN_GRAD_W-1:0] gx_fin_q;
-  reg [TN_GRAD_W-1:0] gy_fin_q;
-  reg [TN_ZP_W-1:0] za_fin_q;
+  reg [R_LOW:0] su_gx_low_q;
+  reg [R_LOW:0] su_gy_low_q;
+  reg [R_LOW:0] su_za_low_q;
+  reg [TN_GRAD_W-1:0] su_gx_fin_q;
+  reg [TN_GRAD_W-1:0] su_gy_fin_q;
+  reg [TN_ZP_W-1:0] su_za_fin_q;
 
   always @(posedge clk) begin
-    if (slot_tick && (pos == 4'd0)) begin
-      gx_low_q <= {1'b0, gx_ph5[R_LOW-1:0]} + {1'b0, gx_step[R_LOW-1:0]};
-      gy_low_q <= {1'b0, gy_ph5[R_LOW-1:0]} + {1'b0, gy_step[R_LOW-1:0]};
-      za_low_q <= {1'b0, za_q[R_LOW-1:0]} + {1'b0, za_adj[R_LOW-1:0]};
+    if (su_slot_tick && (su_pos_q == 4'd0)) begin
+      su_gx_low_q <= {1'b0, su_gx_ph5[R_LOW-1:0]} + {1'b0, su_gx_step[R_LOW-1:0]};
+      su_gy_low_q <= {1'b0, su_gy_ph5[R_LOW-1:0]} + {1'b0, su_gy_step[R_LOW-1:0]};
+      su_za_low_q <= {1'b0, su_za_q[R_LOW-1:0]} + {1'b0, su_za_adj[R_LOW-1:0]};
     end
-    if (slot_tick && (pos == 4'd1)) begin
-      gx_fin_q <= {
-        gx_ph5[TN_GRAD_W-1:R_LOW] + gx_step[TN_GRAD_W-1:R_LOW] +
-            {{(TN_GRAD_W - R_LOW - 1) {1'b0}}, gx_low_q[R_LOW]},
-        gx_low_q[R_LOW-1:0]
+    if (su_slot_tick && (su_pos_q == 4'd1)) begin
+      su_gx_fin_q <= {
+        su_gx_ph5[TN_GRAD_W-1:R_LOW] + su_gx_step[TN_GRAD_W-1:R_LOW] +
+            {{(TN_GRAD_W - R_LOW - 1) {1'b0}}, su_gx_low_q[R_LOW]},
+        su_gx_low_q[R_LOW-1:0]
       };
-      gy_fin_q <= {
-        gy_ph5[TN_GRAD_W-1:R_LOW] + gy_step[TN_GRAD_W-1:R_LOW] +
-            {{(TN_GRAD_W - R_LOW - 1) {1'b0}}, gy_low_q[R_LOW]},
-        gy_low_q[R_LOW-1:0]
+      su_gy_fin_q <= {
+        su_gy_ph5[TN_GRAD_W-1:R_LOW] + su_gy_step[TN_GRAD_W-1:R_LOW] +
+            {{(TN_GRAD_W - R_LOW - 1) {1'b0}}, su_gy_low_q[R_LOW]},
+        su_gy_low_q[R_LOW-1:0]
       };
-      za_fin_q <= {
-        za_q[47:R_LOW] + za_adj[47:R_LOW] + {{(47 - R_LOW) {1'b0}}, za_low_q[R_LOW]},
-        za_low_q[R_LOW-1:5]
+      su_za_fin_q <= {
+        su_za_q[47:R_LOW] + su_za_adj[47:R_LOW] + {{(47 - R_LOW) {1'b0}}, su_za_low_q[R_LOW]},
+        su_za_low_q[R_LOW-1:5]
       };
     end
   end
 
-  assign rec_gx = gx_fin_q;
-  assign rec_gy = gy_fin_q;
-  assign rec_za = za_fin_q;
+  assign su_rec_gx = su_gx_fin_q;
+  assign su_rec_gy = su_gy_fin_q;
+  assign su_rec_za = su_za_fin_q;
 
 endmodule
