@@ -18,5 +18,5 @@ sed "${line}s/phase < NPHASE/phase <= NPHASE/" \
 
 cp "$root/dv/mutants/m23_setup_core.eqy" "$build/m23/"
 cd "$build/m23"
-# an undecided proof fails, so the run is cut off at two hours
-timeout 7200 eqy -j 2 -f m23_setup_core.eqy
+# an undecided proof fails, so the run is cut off at half an hour
+timeout 1800 eqy -j 2 -f m23_setup_core.eqy

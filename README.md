@@ -154,9 +154,8 @@ The total was 58,855 um2 with a worst slack of -482 ps after buffering
   on the scattered stream. On the scattered stream the decision stage stalls
   on a full pending-append queue, on combine-buffer room behind the AXI
   master's limit of 60 outstanding writes, on tail-cache port conflicts and
-  on the fill limit. In the setup alone, small triangles whose gradient
-  quotients need 43 to 50 bits take up to 25 clocks in the divider, so random
-  depth runs 0 to 3% over 12 clocks in the setup unit testbench.
+  on the fill limit. The setup alone holds 12 clocks per small triangle,
+  slivers and steep planes included (setup unit testbench, 12.00).
 - The clock is met before placement only. Layout has not been run, and there
   is no `make pnr` target yet, so routed timing, hold at the fast corner and
   the gate-level check of the netlist from unknown values are still open.
@@ -173,12 +172,11 @@ The total was 58,855 um2 with a worst slack of -482 ps after buffering
   reloading 4x render under AXI backpressure keeps the oldest queue entry
   for up to about 4,200 clocks, because an empty tile still pays a full raw
   save and reload.
-- `make mutants`: of the 30 deliberate test faults, 25 are killed, M23 was
-  proved equivalent by eqy (`dv/mutants/m23_eqy.sh`, waived with that reason
-  in `dv/mutants/waivers.tsv`) before tn_setup_core was split into its
-  schedule modules, and that proof has not yet been run to completion on the
-  split core, and four survive as open test gaps, listed
-  with their reasons in `dv/mutants/known_survivors.txt`: M13 (tn_bin column
+- `make mutants`: of the 30 deliberate test faults, 25 are killed, M23 is
+  proved equivalent by eqy on the split core (`dv/mutants/m23_eqy.sh`, with
+  the schedule modules under tn_setup_core as black boxes, waived with that
+  reason in `dv/mutants/waivers.tsv`), and four survive as open test gaps,
+  listed with their reasons in `dv/mutants/known_survivors.txt`: M13 (tn_bin column
   register, no equivalence proof), M31 (the chain bound is reachable only
   through a corrupted chunk link, which the testbench cannot make), M44 (a
   compare in the list unit's combine buffer that changes no output seen so
