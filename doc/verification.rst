@@ -624,7 +624,9 @@ unit       what it checks
 =========  =================================================================
 tn_setup   every record field against ``gen_vectors.py`` (written from the
            Arithmetic document), slivers and steep planes included, and the
-           rate of 12 clocks per small triangle with random depth
+           rate on small triangles with random depth, one in four a sliver
+           and one in four a steep plane, which fails above 12.0 clocks per
+           triangle
 tn_order   releases, blends and late depth against a reference in the
            testbench, all 64 returns permuted or reversed, same-word blends,
            late quads of early-depth draws with some or all pixels

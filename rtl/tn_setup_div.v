@@ -62,8 +62,8 @@ module tn_setup_div (
   integer             step;
 
   // The estimate is 2w to one fraction bit of the divisor's scale, from the top four bits
-  // of sum and carry. It is low by at most one half, so +1 for 0 and up, 0 for -1/2 and
-  // -1 below keep the remainder within the divisor.
+  // of sum and carry. Each half drops less than one half, so the estimate is low by less
+  // than one, and +1 for 0 and up, 0 for -1/2 and -1 below keep |w| within the divisor.
   always @(*) begin
     step_sum[0]   = dq_sum_q;
     step_carry[0] = dq_carry_q;
