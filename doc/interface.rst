@@ -157,7 +157,7 @@ framebuffer contents equal those of a frame rendered in one pass.
 ``STATUS.RENDERING`` is set during partial renders as well.
 
 The frame-start check requires ``PB_SIZE`` to hold the tile table, the
-reserve of 96 granules and 6 more granules. A frame that fails the check sets
+reserve of 176 granules and 6 more granules. A frame that fails the check sets
 ``ERROR.POOL_SMALL`` and ends at once with frame-done, without accepting a
 packet or writing memory.
 
@@ -381,12 +381,14 @@ The list unit keeps the free count ``F`` of the pass, the ``G`` granules less
 the records and the granules taken from the top. A triangle whose bounding box
 holds ``n`` tiles has the worst case ``W = n + 2`` (a record, a chunk per tile
 and a draw-state record). The block admits it at its ``REC`` item only when
-``F >= 96 + W``. The reserve of 96 granules covers the work admitted before
-and still in flight, which can take at most 81 granules: a chunk for each of
-the 32 queued appends and the one being applied, and a chunk to close the
-open run of each of the 48 tail-cache lines. The rest covers the admission
-flags, which are registered and so one clock behind ``F``. The pool therefore
-never runs dry, and an overflow is never caused by an allocation.
+``F >= 176 + W``. The reserve of 176 granules covers the work admitted before
+and still in flight, which can take at most 169 granules: a chunk for each of
+the 40 queued appends and the one being applied, and a chunk to close the
+open run of each tile held in the tail cache. The cache has 64 lines of two
+tiles each, so up to 128 runs are open. The rest covers the admission flags,
+which are registered and so one clock behind ``F``, while up to 3 granules a
+clock are taken. The pool therefore never runs dry, and an overflow is never
+caused by an allocation.
 
 When a triangle is not admitted, none of its items is taken. The work in
 flight completes, every list is written back, every write response arrives,
@@ -394,14 +396,15 @@ and the partial render runs. The next pass starts with a cleared tile table
 and an empty pool, and the first triangle of every draw-state slot writes that
 state's record again. Binning then takes the triangle that waited.
 
-A triangle is large when ``W > G - 96``, so that it would not fit even an empty
-pool. It is admitted when ``F >= 99`` (a record, a draw state and one chunk),
-and each of its ``APPEND`` items is then taken only while ``F >= 98``. An
-overflow can thus stop it between two tiles. The next pass writes its record
-again (``CNT_BINNED`` counts it once more) and appends it to the remaining
-tiles in raster order. For example, a screen-wide triangle on a 128-tile target
-with ``G = 100`` is spread over four or five passes, and each tile gets it in
-exactly one of them.
+A triangle is large when ``W > G - 176``, so that it would not fit even an
+empty pool. It is admitted when ``F >= 179`` (a record, a draw state and one
+chunk), and each of its ``APPEND`` items is then taken only while
+``F >= 178``. An overflow can thus stop it between two tiles. The next pass
+writes its record again (``CNT_BINNED`` counts it once more) and appends it to
+the remaining tiles in raster order. For example, a screen-wide triangle on a
+128-tile target with ``G = 200`` reaches at most 21 tiles in a pass, so it is
+spread over at least seven passes, and each tile gets it in exactly one of
+them.
 
 For every tile, the lists of all passes of a frame joined in pass order equal
 the list of a frame binned in one pass, with records compared by content.
@@ -473,7 +476,8 @@ ERROR bit   name    cause and effect
 0           AXI_    an error response on a read. A tile-table or chunk read
             READ    ends that list at that point; a record read drops that
                     primitive; a reload read leaves those words at the clear
-                    value; a tail-cache fill treats the tile's list as empty.
+                    value; a tail-cache fill treats the lists of both tiles in
+                    that beat as empty.
 1           AXI_    an error response on a write. The data may be lost; the
             WRITE   frame goes on.
 2           PACKET  unknown packet type, or a triangle before any draw state;
