@@ -73,6 +73,8 @@ def run_scene(scene, sim, build_dir, env, args):
     check = [sys.executable, "-m", "tnref.check", scene, str(case_dir)]
     if run(check, case_dir / "check.log", env=env) != 0:
         return scene, "check"
+    if scene in FIGURES and figure_of(case_dir, scene)[1] is False:
+        return scene, "figure"
     return scene, None
 
 
@@ -135,46 +137,90 @@ def main():
             print(f"KNOWN {scene}: failed in {stage}, {known[scene]}")
         else:
             failed += 1
-            print(f"FAIL  {scene}: failed in {stage}, see {log_dir}/{stage}.log")
-    print_figures(build_dir, [scene for scene, stage in results if stage is None])
+            where = "result.txt" if stage == "figure" else f"{stage}.log"
+            print(f"FAIL  {scene}: failed in {stage}, see {log_dir}/{where}")
+    print_figures(build_dir, [scene for scene, stage in results if stage in (None, "figure")])
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
 
 # Figures of the requirements' targets, from the registers, cycle counts and monitor lines
-# of a passing run: (label, numerator, denominator, offset), figure = numerator / (denominator - offset)
+# of a run that passed its check: (label, numerator, denominator, offset, target),
+# figure = numerator / (denominator - offset). A figure that crosses its target fails
+# the scene, and one that cannot be read fails it too.
+AT_LEAST, AT_MOST = ">=", "<="
 FIGURES = {
     "bin_rate_mesh": ("clocks per triangle binned, 1920x1080 mesh, steady state",
-                      "bin_span_clocks", "bin_triangles", 1),
+                      "bin_span_clocks", "bin_triangles", 1, (AT_MOST, 12.0)),
     "bin_rate_scattered": ("clocks per triangle binned, scattered, steady state",
-                           "bin_span_clocks", "bin_triangles", 1),
+                           "bin_span_clocks", "bin_triangles", 1, (AT_MOST, 12.0)),
     "quad_rate": ("quads issued per rasterizer clock, 8-16 px boxes", "raster_quads",
-                  "raster_clocks", 0),
+                  "raster_clocks", 0, (AT_LEAST, 0.9)),
+    "quad_rate_late": ("quads issued per rasterizer clock, 8-16 px boxes, early depth off",
+                       "raster_quads", "raster_clocks", 0, (AT_LEAST, 0.9)),
     "quad_rate_small": ("quads issued per rasterizer clock, smaller triangles", "raster_quads",
-                        "raster_clocks", 0),
+                        "raster_clocks", 0, None),
     "tile_change": ("most idle rasterizer clocks at a 1x tile change", "tile_change_idle_max",
-                    None, 0),
+                    None, 0, (AT_MOST, 64)),
     "overflow_tile_change": ("most idle rasterizer clocks at a 1x tile change, resumed renders",
-                             "resumed_tile_change_idle_max", None, 0),
+                             "resumed_tile_change_idle_max", None, 0, (AT_MOST, 64)),
+    "resumed_empty_tiles": ("most idle rasterizer clocks at a 1x tile change, resumed renders "
+                            "with empty tiles skipped", "resumed_tile_change_idle_max", None, 0,
+                            (AT_MOST, 64)),
 }
 
+# Scenes whose render clocks are printed per pass
+RENDER_SPANS = ("sparse_large_target",)
 
-def print_figures(build_dir, passed):
-    for scene, (label, top, bottom, offset) in FIGURES.items():
-        if scene not in passed:
-            continue
-        values = {}
-        for line in (build_dir / "runs" / scene / "result.txt").read_text().splitlines():
+
+def read_values(case_dir):
+    values = {}
+    path = case_dir / "result.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
             name, _, value = line.partition(" ")
             try:
                 values[name] = int(value, 0)
             except ValueError:
                 continue
-        if top not in values or (bottom and bottom not in values):
-            print(f"figure {scene}: {label}: missing from result.txt")
-            continue
-        figure = values[top] / (values[bottom] - offset) if bottom else values[top]
-        print(f"figure {scene}: {label}: {figure:.3f}")
+    return values
+
+
+def figure_of(case_dir, scene):
+    """(text, met) of a scene's figure; met is None without a target, False when unreadable."""
+    label, top, bottom, offset, target = FIGURES[scene]
+    values = read_values(case_dir)
+    if top not in values or (bottom and bottom not in values):
+        return f"{label}: missing from result.txt", False
+    if bottom and values[bottom] - offset <= 0:
+        return f"{label}: no {bottom} to divide by", False
+    figure = values[top] / (values[bottom] - offset) if bottom else values[top]
+    text = f"{label}: {figure:.3f}"
+    if target is None:
+        return text, None
+    sense, limit = target
+    met = figure >= limit if sense == AT_LEAST else figure <= limit
+    return f"{text} (target {sense} {limit})", met
+
+
+def render_spans(case_dir):
+    values = read_values(case_dir)
+    spans = []
+    while f"render_clocks_{len(spans)}" in values:
+        spans.append(values[f"render_clocks_{len(spans)}"])
+    return spans
+
+
+def print_figures(build_dir, scenes):
+    for scene in scenes:
+        case_dir = build_dir / "runs" / scene
+        if scene in FIGURES:
+            text, _ = figure_of(case_dir, scene)
+            print(f"figure {scene}: {text}")
+        if scene in RENDER_SPANS:
+            spans = render_spans(case_dir)
+            shown = ", ".join(str(span) for span in spans) if spans else "missing"
+            print(f"figure {scene}: render clocks per pass: {shown}")
 
 
 if __name__ == "__main__":

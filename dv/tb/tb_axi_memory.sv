@@ -204,7 +204,32 @@ module tb_axi_memory
       $fdisplay(fd, "%08x %032x %04x", {beat_addr, 4'h0}, data, list_written[beat_addr]);
     end
     $fclose(fd);
+    list_written.delete();
     pass_count++;
+  endtask
+
+  // Tile-unit beats per render and 512-byte unit, for the save and reload
+  // check: key {render, read, unit}. Render 255 means before any render.
+  int unsigned tile_traffic[logic [31:0]];
+
+  task automatic count_tile_beat(input bit read, input logic [27:0] beat_addr);
+    logic [31:0] key;
+    key = {8'(pass_count - 1), read, beat_addr[27:5]};
+    if (tile_traffic.exists(key)) tile_traffic[key]++;
+    else tile_traffic[key] = 1;
+  endtask
+
+  task automatic dump_tile_traffic(input int frame);
+    int fd;
+    fd = $fopen({out_dir, "/tiles.txt"}, frame == 0 ? "w" : "a");
+    if (fd == 0) begin
+      $error("memory model: cannot write %s/tiles.txt", out_dir);
+      return;
+    end
+    $fdisplay(fd, "# frame %0d", frame);
+    foreach (tile_traffic[key])
+    $fdisplay(fd, "%0d %s %06x %0d", key[31:24], key[23] ? "R" : "W", key[22:0], tile_traffic[key]);
+    $fclose(fd);
   endtask
 
   always @(posedge clk or negedge rst_n) begin
@@ -231,6 +256,7 @@ module tb_axi_memory
       end
       written.delete();
       list_written.delete();
+      tile_traffic.delete();
       pass_count = 0;
       rendering  = 1'b0;
       idle <= 1'b1;
@@ -246,8 +272,10 @@ module tb_axi_memory
       // frame boundary
       if (frame_end) begin
         dump_frame(frame_index - 1);
+        dump_tile_traffic(frame_index - 1);
         written.delete();
         list_written.delete();
+        tile_traffic.delete();
         pass_count = 0;
         rendering  = 1'b0;
       end
@@ -283,6 +311,7 @@ module tb_axi_memory
                 list_written[burst.addr[31:4]+28'(burst.beat)] |= m_axi_wstrb;
               else list_written[burst.addr[31:4]+28'(burst.beat)] = m_axi_wstrb;
             end
+            if (burst.id == 4'd3) count_tile_beat(1'b0, burst.addr[31:4] + 28'(burst.beat));
             poison_reads(burst.addr[31:4] + 28'(burst.beat), m_axi_wstrb);
             foreach (open_writes[k])
             if (open_writes[k].serial == burst.serial)
@@ -356,6 +385,9 @@ module tb_axi_memory
             burst.bytes[16*int'(open_writes[k].addr[31:4]+28'(b)-m_axi_araddr[31:4])+:16] |=
                 open_writes[k].bytes[16*b+:16];
         end
+        if (m_axi_arid == 4'd3 && !burst.error)
+          for (int b = 0; b <= int'(m_axi_arlen); b++)
+            count_tile_beat(1'b1, m_axi_araddr[31:4] + 28'(b));
         read_bursts[m_axi_arid].push_back(burst);
       end
 

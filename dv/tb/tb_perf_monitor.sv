@@ -59,6 +59,8 @@ module tb_perf_monitor (
   longint resumed_changes;
   longint resumed_max;
   longint resumed_sum;
+  longint render_started;
+  longint render_spans[$];
 
   // Tile changes
   // A change runs from the last quad of one tile to the first quad of the
@@ -110,12 +112,15 @@ module tb_perf_monitor (
       resumed_changes = 0;
       resumed_max = 0;
       resumed_sum = 0;
+      render_started = 0;
+      render_spans.delete();
     end else begin
       cycle++;
 
       if (ax_render_start) begin
         close_resumed();
         rendering = 1'b1;
+        render_started = cycle;
         resumed = ax_render_mode[1];
         seen_quad = 1'b0;
         tiles_crossed = 0;
@@ -173,6 +178,7 @@ module tb_perf_monitor (
       if (rendering && tl_render_done) begin
         close_resumed();
         rendering = 1'b0;
+        render_spans.push_back(cycle - render_started + 1);
         if (seen_quad) raster_clocks += last_quad - first_quad + 1;
       end
     end
@@ -238,6 +244,7 @@ module tb_perf_monitor (
       $fdisplay(fd, "raster_clocks %0d", raster_clocks);
       $fdisplay(fd, "bin_triangles %0d", triangles);
       $fdisplay(fd, "bin_span_clocks %0d", last_triangle - first_triangle);
+      foreach (render_spans[k]) $fdisplay(fd, "render_clocks_%0d %0d", k, render_spans[k]);
       $fclose(fd);
     end
   end

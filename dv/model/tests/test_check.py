@@ -6,7 +6,8 @@ import tempfile
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), ".."))
 
-from tnref import binning, cases, check, render  # noqa: E402
+from tnref import binning, cases, check, passes, render  # noqa: E402
+from tnref.scene import ERR_POOL_SMALL, Scene  # noqa: E402
 
 
 class FakeMemory:
@@ -102,7 +103,8 @@ def fake_run(name, outdir, corrupt=None, split_runs=False):
     scene = cases.load(name, 0)
     scene.write(outdir, 0)
     with open(os.path.join(outdir, "writes.hex"), "w"), open(
-            os.path.join(outdir, "result.txt"), "w"):
+            os.path.join(outdir, "result.txt"), "w"), open(
+            os.path.join(outdir, "tiles.txt"), "w"):
         pass
     for frame in scene.frames:
         binned = binning.bin_scene(frame)
@@ -111,8 +113,13 @@ def fake_run(name, outdir, corrupt=None, split_runs=False):
         encode_lists(frame, binned, memory, split_runs)
         for address, data in render.framebuffer_rows(frame, rendered.pixels):
             memory.write(address, data)
-        if frame.zstore:
-            write_depth_store(frame, rendered, memory)
+        with open(os.path.join(outdir, "tiles.txt"), "a") as handle:
+            handle.write("# frame %d\n" % frame.index)
+            if frame.zstore:
+                write_depth_store(frame, rendered, memory)
+                for tile in range(frame.tiles_x * frame.tiles_y):
+                    for part in range(8, 16):
+                        handle.write("0 W %06x 32\n" % (frame.save_base // 512 + 16 * tile + part))
         if corrupt:
             corrupt(frame, binned, memory)
         with open(os.path.join(outdir, "writes.hex"), "a") as handle:
@@ -183,6 +190,97 @@ def test_checker():
         assert not fake_run("frame_formats", outdir, flip_stored_depth)
 
 
+def test_render_plan():
+    plan = passes.plan_frame(6, [{1, 2}, {2}, set(), {4}])
+    assert [visit.save for visit in plan] == [set(range(6)), {0, 2, 5}, {0, 5}, set()]
+    assert [visit.reload for visit in plan] == [set(), {0, 2, 5}, {0, 5}, set(range(6))]
+    assert [visit.writeback for visit in plan] == [set(), set(), set(), set(range(6))]
+    single = passes.plan_frame(6, [{3}])
+    assert single[0].reload == set() and single[0].save == set()
+    assert single[0].writeback == set(range(6))
+
+
+def traffic_of(scene, plan):
+    """Tile-unit beats that a block following a plan would make."""
+    traffic = {}
+    for number, visit in enumerate(plan):
+        for kind, tiles in (("R", visit.reload), ("W", visit.save)):
+            for tile in tiles:
+                for part in range(16):
+                    traffic[number, kind, scene.save_base // 512 + 16 * tile + part] = 32
+    return traffic
+
+
+def test_tile_traffic_follows_the_plan():
+    scene = Scene("plan", 96, 64)
+    busy = [{1}, {4}, {2}]
+    plan = passes.plan_frame(6, busy)
+    good = traffic_of(scene, plan)
+    report = check.Report()
+    check.check_tile_traffic(scene, good, busy, report)
+    assert not report.failures
+
+    # a skipped tile saved, tile 0 skipped, a short reload, a read outside the save area
+    bad_plans = []
+    extra = dict(good)
+    extra[1, "W", scene.save_base // 512 + 16 * 3] = 32
+    bad_plans.append(extra)
+    missing = {key: value for key, value in good.items()
+               if not (key[0] == 1 and (key[2] - scene.save_base // 512) // 16 == 0)}
+    bad_plans.append(missing)
+    short = dict(good)
+    short[2, "R", scene.save_base // 512 + 16 * 4 + 3] = 31
+    bad_plans.append(short)
+    outside = dict(good)
+    outside[1, "R", scene.save_base // 512 - 1] = 16
+    bad_plans.append(outside)
+    for traffic in bad_plans:
+        report = check.Report()
+        check.check_tile_traffic(scene, traffic, busy, report)
+        assert "tile visits" in report.failures
+
+
+def test_reserve_rules():
+    scene = Scene("pool", 128, 64, pb_size=64 * (1 + passes.RESERVE + 6))
+    assert not passes.pool_too_small(scene)
+    scene.pb_size -= 64
+    assert passes.pool_too_small(scene)
+    binned = binning.bin_scene(scene)
+    assert binned.pool_small and binned.errors == ERR_POOL_SMALL
+
+    pool = 300
+    small = {"xmin": 0, "ymin": 0, "xmax": 40, "ymax": 20}    # two tiles, W = 4
+    large = {"xmin": 0, "ymin": 0, "xmax": 4095, "ymax": 1023}
+    assert passes.worst_case(small, 0) == 4 and not passes.is_large(small, 0, pool)
+    assert passes.is_large(large, 0, pool)
+    assert passes.refused(179, small, 0, pool) and not passes.refused(180, small, 0, pool)
+    assert passes.refused(178, large, 0, pool) and not passes.refused(179, large, 0, pool)
+
+
+def test_pool_small_frame_writes_nothing():
+    scene = Scene("pool", 128, 64, pb_size=64 * 100)
+    scene.state()
+    scene.tri([(0, 0, 0), (20, 0, 0), (0, 20, 0)], 1)
+    scene.end()
+    binned = binning.bin_scene(scene)
+    results = {"ERROR": ERR_POOL_SMALL, "INT_STATUS": 1, "STATUS": 0, "CNT_TRI_IN": 0,
+               "CNT_CULLED": 0, "CNT_BINNED": 0, "CNT_PARTIAL": 0, "CNT_STRAY": 0}
+    results.update({name: value & check.READ_MASKS[name]
+                    for name, value in scene.register_values().items()})
+    for written in (False, True):
+        memory = check.Memory()
+        if written:
+            memory.merge(scene.fb_base, 1, 1)
+        report = check.Report()
+        check.check_frame(scene, scene, None, results, memory, {}, 0, report)
+        assert bool(report.failures) == written, report.failures
+    assert binned.triangles_in == 0
+
+
 if __name__ == "__main__":
     test_checker()
+    test_render_plan()
+    test_tile_traffic_follows_the_plan()
+    test_reserve_rules()
+    test_pool_small_frame_writes_nothing()
     print("ok test_checker")

@@ -10,7 +10,7 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), ".."))
 sys.path.insert(0, os.path.dirname(__file__))
 
-from tnref import arith, binning, cases, render  # noqa: E402
+from tnref import arith, binning, cases, passes, render  # noqa: E402
 from tnref.scene import Scene  # noqa: E402
 from test_check import fake_run  # noqa: E402
 from test_render import compare  # noqa: E402
@@ -439,7 +439,7 @@ def test_random_frames_cover_the_modes():
     scene = load("random_frames")
     assert len(combos(scene)) == 12
     small = [frame for frame in scene.frames
-             if (frame.pb_size - frame.table_bytes) // 64 < 200]
+             if (frame.pb_size - frame.table_bytes) // 64 < passes.RESERVE + 100]
     assert any(frame.msaa == arith.MSAA_4X for frame in small)
     functions, culls, early, blends = set(), set(), set(), 0
     for frame in scene.frames:

@@ -1,7 +1,7 @@
 """Serial binning of a scene into records and per-tile lists."""
 
-from . import arith
-from .scene import ERR_COORD, ERR_PACKET
+from . import arith, passes
+from .scene import ERR_COORD, ERR_PACKET, ERR_POOL_SMALL
 
 
 class Binned:
@@ -16,11 +16,17 @@ class Binned:
         self.triangles_in = 0
         self.culled = 0
         self.errors = 0
+        self.pool_small = False
         self.reasons = []          # (packet position, reason) of each drop
 
 
 def bin_scene(scene):
     result = Binned()
+    if passes.pool_too_small(scene):
+        # the frame ends at once and takes no packet
+        result.errors |= ERR_POOL_SMALL
+        result.pool_small = True
+        return result
     state = None
     for position, packet in enumerate(scene.packets):
         kind = packet & 0xF

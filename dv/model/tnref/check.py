@@ -6,7 +6,7 @@ import sys
 
 import numpy as np
 
-from . import arith, binning, cases, render
+from . import arith, binning, cases, passes, render
 from .scene import INT_FRAME_DONE, INT_OVERFLOW, REGISTER_NAMES
 
 SHOW = 8
@@ -275,7 +275,8 @@ def check_passes(scene, outdir, binned, partial, report):
     pool = scene.pb_base + scene.table_bytes
     by_value = {value: index for index, value in enumerate(binned.record_values)}
     joined = {}
-    passes = []
+    images = []
+    occupancy = []
     for number in range(partial + 1):
         path = os.path.join(outdir, "writes_f%d_pass%d.hex" % (scene.index, number))
         if not os.path.isfile(path):
@@ -297,7 +298,11 @@ def check_passes(scene, outdir, binned, partial, report):
                     return None
                 joined.setdefault(tile, []).append((record, state))
                 lists.setdefault(tile, []).append((by_value.get(record), state))
-        passes.append((lists, accepted))
+        busy = {tile for tile, entries in lists.items() if entries}
+        first = memory.read_int(pool, 64)
+        images.append((lists, accepted))
+        occupancy.append((busy, granule_count(scene, memory), first))
+    check_reserve(scene, occupancy, report)
     expected = {tile: [(binned.record_values[index], state) for index, state in entries]
                 for tile, entries in binned.tile_lists.items()}
     for tile in range(scene.tiles_x * scene.tiles_y):
@@ -313,10 +318,109 @@ def check_passes(scene, outdir, binned, partial, report):
         if position < len(seen):
             text += ", seen record of triangle %s" % by_value.get(seen[position][0], "unknown")
         report.fail("lists", text)
-    return passes
+    return images, [busy for busy, _, _ in occupancy]
 
 
-def check_draw_split(scene, binned, passes, packet_offset, report):
+def granule_count(scene, memory):
+    """Pool granules that hold a written byte, which in a pass's own image are
+    its records, chunks and draw-state records."""
+    pool = scene.pb_base + scene.table_bytes
+    end = pool + 64 * passes.granules(scene)
+    return len({(byte - pool) // 64 for byte in memory.written_bytes() if pool <= byte < end})
+
+
+def check_reserve(scene, occupancy, report):
+    """Every overflow leaves the triangle that waits refused by the admission rule.
+
+    The free count at the end of a pass is at most the count that refused the
+    waiting triangle, which is the first record of the next pass.
+    """
+    pool = passes.granules(scene)
+    for number in range(len(occupancy) - 1):
+        free = pool - occupancy[number][1]
+        waiting = occupancy[number + 1][2]
+        if waiting is None:
+            report.fail("reserve", "pass %d holds no record 0" % (number + 1))
+            continue
+        rec = arith.int_to_record(waiting)
+        need = passes.worst_case(rec, scene.msaa)
+        large = passes.is_large(rec, scene.msaa, pool)
+        report.note("overflow %d: %d of %d granules free, next triangle needs %d%s"
+                    % (number, free, pool, need, " (large)" if large else ""))
+        if not passes.refused(free, rec, scene.msaa, pool):
+            report.fail("reserve", "overflow %d with %d granules free, but a triangle needing "
+                        "%d%s is admitted down to %d" % (
+                            number, free, need, " (large)" if large else "",
+                            passes.LARGE_ADMIT if large else passes.RESERVE + need))
+
+
+def read_tile_traffic(path):
+    """Tile-unit beats of every frame as {(render, 'R' or 'W', unit): beats}."""
+    frames = []
+    for lines in split_sections(path, "# frame "):
+        traffic = {}
+        for line in lines:
+            words = line.split()
+            if not words:
+                continue
+            if len(words) != 4 or words[1] not in ("R", "W"):
+                raise ValueError("%s: unparsed line %r" % (path, line))
+            key = (int(words[0]), words[1], int(words[2], 16))
+            traffic[key] = traffic.get(key, 0) + int(words[3])
+        frames.append(traffic)
+    return frames
+
+
+def check_tile_traffic(scene, traffic, busy_per_pass, report):
+    """Save-area reads and writes of every render against the render plan.
+
+    A saved tile has every byte of its 8 KiB written in that render, a reloaded
+    tile every byte read, and any other tile none. With ZSTORE the final
+    render writes the depth half of every tile.
+    """
+    tiles = scene.tiles_x * scene.tiles_y
+    if scene.save_base % 512:
+        report.fail("tile visits", "SAVE_BASE %08X is not 512-byte aligned, so the visits "
+                    "cannot be told apart" % scene.save_base)
+        return
+    plan = passes.plan_frame(tiles, busy_per_pass)
+    first_unit = scene.save_base // 512
+    beats = {}
+    for (number, kind, unit), count in traffic.items():
+        tile, part = divmod(unit - first_unit, 16)
+        if not 0 <= tile < tiles:
+            if kind == "R":
+                report.fail("tile visits", "render %d reads %d beats at %08X, outside the save "
+                            "area" % (number, count, unit * 512))
+            continue
+        if number >= len(plan):
+            report.fail("tile visits", "save-area traffic in render %d of %d"
+                        % (number, len(plan)))
+            continue
+        beats[number, kind, tile, part] = count
+
+    for number, visit in enumerate(plan):
+        final = number == len(plan) - 1
+        for tile in range(tiles):
+            where = "render %d, tile (%d, %d)" % (number, tile % scene.tiles_x,
+                                                  tile // scene.tiles_x)
+            for kind, wanted, text in (("R", tile in visit.reload, "reload"),
+                                       ("W", tile in visit.save, "save")):
+                counts = [beats.get((number, kind, tile, part), 0) for part in range(16)]
+                if kind == "W" and final and scene.zstore:
+                    if min(counts[8:]) < 32 or any(counts[:8]):
+                        report.fail("tile visits", "%s: depth store writes %s beats per 512 "
+                                    "bytes" % (where, counts))
+                    continue
+                if wanted and min(counts) < 32:
+                    report.fail("tile visits", "%s: %s expected, %d of 512 beats"
+                                % (where, text, sum(min(count, 32) for count in counts)))
+                elif not wanted and any(counts):
+                    report.fail("tile visits", "%s: no %s expected, %d beats seen"
+                                % (where, text, sum(counts)))
+
+
+def check_draw_split(scene, binned, images, packet_offset, report):
     """Some overflow must fall between two draws while the later draw's state was
     already taken, and the resumed pass must start with another draw than the one
     the previous pass ended with.
@@ -327,9 +431,9 @@ def check_draw_split(scene, binned, passes, packet_offset, report):
     render when the block's packet count at the render start is past it.
     """
     found = []
-    for number in range(len(passes) - 1):
-        lists, accepted = passes[number]
-        next_lists, _ = passes[number + 1]
+    for number in range(len(images) - 1):
+        lists, accepted = images[number]
+        next_lists, _ = images[number + 1]
         here = [index for entries in lists.values() for index, _ in entries if index is not None]
         after = [index for entries in next_lists.values() for index, _ in entries
                  if index is not None]
@@ -495,7 +599,7 @@ def check_registers(scene, binned, results, report):
         report.fail("registers", "CNT_ISSUED %d but CNT_RELEASED %s" % (issued, released))
 
 
-def check_frame(scene, frame, outdir, results, memory, packet_offset, report):
+def check_frame(scene, frame, outdir, results, memory, traffic, packet_offset, report):
     binned = binning.bin_scene(frame)
     rendered = render.render(frame, binned)
     partial = results.get("CNT_PARTIAL", 0)
@@ -504,6 +608,11 @@ def check_frame(scene, frame, outdir, results, memory, packet_offset, report):
             report.fail("scene purpose", "%s: at least %d expected, seen %d"
                         % (name, least, results.get(name, 0)))
     check_registers(frame, binned, results, report)
+    if binned.pool_small:
+        written = sum(1 for _ in memory.written_bytes())
+        if written:
+            report.fail("pool check", "the pool is too small, yet %d bytes were written" % written)
+        return
     check_regions(frame, memory, partial > 0 or frame.zstore, report)
     injected = results.get("error_responses", 0)
     # a write answered with an error may be lost, so then no pixel has to have landed
@@ -515,14 +624,18 @@ def check_frame(scene, frame, outdir, results, memory, packet_offset, report):
         report.note("%d AXI error responses injected, lists, records and pixel values not checked"
                     % injected)
     elif partial and frame.expect_overflow is not False:
-        passes = check_passes(frame, outdir, binned, partial, report)
-        if frame.expect_draw_split and passes is not None:
-            check_draw_split(frame, binned, passes, packet_offset, report)
+        split = check_passes(frame, outdir, binned, partial, report)
+        if split is not None:
+            if frame.expect_draw_split:
+                check_draw_split(frame, binned, split[0], packet_offset, report)
+            check_tile_traffic(frame, traffic, split[1], report)
     else:
         lists = decode_lists(frame, memory, binned, report)
         for text in check_lists(frame, binned, lists):
             report.fail("lists", text)
         check_records(frame, memory, binned, report)
+        if not partial:
+            check_tile_traffic(frame, traffic, [set()], report)
         if frame.expect_draw_split:
             report.fail("draw split", "no partial render")
 
@@ -591,10 +704,18 @@ def run(name, outdir, seed=None):
     elif getattr(scene, "reset_needs", ()):
         report.fail("reset", "no mid-frame reset happened")
 
+    traffic_file = os.path.join(outdir, "tiles.txt")
+    if os.path.isfile(traffic_file):
+        traffic = read_tile_traffic(traffic_file)
+    else:
+        report.fail("tile visits", "no tiles.txt in %s" % outdir)
+        traffic = []
+    traffic += [{}] * (len(frames) - len(traffic))
+
     packet_offset = 0
-    for frame, values, memory in zip(frames, results, memories):
+    for frame, values, memory, seen in zip(frames, results, memories, traffic):
         prefix = "frame %d: " % frame.index if len(frames) > 1 else ""
-        check_frame(scene, frame, outdir, values, memory, packet_offset,
+        check_frame(scene, frame, outdir, values, memory, seen, packet_offset,
                     FrameReport(report, prefix))
         packet_offset += len(frame.packets)
     return report.print(name)

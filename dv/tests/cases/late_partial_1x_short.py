@@ -1,6 +1,7 @@
 """Short case from random_frames_1x seed 5: a 1x frame of late draws whose first partial render trips the depth-port hold assertion."""
 
 from tnref.scene import Scene
+from tnref.passes import RESERVE
 
 PACKETS = [
     "000000000000000000000000000000000000002007FFFE9501FFFFD6901FC7F1",
@@ -42,7 +43,7 @@ PACKETS = [
 def build(seed):
     scene = Scene("late_partial_1x_short", 128, 80, color_format=1, depth_format=1,
                   clear_color=0xBF9DA592, clear_depth=0x83C7B2, clear_stencil=0x7F,
-                  pb_size=9216, expect_overflow=True)
+                  pb_size=64 * (2 + RESERVE + 6 + 40), expect_overflow=True)
     for packet in PACKETS:
         scene.raw(int(packet, 16))
     return scene

@@ -4,9 +4,11 @@ import random
 
 from tnref import arith
 from tnref.scene import Scene
+from tnref.passes import RESERVE
 
-# 128x64 at 4x is 32 tiles, four table granules; the pool holds 142 granules
-PB_SIZE = (4 + 142) * 64
+# 128x64 at 4x is 32 tiles, four table granules; the pool holds 46 granules
+# above the reserve
+PB_SIZE = (4 + RESERVE + 46) * 64
 
 
 def build(seed):

@@ -2,9 +2,10 @@
 
 from tnref import arith
 from tnref.scene import Scene, face
+from tnref.passes import RESERVE
 
-# 128x64 at 1x is 8 tiles; the pool holds 116 granules
-PB_SIZE = (1 + 116) * 64
+# 128x64 at 1x is 8 tiles; the pool holds 20 granules above the reserve
+PB_SIZE = (1 + RESERVE + 20) * 64
 
 
 def build(seed):

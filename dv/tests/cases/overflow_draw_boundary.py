@@ -2,9 +2,11 @@
 
 from tnref import arith
 from tnref.scene import Scene
+from tnref.passes import RESERVE
 
-# 128x64 at 1x is 8 tiles; the pool holds 116 granules, a few draws a pass
-PB_SIZE = (1 + 116) * 64
+# 128x64 at 1x is 8 tiles; the pool holds 20 granules above the reserve, a
+# few draws a pass
+PB_SIZE = (1 + RESERVE + 20) * 64
 
 BLENDS = [
     (arith.BF_SRC_ALPHA, arith.BF_INV_SRC_ALPHA, arith.BOP_ADD),

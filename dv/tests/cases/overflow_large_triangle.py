@@ -2,10 +2,11 @@
 
 from tnref import arith
 from tnref.scene import Scene
+from tnref.passes import RESERVE
 
-# 512x256 at 1x is 128 tiles and 16 table granules; the pool holds 132 granules,
-# so a screen-wide triangle needs several passes
-PB_SIZE = (16 + 132) * 64
+# 512x256 at 1x is 128 tiles and 16 table granules; the pool holds 36 granules
+# above the reserve, so a screen-wide triangle needs several passes
+PB_SIZE = (16 + RESERVE + 36) * 64
 
 
 def build(seed):

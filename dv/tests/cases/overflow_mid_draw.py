@@ -4,9 +4,11 @@ import random
 
 from tnref import arith
 from tnref.scene import Scene
+from tnref.passes import RESERVE
 
-# 128x64 at 1x is 8 tiles, one table granule; the pool holds 132 granules
-PB_SIZE = (1 + 132) * 64
+# 128x64 at 1x is 8 tiles, one table granule; the pool holds 36 granules
+# above the reserve
+PB_SIZE = (1 + RESERVE + 36) * 64
 
 
 def build(seed):

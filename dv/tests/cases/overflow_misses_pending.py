@@ -4,11 +4,12 @@ import random
 
 from tnref import arith
 from tnref.scene import Scene
+from tnref.passes import RESERVE
 
 PLUSARGS = "+mem_lat=100"
 
 # 1024x64 at 1x is 64 tiles, twice the tail cache; the table takes 8 granules
-PB_SIZE = (8 + 142) * 64
+PB_SIZE = (8 + RESERVE + 46) * 64
 
 
 def build(seed):

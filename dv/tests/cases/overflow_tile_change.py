@@ -4,13 +4,14 @@ import random
 
 from tnref import arith
 from tnref.scene import Scene
+from tnref.passes import RESERVE
 
 PLUSARGS = "+mem_lat=100"
 
 # 128x64 at 1x is 8 tiles and one table granule. A round costs 24 records
-# and one list entry per tile, so the pool of 210 granules holds about four
-# rounds above the reserve and the 16 rounds take four passes.
-PB_SIZE = (1 + 210) * 64
+# and one list entry per tile, so 114 granules above the reserve hold about
+# four rounds and the 16 rounds take four passes.
+PB_SIZE = (1 + RESERVE + 114) * 64
 ROUNDS = 16
 STEP = 0x0C0000
 

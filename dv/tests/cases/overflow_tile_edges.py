@@ -4,9 +4,11 @@ from fractions import Fraction
 
 from tnref import arith
 from tnref.scene import Scene
+from tnref.passes import RESERVE
 
-# 4 by 3 tiles in both modes, two table granules and 140 pool granules
-POOL = 140
+# 4 by 3 tiles in both modes, two table granules and 44 pool granules above
+# the reserve
+POOL = RESERVE + 44
 PB_SIZE = (2 + POOL) * 64
 LAYERS = 8
 

@@ -5,11 +5,12 @@ import random
 from tnref import arith
 from tnref.patterns import random_frame
 from tnref.scene import Scene
+from tnref.passes import RESERVE
 
 PLUSARGS = "+bp=1"
 
 # Table, reserve and six granules, then a little room, so these frames split
-SMALL_POOL = 96 + 6 + 24
+SMALL_POOL = RESERVE + 6 + 24
 
 
 def build(seed):

@@ -5,10 +5,11 @@ import random
 from tnref import arith
 from tnref.patterns import random_frame
 from tnref.scene import Scene
+from tnref.passes import RESERVE
 
 PLUSARGS = "+bp=1"
 
-SMALL_POOL = 96 + 6 + 40
+SMALL_POOL = RESERVE + 6 + 40
 
 
 def build(seed):

@@ -1,6 +1,7 @@
 """Short case from random_frames seed 2: a 4x partial render under backpressure where the oldest ordered-queue entry waits more than 4,096 clocks."""
 
 from tnref.scene import Scene
+from tnref.passes import RESERVE
 
 PLUSARGS = "+bp=1"
 
@@ -31,7 +32,7 @@ PACKETS = [
 def build(seed):
     scene = Scene("release_stall_4x_short", 96, 64, msaa=1, color_format=2, depth_format=0,
                   clear_color=0x27881200, clear_depth=0xFFFFFF, clear_stencil=0x3B,
-                  pb_size=8256, expect_overflow=True)
+                  pb_size=64 * (3 + RESERVE + 6 + 24), expect_overflow=True)
     for packet in PACKETS:
         scene.raw(int(packet, 16))
     return scene

@@ -1,0 +1,70 @@
+"""Pool admission rules and the tiles that each render of a frame visits."""
+
+from . import arith
+
+# Granules kept back for the work in flight, and the frame-start margin above it
+RESERVE = 176
+START_MARGIN = 6
+
+# Large triangles: admitted at F >= LARGE_ADMIT, each append taken at F >= LARGE_APPEND
+LARGE_ADMIT = RESERVE + 3
+LARGE_APPEND = RESERVE + 2
+
+
+def granules(scene):
+    return (scene.pb_size - scene.table_bytes) // 64
+
+
+def pool_too_small(scene):
+    return scene.pb_size < scene.table_bytes + 64 * (RESERVE + START_MARGIN)
+
+
+def pool_size(scene, room):
+    """PB_SIZE that leaves room granules above the reserve and the table."""
+    return scene.table_bytes + 64 * (RESERVE + room)
+
+
+def worst_case(rec, msaa):
+    """Granules a triangle may take: its record, a chunk per box tile and a draw state."""
+    tx0, ty0, tx1, ty1 = arith.tile_range(rec, msaa)
+    return (tx1 - tx0 + 1) * (ty1 - ty0 + 1) + 2
+
+
+def is_large(rec, msaa, pool):
+    return worst_case(rec, msaa) > pool - RESERVE
+
+
+def refused(free, rec, msaa, pool):
+    """True when a triangle (or the next append of a large one) may be held back at free count F."""
+    if is_large(rec, msaa, pool):
+        return free < LARGE_ADMIT
+    return free < RESERVE + worst_case(rec, msaa)
+
+
+class Visit:
+    def __init__(self, reload, save, writeback):
+        self.reload = reload
+        self.save = save
+        self.writeback = writeback
+
+
+def plan_frame(tiles, busy_per_pass):
+    """Visits of every render of a frame, from the tiles with a list in each pass.
+
+    The first partial render saves every tile. A later partial render skips a
+    tile with no list in that pass, but never tile 0 or the last tile. The
+    final render reloads every tile when the frame had a partial render, and
+    writes every tile back.
+    """
+    every = set(range(tiles))
+    last = len(busy_per_pass) - 1
+    plan = []
+    for number, busy in enumerate(busy_per_pass):
+        if number == last:
+            plan.append(Visit(every if number else set(), set(), every))
+        elif number == 0:
+            plan.append(Visit(set(), every, set()))
+        else:
+            visited = (set(busy) & every) | {0, tiles - 1}
+            plan.append(Visit(visited, visited, set()))
+    return plan
