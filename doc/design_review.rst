@@ -225,3 +225,78 @@ outcome.
        ``sliver_planes_4x``; the depth-accuracy measurement against float64
        and the exact plane
      - pass, worst error one LSB
+
+The revision after the first full build (empty tiles skipped in later partial
+renders, paired tail-cache lines, the depth handover without a wait at the
+port) was read again by working cases through the changes, and four faults
+were found and fixed in the plan before its RTL. The status column gives what
+the scenes showed on the RTL before the revision landed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 26 18 8
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+     - status
+   * - 19
+     - A later partial render skips every tile with an empty list. When the
+       last tile in raster order is empty, the tile that carries LAST is
+       never sent, so no boundary token, no render-done and no frame-done. A
+       pass whose triangles have boxes on the target but reach no tile visits
+       nothing at all, and skipping tile (0, 0) loses the render-start copy of
+       the configuration and the first reload's hold.
+     - hang
+     - Tile (0, 0) and the last tile in raster order are visited in every
+       render.
+     - ``skip_top_half_middle``, ``skip_no_tile_middle``: three passes, the
+       middle one with triangles in top-row tiles only, or with triangles
+       that reach no tile; frame-done, framebuffer and the visits of every
+       render
+     - fail until the walker skips empty tiles: every tile is still saved and
+       reloaded
+   * - 20
+     - With 64 paired lines, 128 tile tails can hold open runs. Full-screen
+       triangles interleaved with small ones fill every tile's chunk, and
+       admission stops at the old reserve of 96 with 127 runs open in full
+       chunks. Closing them needs 127 chunks, which grow down into the
+       newest records.
+     - data corruption
+     - The reserve covers two open runs per line and every append in flight:
+       176 granules, with the admission, large-triangle and frame-start rules
+       and the checkers and model following it.
+     - ``overflow_full_screen_mix`` (512x256, admission stops after the 14th
+       full-screen triangle), lists over passes against the reference; the
+       reserve check of every overflow
+     - passes on the old reserve, which is one overflow later than intended
+   * - 21
+     - With empty tiles skipped, the spare color buffer is loaded with the
+       raster successor, which is never visited. The next visited tile's
+       color read starts only at the handover, behind its depth refill, and
+       the rasterizer idles about 480 clocks per change.
+     - target miss
+     - Every tile-begin marker and TILE descriptor names the next visited
+       tile, tn_tile prefetches that tile's color, and the walker reads the
+       tile table ahead in long bursts so runs of empty tiles are passed
+       before the current tile ends.
+     - ``resumed_empty_tiles``: heavy and empty tiles alternate over three
+       passes; its tile-change figure must stay at 64 or below
+     - fail until the walker skips empty tiles
+   * - 22
+     - The ready-block mask does not say which tile it describes. A TILE item
+       that waits in the port's holding register while the previous reload
+       runs lets tn_rast send the new tile's quads early against the old
+       tile's ready blocks. They stall both depth ports for about 370 clocks,
+       or read the old tile's depth if the port's wait is removed. At 4x a
+       quad's sample words lie in up to four blocks.
+     - ordering violation or target miss
+     - The owner tile and the mask are published together and change when
+       ownership passes. Every block a quad touches is checked, named blocks
+       carry their tile, and the port keeps its wait with an assertion that
+       tn_rast never meets it.
+     - ``handover_light_tile``: light tiles between heavy ones in resumed
+       renders, the next tile's first quads on four blocks, at 1x and 4x
+     - see the test plan

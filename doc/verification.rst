@@ -68,7 +68,15 @@ unit (ID 0) wrote in the frame so far. Its first line ``# accepted K`` gives
 the number of packets the block had taken by then. The start of a render is
 the walker's first read (ID 1), which the block issues only after every write
 of the binning phase has its response, so everything here comes from the
-ports.
+ports. Each pass image holds only the writes of its own binning phase, because
+the next pass starts with a cleared table and an empty pool.
+
+The memory model also counts the tile unit's beats (ID 3) per render and per
+512-byte unit in ``tiles.txt``, one section per frame, one line
+``RENDER R|W UNIT BEATS`` per unit (render 255 means before the first render).
+A read is counted when its address is taken, a write when its data lands.
+The perf monitor appends ``render_clocks_K``, the clocks from the start to
+the end of every render of the run, to ``result.txt``.
 
 A mid-frame reset (``+reset_at=N``, counted from the first reset or, with
 ``+reset_frame=F``, from the start of binning in frame ``F``) resets the
@@ -196,6 +204,11 @@ stray writes    no byte outside the parameter buffer, the target rows of the
 depth store     with ZSTORE, the depth words of every tile in the save area
                 hold the final depth and stencil of every sample inside the
                 target (bits 15:0 only in D16)
+tile visits     every render's save-area reads and writes per tile follow
+                the render plan below
+reserve         every overflow leaves the triangle that waited refused by the
+                admission rule
+pool check      a frame whose pool fails the frame-start check writes nothing
 stimulus        ``packets.hex`` equals the scene's packets
 draw split      (``overflow_draw_boundary``) see below
 scene purpose   testbench counts that show a scene did its job, such as late
@@ -211,6 +224,26 @@ of the lists and records of one pass: per tile, the lists of the pass images
 joined in pass order must equal the reference list, with records compared by
 value. A frame that must not overflow fails when ``CNT_PARTIAL`` is not zero,
 and the random frames may do either.
+
+The render plan follows the Interface specification. The first partial
+render of a frame saves every tile. A later partial render visits only the
+tiles whose list in that pass is not empty, plus tile (0, 0) and the last
+tile, and reloads and saves each tile it visits. The final render reloads
+every tile when the frame had a partial render and writes every tile back.
+A save must write all 8 KiB of the tile's save area in that render and a
+reload must read all of it, so every 512-byte unit needs 32 beats. A tile
+outside the plan gets no save-area beat, except that with ZSTORE the final
+render writes the depth half of every tile. A frame with injected AXI errors
+is not checked on visits. The check needs ``SAVE_BASE`` on a 512-byte boundary
+and fails otherwise.
+
+The reserve check takes, for every overflow, the free count ``F`` left at the
+end of the pass (the pool granules less those holding a written byte in the
+pass image) and the triangle that waited (record 0 of the next pass). The
+free count that refused it was at least ``F``, so ``F`` must be below
+``176 + W``, or below 179 for a large triangle. A block that overflows with
+more room than that fails. One that admits too much is caught only by the
+lists and records, since ``F`` at admission is not seen at the ports.
 
 The draw-split check reads, for every split between passes ``p`` and
 ``p + 1``, the last triangle ``L`` in the lists of pass ``p`` and the first
@@ -423,7 +456,7 @@ overflow_tile_edges      128x96                        eight layers of shared
                                                        with a constant factor so a
                                                        sample covered twice or
                                                        missed shows, over a pool of
-                                                       140 granules
+                                                       220 granules
 overflow_tile_edges_4x   64x48, 4x                     the same layers on 16x16
                                                        tiles
 late_blend_4x_short      64x48, 4x                     short case of a depth-port
@@ -445,6 +478,70 @@ release_stall_4x_short   96x64, 4x   ``+bp=1``         19 packets reduced from
                                                        4,096 clocks in a partial
                                                        render
 =======================  ==========  ================  ============================
+
+The overflow scenes were sized for a reserve of 96 granules. With the reserve
+at 176 each pool grew by 80 granules, so every scene keeps its room above the
+reserve and overflows where it did.
+
+Empty tiles in partial renders and paired tail-cache lines. The skip scenes
+place their overflows with ``passes.estimate_passes``, which applies the
+admission rule with nothing in flight, and the model self-test checks that
+they still do when the block admits up to 30 granules a pass more. A skip
+scene also names the least number of tile visits that its later partial
+renders must skip:
+
+========================  ==========  ================  ===========================
+scene                     target      plusargs          what it checks
+========================  ==========  ================  ===========================
+skip_top_half_middle      128x64                        three passes, the middle
+                                                        one with 220 triangles in
+                                                        tiles 1 to 3 only, so it
+                                                        visits tile (0, 0) and the
+                                                        last tile while both are
+                                                        empty and skips tiles 4 to
+                                                        6
+skip_no_tile_middle       128x64                        three passes, the middle
+                                                        one with only triangles
+                                                        whose boxes clamp onto the
+                                                        last tile but whose bodies
+                                                        lie beyond the target's
+                                                        bottom-right corner, so it
+                                                        visits only tile (0, 0) and
+                                                        the last tile
+handover_light_tile       128x32;     ``+mem_lat=100``  light tiles (a quad or two)
+                          64x16, 4x                     between heavy ones in
+                                                        resumed renders, each heavy
+                                                        tile's first triangle on
+                                                        four depth blocks around
+                                                        the tile centre
+overflow_full_screen_mix  512x256                       16 full-screen triangles,
+                                                        each followed by a small
+                                                        one in tile (5, 3). The
+                                                        pool stops admission after
+                                                        the 14th, when every
+                                                        tile's chunk is full
+overflow_pair_fills       1024x64     ``+mem_lat=100``  140 triangles across the
+                                                        seam of two pairs at random
+                                                        places over a small pool,
+                                                        so overflows meet paired
+                                                        fills in flight
+pair_appends_in_fill      1024x64     ``+mem_lat=100``  per pair, a triangle across
+                                                        it, one in each tile and
+                                                        one across again, back to
+                                                        back while the fill is out
+pair_evict_one_dirty      1024x256    ``+mem_lat=100``  128 pairs for 64 lines:
+                                                        sweeps over the even tiles,
+                                                        the odd tiles, then the
+                                                        even tiles again
+pair_odd_row              96x96       ``+mem_lat=100``  three tiles a row, so tile
+                                                        2 pairs with tile 3 on the
+                                                        next row and tile 8 with no
+                                                        tile
+pair_target_change        5 by 2, 4   ``+mem_lat=100``  three frames on one
+                          by 2, 7 by                    parameter buffer whose
+                          3 tiles                       tiles per row change, so
+                                                        every pair changes tiles
+========================  ==========  ================  ===========================
 
 Errors, backpressure and resets. A reset scene names what must be in flight
 when the reset comes (quads at the shader model, open AXI bursts, packets
@@ -472,6 +569,10 @@ reset_in_binning     256x128  ``+reset_at=2500``  reset in binning with packets
 reset_second_frame   96x64    ``+reset_frame=1``  reset with quads and bursts in
                                                   flight in the second of three
                                                   frames. All three frames rerun
+reset_skipped_tiles  512x64   ``+reset_render=1`` reset 800 clocks into the second
+                              ``+reset_at=800``   render, which visits tiles 0, 1,
+                                                  30 and 31 and skips the 28
+                                                  between, with bursts open
 ===================  =======  ==================  ===================================
 
 Several frames per run. Every frame after the first starts from the
@@ -506,11 +607,11 @@ random_frames         12, 40x24 to     random frames with ``+bp=1``, one for eve
                                        early state per draw, slivers to triangles
                                        far larger than the target, a full-screen
                                        triangle first, discards in late draws, and
-                                       a pool of 126 granules in every 4x frame and
+                                       a pool of 206 granules in every 4x frame and
                                        every third 1x frame, so those may split
 random_frames_1x      6, 72x64 to      the same at 1x for every color and depth
                       128x96           format, with 10 to 16 draws a frame and a
-                                       pool of 142 granules in every other frame
+                                       pool of 222 granules in every other frame
 ====================  ===============  ==============================================
 
 Measurement scenes. Each is also checked bit for bit:
@@ -533,6 +634,9 @@ quad_rate             128x128     ``+sh_lat=20``,           released quads per c
                                                             16-pixel boxes under LESS,
                                                             in bursts of eight per
                                                             tile
+quad_rate_late        128x128     as quad_rate              the quad_rate scene with
+                                                            early depth off in its
+                                                            draw state
 quad_rate_small       128x128     as quad_rate              the same with 2,048
                                                             triangles of 2 to 6 pixels
 tile_change           128x128     ``+mem_lat=100``          idle rasterizer clocks per
@@ -548,7 +652,29 @@ overflow_tile_change  128x64      ``+mem_lat=100``          idle rasterizer cloc
                                                             each tile's first
                                                             triangles in its
                                                             bottom-right corner
+resumed_empty_tiles   256x64      ``+mem_lat=100``          the same over three
+                                                            passes with heavy and
+                                                            empty tiles alternating,
+                                                            so the later partial
+                                                            render skips every other
+                                                            tile
+sparse_large_target   1024x512    ``+mem_lat=100``          render clocks per pass of
+                                                            a frame of 300 small
+                                                            triangles that overflows
+                                                            twice and skips about 320
+                                                            of 512 tiles in the middle
+                                                            pass
 ====================  ==========  ========================  ==========================
+
+A scene with a target fails when its figure crosses it: ``quad_rate`` and
+``quad_rate_late`` below 0.9 quads per clock, ``bin_rate_mesh`` and
+``bin_rate_scattered`` above 12.0 clocks per triangle, and ``tile_change``,
+``overflow_tile_change`` and ``resumed_empty_tiles`` above 64 idle clocks. A
+figure that is missing from ``result.txt`` fails too. Scenes that miss their
+target today are listed in ``dv/tests/known_failures.txt`` with the figure.
+``sparse_large_target`` is on 1024x512 rather than a larger target because
+the first partial render saves every tile and the final render reloads and
+writes back every tile, so 4096x2048 would take about 10 million clocks.
 
 Depth accuracy
 --------------
@@ -581,7 +707,11 @@ rounding of the blend product for every width, and stencil and depth
 sequences. The vectorized render is compared with a per-sample loop in both
 sample modes, all color formats and both depth formats, and the checker is
 run on a behavioral stand-in of the block's writes with and without
-injected faults.
+injected faults. The render plan of a four-pass frame is worked by hand, and
+the visits check is fed the traffic of that plan and four faults: a skipped
+tile saved, tile (0, 0) skipped, a reload one beat short and a read outside
+the save area. The admission rule is checked at its edges, and a frame whose
+pool fails the frame-start check must write nothing.
 
 ``test_scenes.py`` builds every scene, checks its docstring and plusargs and
 the files that ``gen`` writes, and passes every scene up to 640x480 through
@@ -595,7 +725,10 @@ same pixels, the last primitive of every tile is late and blends, a 32-line
 LRU tail cache would refill more than 600 tails in ``tail_refill_race``, the
 bin-rate triangles are small and touch at most four tiles, and every tile of
 ``tile_change`` has more than 256 quads. For the scenes of several frames it
-checks that ``frame_formats`` and ``random_frames`` hold all twelve mode
+checks that every skip scene keeps its pass shape under the admission rule
+with up to 30 granules of lag, that ``overflow_full_screen_mix`` stops
+admission at its 15th full-screen triangle, and that the pair scenes reach the
+tiles they aim at. It also checks that ``frame_formats`` and ``random_frames`` hold all twelve mode
 combinations, that every later frame of ``target_size_change`` has an empty
 tile whose table entry an earlier frame left valid, that the discard scenes
 put early discarding quads behind late quads at the same position (more than

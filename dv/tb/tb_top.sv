@@ -104,11 +104,13 @@ module tb_top;
   // edge, which every asynchronous reset needs when flops start random.
   // With +reset_at=N the block and every model go back into reset N clocks
   // after the first reset ends, or with +reset_frame=F N clocks after frame
-  // F starts, and the drivers then rerun the whole scene. What was in flight
-  // at that moment goes to reset.txt.
+  // F starts, and the drivers then rerun the whole scene. With
+  // +reset_render=P the count starts when render P of that frame starts. What
+  // was in flight at that moment goes to reset.txt.
   initial begin
     int reset_at;
     int reset_frame;
+    int reset_render;
     int fd;
     string out_dir;
     // Silicon flops clear on the level of their reset, but simulated ones
@@ -122,8 +124,10 @@ module tb_top;
     rst_n = 1'b1;
     if (!$value$plusargs("out_dir=%s", out_dir)) out_dir = ".";
     if (!$value$plusargs("reset_frame=%d", reset_frame)) reset_frame = 0;
+    if (!$value$plusargs("reset_render=%d", reset_render)) reset_render = -1;
     if ($value$plusargs("reset_at=%d", reset_at)) begin
       if (reset_frame > 0) wait (frame_index == reset_frame && !frame_done && s_axis_tready);
+      if (reset_render >= 0) wait (u_memory.pass_count > reset_render);
       repeat (reset_at) @(negedge clk);
       if (finished || frame_index != reset_frame || frame_done) begin
         $display("reset_at %0d: frame %0d already done, no mid-frame reset", reset_at, reset_frame);
@@ -136,6 +140,7 @@ module tb_top;
           $fdisplay(fd, "reset_quads_out %0d", quads_out);
           $fdisplay(fd, "reset_bursts_open %0d", open_bursts);
           $fdisplay(fd, "reset_packets_taken %0d", packets_accepted);
+          $fdisplay(fd, "reset_renders_started %0d", u_memory.pass_count);
           $fclose(fd);
         end
         rst_n = 1'b0;

@@ -459,6 +459,56 @@ def test_reset_scenes_ask_for_traffic():
         assert load(name).reset_needs, name
         assert "+reset_at=" in cases.plusargs(name), name
 
+def estimated(name, reserves=range(146, 177, 5)):
+    """Pass estimates of every frame of a scene, for a block that admits up to
+    30 granules a pass more than the rule alone."""
+    scene = load(name)
+    return [[passes.estimate_passes(frame, binning.bin_scene(frame), reserve)
+             for reserve in reserves] for frame in scene.frames]
+
+
+def test_skip_scenes_place_their_overflows():
+    for busy in estimated("skip_top_half_middle")[0]:
+        assert len(busy) == 3 and busy[1] and busy[1] <= {1, 2, 3}, busy
+    for busy in estimated("skip_no_tile_middle")[0]:
+        assert len(busy) == 3 and not busy[1], busy
+    for busy in estimated("reset_skipped_tiles")[0]:
+        assert len(busy) >= 3 and busy[1] == {1, 30}, busy
+    for busy in estimated("sparse_large_target")[0]:
+        assert len(busy) >= 3 and len(busy[1]) < 256, busy
+    for busy in estimated("resumed_empty_tiles")[0]:
+        assert len(busy) >= 3 and all(tiles == set(range(0, 16, 2)) for tiles in busy)
+    for frame in estimated("handover_light_tile"):
+        assert all(len(busy) >= 2 for busy in frame)
+    assert all(len(busy) >= 3 for busy in estimated("overflow_pair_fills")[0])
+
+
+def test_full_screen_mix_stops_on_full_chunks():
+    module = cases.module("overflow_full_screen_mix")
+    scene = module.build(0)
+    binned = binning.bin_scene(scene)
+    assert passes.granules(scene) - passes.RESERVE == 286
+    small = module.SMALL_TILE[1] * scene.tiles_x + module.SMALL_TILE[0]
+    assert all(len(binned.tile_lists[tile]) == module.FULL for tile in range(128) if tile != small)
+    assert len(binned.tile_lists[small]) == 2 * module.FULL
+    # the 15th full-screen triangle is the first one refused
+    scene.packets = scene.packets[:1 + 2 * 15] + [scene.packets[-1]]
+    assert len(passes.estimate_passes(scene, binning.bin_scene(scene))) == 2
+    scene.packets = scene.packets[:1 + 2 * 14] + [scene.packets[-1]]
+    assert len(passes.estimate_passes(scene, binning.bin_scene(scene))) == 1
+
+
+def test_pair_scenes_reach_both_tiles_of_pairs():
+    binned = binning.bin_scene(load("pair_odd_row"))
+    assert set(binned.tile_lists) == {2, 3, 4, 5, 8}
+    binned = binning.bin_scene(load("pair_appends_in_fill"))
+    assert len(binned.tile_lists) == 64
+    scene = load("pair_evict_one_dirty")
+    assert len(binning.bin_scene(scene).tile_lists) == 256
+    widths = [frame.tiles_x for frame in load("pair_target_change").frames]
+    assert widths == [5, 4, 7]
+
+
 if __name__ == "__main__":
     for test_name, function in sorted(globals().items()):
         if test_name.startswith("test_") and callable(function):

@@ -399,6 +399,10 @@ def check_tile_traffic(scene, traffic, busy_per_pass, report):
             continue
         beats[number, kind, tile, part] = count
 
+    skipped = sum(tiles - len(visit.save) for visit in plan[1:-1])
+    if skipped < scene.expect_skipped:
+        report.fail("scene purpose", "later partial renders skip %d tiles, at least %d expected"
+                    % (skipped, scene.expect_skipped))
     for number, visit in enumerate(plan):
         final = number == len(plan) - 1
         for tile in range(tiles):
@@ -701,6 +705,10 @@ def run(name, outdir, seed=None):
         for key in getattr(scene, "reset_needs", ()):
             if not reset.get(key, 0):
                 report.fail("reset", "%s is zero at the mid-frame reset" % key)
+        render = getattr(scene, "reset_render", None)
+        if render is not None and reset.get("reset_renders_started") != render + 1:
+            report.fail("reset", "reset meant for render %d, but %s renders had started"
+                        % (render, reset.get("reset_renders_started", "no count of")))
     elif getattr(scene, "reset_needs", ()):
         report.fail("reset", "no mid-frame reset happened")
 

@@ -68,3 +68,55 @@ def plan_frame(tiles, busy_per_pass):
             visited = (set(busy) & every) | {0, tiles - 1}
             plan.append(Visit(visited, visited, set()))
     return plan
+
+
+def estimate_passes(scene, binned, reserve=RESERVE):
+    """Tiles with a list in each pass, from the admission rule with nothing in flight.
+
+    The block admits against a free count that lags its appends, so its
+    passes can hold a few more triangles than this estimate. Scenes use it to
+    place their overflows with margin, never as an expected value. A smaller
+    reserve stands in for that lag.
+    """
+    pool = granules(scene)
+    by_record = {}
+    for tile, entries in binned.tile_lists.items():
+        for index, state in entries:
+            by_record.setdefault(index, []).append((tile, state))
+
+    busy = [set()]
+    free = pool
+    states = set()
+    tails = {}
+
+    def start_pass():
+        nonlocal free
+        busy.append(set())
+        free = pool
+        states.clear()
+        tails.clear()
+
+    for index, rec in enumerate(binned.records):
+        state = binned.states[index]
+        need = worst_case(rec, scene.msaa)
+        large = need > pool - reserve
+        if free < (reserve + 3 if large else reserve + need):
+            start_pass()
+        free -= 1
+        if state not in states:
+            states.add(state)
+            free -= 1
+        for tile, _ in sorted(by_record.get(index, [])):
+            if large and free < reserve + 2:
+                start_pass()
+                free -= 2
+                states.add(state)
+            # entries in the tail chunk, last record and state of each tile
+            used, last, current = tails.get(tile, (15, None, None))
+            added = (state != current) + (last != index - 1 or state != current)
+            if used + added > 15:
+                free -= 1
+                used = 0
+            tails[tile] = (used + added, index, state)
+            busy[-1].add(tile)
+    return busy

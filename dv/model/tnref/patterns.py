@@ -200,3 +200,43 @@ def random_frame(scene, rng, handle, draws=8, full_screen=True):
                          rng.randrange(1 << 24)) for _ in range(3)]
             scene.tri_raw(vertices, discard | (handle + 0x40 * (draw + 1) + index),
                           facing=rng.getrandbits(1))
+
+
+def cover_layers(scene, layers, handle, z_far=0xE00000, step=0x100000):
+    """Whole-target layers of two triangles, each nearer than the last."""
+    w, h = scene.width, scene.height
+    for layer in range(layers):
+        z = z_far - step * layer
+        scene.tri([(0, 0, z), (w, 0, z), (w, h, z)], handle)
+        scene.tri([(0, 0, z), (w, h, z), (0, h, z)], handle + 1)
+        handle += 2
+    return handle
+
+
+def tiles_interior(scene, rng, count, tiles, handle, z=0x400000):
+    """Small triangles, each inside one of the given tiles, taken in turn."""
+    size = scene.tile
+    for index in range(count):
+        tile = tiles[index % len(tiles)]
+        tx, ty = tile % scene.tiles_x, tile // scene.tiles_x
+        box = rng.randint(4, size // 2)
+        x = size * tx + rng.randint(0, size - box - 1)
+        y = size * ty + rng.randint(0, size - box - 1)
+        scene.tri_raw(small_triangle(rng, x, y, box, z_range=(z, z + 0x1000)), handle + index)
+    return handle + count
+
+
+def outside_corner(scene, rng, count, handle):
+    """Triangles below and right of the target's bottom-right corner.
+
+    Each box clamps onto the last tile, but the body lies beyond the line
+    x + y = width + height + 2, so it reaches no tile and covers no sample.
+    """
+    w, h = scene.width, scene.height
+    for index in range(count):
+        reach = rng.randint(8, 24)
+        line = w + h + 2 + rng.randint(0, 4)
+        corners = [(line - h - reach, h + reach), (w + reach, line - w - reach),
+                   (w + reach, h + reach)]
+        scene.tri([(x, y, 0x200000) for x, y in corners], handle + index)
+    return handle + count

@@ -179,6 +179,10 @@ class Scene:
         self.expect_draw_split = False
         # Names in reset.txt that must be non-zero at a mid-frame reset
         self.reset_needs = ()
+        # Render of the frame in which the mid-frame reset must fall, or None
+        self.reset_render = None
+        # Least number of tile visits that later partial renders must skip
+        self.expect_skipped = 0
         # Least values of testbench counts in result.txt, which show that a scene did its job
         self.expect_counts = {}
         self.packets = []
