@@ -150,11 +150,43 @@ overflow at a triangle boundary (see Reserve and overflow), sets
 ``INT_STATUS.OVERFLOW``, counts the render in ``CNT_PARTIAL`` and renders
 every tile from the lists so far with a raw save of color and depth to the
 save area (a partial render). It then clears the tile table, frees the pool
-and resumes binning with the triangle at which it stopped. Every render after
-the first of a frame reloads each tile from the save area first. Only the
-final render writes the framebuffer, and with ZSTORE the depth. The
-framebuffer contents equal those of a frame rendered in one pass.
-``STATUS.RENDERING`` is set during partial renders as well.
+and resumes binning with the triangle at which it stopped. Only the final render
+writes the framebuffer, and with ZSTORE the depth. The framebuffer contents
+equal those of a frame rendered in one pass. ``STATUS.RENDERING`` is set
+during partial renders as well.
+
+Every render reads the whole tile table of its pass, but it need not visit
+every tile. A visited tile is reloaded when the render reloads, rendered from
+its list, and then saved or written back. A skipped tile gets no chunk or
+record read, no reload and no save. Visits are in raster order, and the
+renders of a frame visit tiles as follows:
+
+=======================  ==========================  ======  ===========
+render                   tiles visited               reload  end of tile
+=======================  ==========================  ======  ===========
+only render of a frame   every tile                  no      writeback
+first partial render     every tile                  no      save
+later partial render     tile (0, 0), the last tile  yes     save
+                         and every tile whose list
+                         is not empty
+final render after a     every tile                  yes     writeback
+                         partial render
+=======================  ==========================  ======  ===========
+
+A tile's list is empty in a pass when its tile-table entry has the valid bit
+clear or was read with an error response. Skipping such a tile is safe
+because its save area already holds its contents: the first partial render
+saved every tile, and every later save of it was made by a visit. Tile (0, 0)
+and the last tile in raster order are visited even when empty, so a later
+partial render whose triangles reach no tile still visits those two and ends
+as usual.
+
+For example, take a 1x frame of 4 by 2 tiles (indices 0 to 7) that is
+rendered in three passes, where the second pass has triangles only in tiles 1
+and 2. The first partial render saves tiles 0 to 7. The second reloads and
+saves tiles 0, 1, 2 and 7, in that order, and touches no save area of tiles 3
+to 6. The final render reloads tiles 0 to 7 and writes each to the
+framebuffer.
 
 The frame-start check requires ``PB_SIZE`` to hold the tile table, the
 reserve of 96 granules and 6 more granules. A frame that fails the check sets
@@ -412,6 +444,18 @@ Save area
 Partial renders save each tile raw, color then depth, at ``SAVE_BASE +
 8192*tile_index``: 4 KiB of color words then 4 KiB of depth words, in the
 tile buffer's word order (see Tile buffer).
+
+The save area of a tile is written in every partial render that visits the
+tile and read in every reloading render that visits it (see Frame sequence).
+The first partial render of a frame writes the save area of every tile and
+reads none. A later partial render reads and then writes the save area of
+each tile it visits, exactly 8 KiB each way, and neither reads nor writes the
+save area of a tile it skips. The final render after a partial render reads
+the save area of every tile. With ZSTORE it then writes the depth half of
+every tile's save area, whether or not the frame had a partial render. The
+order of save-area accesses between different tiles is free. Within one tile,
+every word is read by the reload before it is written by the save of the
+same render.
 
 Tile buffer
 -----------
