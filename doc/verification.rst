@@ -231,7 +231,8 @@ tiles whose list in that pass is not empty, plus tile (0, 0) and the last
 tile, and reloads and saves each tile it visits. The final render reloads
 every tile when the frame had a partial render and writes every tile back.
 A save must write all 8 KiB of the tile's save area in that render and a
-reload must read all of it, so every 512-byte unit needs 32 beats. A tile
+reload must read all of it, so every 512-byte unit needs 32 beats, and in a
+later partial render exactly 32. A tile
 outside the plan gets no save-area beat, except that with ZSTORE the final
 render writes the depth half of every tile. A frame with injected AXI errors
 is not checked on visits. The check needs ``SAVE_BASE`` on a 512-byte boundary
@@ -708,9 +709,9 @@ sequences. The vectorized render is compared with a per-sample loop in both
 sample modes, all color formats and both depth formats, and the checker is
 run on a behavioral stand-in of the block's writes with and without
 injected faults. The render plan of a four-pass frame is worked by hand, and
-the visits check is fed the traffic of that plan and four faults: a skipped
-tile saved, tile (0, 0) skipped, a reload one beat short and a read outside
-the save area. The admission rule is checked at its edges, and a frame whose
+the visits check is fed the traffic of that plan and five faults: a skipped
+tile saved, tile (0, 0) skipped, a reload one beat short, a unit read twice
+and a read outside the save area. The admission rule is checked at its edges, and a frame whose
 pool fails the frame-start check must write nothing.
 
 ``test_scenes.py`` builds every scene, checks its docstring and plusargs and

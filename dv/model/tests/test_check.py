@@ -231,6 +231,9 @@ def test_tile_traffic_follows_the_plan():
     short = dict(good)
     short[2, "R", scene.save_base // 512 + 16 * 4 + 3] = 31
     bad_plans.append(short)
+    twice = dict(good)
+    twice[1, "R", scene.save_base // 512 + 16 * 5 + 9] = 64
+    bad_plans.append(twice)
     outside = dict(good)
     outside[1, "R", scene.save_base // 512 - 1] = 16
     bad_plans.append(outside)

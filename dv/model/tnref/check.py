@@ -375,7 +375,8 @@ def check_tile_traffic(scene, traffic, busy_per_pass, report):
     """Save-area reads and writes of every render against the render plan.
 
     A saved tile has every byte of its 8 KiB written in that render, a reloaded
-    tile every byte read, and any other tile none. With ZSTORE the final
+    tile every byte read, exactly once in a later partial render, and any
+    other tile none. With ZSTORE the final
     render writes the depth half of every tile.
     """
     tiles = scene.tiles_x * scene.tiles_y
@@ -416,9 +417,11 @@ def check_tile_traffic(scene, traffic, busy_per_pass, report):
                         report.fail("tile visits", "%s: depth store writes %s beats per 512 "
                                     "bytes" % (where, counts))
                     continue
-                if wanted and min(counts) < 32:
-                    report.fail("tile visits", "%s: %s expected, %d of 512 beats"
-                                % (where, text, sum(min(count, 32) for count in counts)))
+                # a later partial render moves exactly 8 KiB each way
+                exact = 0 < number < len(plan) - 1
+                if wanted and (min(counts) < 32 or exact and max(counts) > 32):
+                    report.fail("tile visits", "%s: %s expected, %d beats over 512 bytes "
+                                "each: %s" % (where, text, sum(counts), counts))
                 elif not wanted and any(counts):
                     report.fail("tile visits", "%s: no %s expected, %d beats seen"
                                 % (where, text, sum(counts)))
