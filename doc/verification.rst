@@ -207,7 +207,8 @@ depth store     with ZSTORE, the depth words of every tile in the save area
 tile visits     every render's save-area reads and writes per tile follow
                 the render plan below
 reserve         every overflow leaves the triangle that waited refused by the
-                admission rule
+                admission rule, and no large triangle opens more tile lists
+                than its append rule allows
 pool check      a frame whose pool fails the frame-start check writes nothing
 stimulus        ``packets.hex`` equals the scene's packets
 draw split      (``overflow_draw_boundary``) see below
@@ -243,8 +244,12 @@ end of the pass (the pool granules less those holding a written byte in the
 pass image) and the triangle that waited (record 0 of the next pass). The
 free count that refused it was at least ``F``, so ``F`` must be below
 ``176 + W``, or below 179 for a large triangle. A block that overflows with
-more room than that fails. One that admits too much is caught only by the
-lists and records, since ``F`` at admission is not seen at the ports.
+more room than that fails. For a large triangle there is a bound the other
+way: every tile whose list in a pass starts with large triangle ``k`` got its
+head chunk from one of ``k``'s appends, after ``k + 1`` records and the other
+head chunks, so at most ``G - 178 - (k + 1)`` tiles may start with it. Other
+admissions past the reserve are caught only by the lists and records, since
+``F`` at admission is not seen at the ports.
 
 The draw-split check reads, for every split between passes ``p`` and
 ``p + 1``, the last triangle ``L`` in the lists of pass ``p`` and the first
@@ -711,13 +716,16 @@ run on a behavioral stand-in of the block's writes with and without
 injected faults. The render plan of a four-pass frame is worked by hand, and
 the visits check is fed the traffic of that plan and five faults: a skipped
 tile saved, tile (0, 0) skipped, a reload one beat short, a unit read twice
-and a read outside the save area. The admission rule is checked at its edges, and a frame whose
-pool fails the frame-start check must write nothing.
+and a read outside the save area. The admission rule is checked at its edges, the large-triangle bound flags a
+one-pass image of ``overflow_large_triangle`` at its pool and passes it on a
+big pool, and a frame whose pool fails the frame-start check must write
+nothing.
 
 ``test_scenes.py`` builds every scene, checks its docstring and plusargs and
 the files that ``gen`` writes, and passes every scene up to 640x480 through
 the checker and the stand-in. The two 1920x1080 scenes pass as well, but take
-about 20 seconds each in the stand-in, so the self-test leaves them out. It
+about 20 seconds each in the stand-in, so the self-test leaves them out, and
+``sparse_large_target`` with them. It
 then checks that each new scene does what its row in the test plan says, by
 tracing the serial render: every depth function passes and fails somewhere,
 every stencil operation changes a value in every slot on both faces, discards

@@ -260,6 +260,22 @@ def test_reserve_rules():
     assert passes.refused(178, large, 0, pool) and not passes.refused(179, large, 0, pool)
 
 
+def test_large_triangle_append_rule():
+    for room, flagged in ((36, True), (400, False)):
+        scene = cases.load("overflow_large_triangle", 0)
+        scene.pb_size = scene.table_bytes + 64 * (passes.RESERVE + room)
+        binned = binning.bin_scene(scene)
+        memory = FakeMemory()
+        encode_lists(scene, binned, memory, False)
+        image = check.Memory()
+        for address, value in memory.bytes.items():
+            image.merge(address & ~15, value << (8 * (address & 15)), 1 << (address & 15))
+        report = check.Report()
+        lists = check.decode_lists(scene, image, binned, report)
+        check.check_large_appends(scene, image, lists, "", report)
+        assert ("reserve" in report.failures) == flagged, report.failures
+
+
 def test_pool_small_frame_writes_nothing():
     scene = Scene("pool", 128, 64, pb_size=64 * 100)
     scene.state()
@@ -285,5 +301,6 @@ if __name__ == "__main__":
     test_render_plan()
     test_tile_traffic_follows_the_plan()
     test_reserve_rules()
+    test_large_triangle_append_rule()
     test_pool_small_frame_writes_nothing()
     print("ok test_checker")

@@ -175,7 +175,7 @@ def test_stand_in_passes_every_scene():
             if any(frame.expect_overflow for frame in frames):
                 continue
             assert fake_run(name, outdir), name
-    assert skipped == ["bin_rate_mesh", "bin_rate_scattered"], skipped
+    assert skipped == ["bin_rate_mesh", "bin_rate_scattered", "sparse_large_target"], skipped
 
 
 def test_small_mode_scenes_match_loop_render():

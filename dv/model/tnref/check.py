@@ -290,7 +290,9 @@ def check_passes(scene, outdir, binned, partial, report):
         if words[:2] == ["#", "accepted"]:
             accepted = int(words[2])
         lists = {}
-        for tile, entries in decode_lists(scene, memory, binned, report).items():
+        local = decode_lists(scene, memory, binned, report)
+        check_large_appends(scene, memory, local, "pass %d: " % number, report)
+        for tile, entries in local.items():
             for index, state in entries:
                 record = memory.read_int(pool + 64 * index, 64)
                 if record is None:
@@ -319,6 +321,32 @@ def check_passes(scene, outdir, binned, partial, report):
             text += ", seen record of triangle %s" % by_value.get(seen[position][0], "unknown")
         report.fail("lists", text)
     return images, [busy for busy, _, _ in occupancy]
+
+
+def check_large_appends(scene, memory, lists, where, report):
+    """A large triangle takes each append only while F >= 178.
+
+    Every tile whose list in the pass starts with the large triangle k got
+    its head chunk from one of k's appends, in tile order. Before the last
+    of them, k + 1 records and the other head chunks were already taken, so
+    there can be at most G - 178 - (k + 1) such tiles.
+    """
+    pool = passes.granules(scene)
+    heads = {}
+    for entries in lists.values():
+        if entries:
+            heads[entries[0][0]] = heads.get(entries[0][0], 0) + 1
+    for index, count in sorted(heads.items()):
+        value = memory.read_int(scene.pb_base + scene.table_bytes + 64 * index, 64)
+        if value is None:
+            continue
+        rec = arith.int_to_record(value)
+        if not passes.is_large(rec, scene.msaa, pool):
+            continue
+        limit = pool - passes.LARGE_APPEND - (index + 1)
+        if count > limit:
+            report.fail("reserve", "%slarge triangle in record %d opens %d tile lists, but "
+                        "the append rule allows at most %d" % (where, index, count, limit))
 
 
 def granule_count(scene, memory):
@@ -638,6 +666,7 @@ def check_frame(scene, frame, outdir, results, memory, traffic, packet_offset, r
             check_tile_traffic(frame, traffic, split[1], report)
     else:
         lists = decode_lists(frame, memory, binned, report)
+        check_large_appends(frame, memory, lists, "", report)
         for text in check_lists(frame, binned, lists):
             report.fail("lists", text)
         check_records(frame, memory, binned, report)

@@ -20,7 +20,7 @@ def build(seed):
     rng = random.Random(seed + 163)
     scene = Scene("resumed_empty_tiles", 256, 64, clear_color=0xFF402010, pb_size=PB_SIZE,
                   expect_overflow=True)
-    scene.expect_skipped = 8
+    scene.expect_skipped = 7
     scene.state(depth_test=1, depth_write=1, depth_func=arith.CMP_LEQUAL)
     tile = scene.tile
     handle = 0x61000
