@@ -3,9 +3,11 @@
 // START runs the pool check, then binning and the final render, and ends the
 // frame with FRAME_DONE. An overflow from tn_list puts a partial render with a
 // raw save between two binning passes, and every render after the first of a
-// frame reloads its tiles. The pool check waits a few clocks so that the
-// derived tile count has caught up with a TARGET or FORMAT write made just
-// before START. A frame that fails the check ends at once with POOL_SMALL.
+// frame reloads its tiles. A render with both mode bits set is a later partial
+// render, in which tn_walk skips the tiles with an empty list. The pool check
+// waits a few clocks so that the derived tile count has caught up with a
+// TARGET or FORMAT write made just before START. A frame that fails the check
+// ends at once with POOL_SMALL.
 
 module tn_axi_seq (
     input  wire        clk,
@@ -31,6 +33,11 @@ module tn_axi_seq (
     output wire        ax_pool_small
 );
 
+  // The shared include holds every unit's constants, so most are unused here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "tn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
   // Frame-start pool check: reserve for work in flight, plus the least one
   // triangle needs to make progress (one record, one chunk and a draw-state
   // record for every slot). Larger triangles are appended tile by tile.
@@ -44,10 +51,6 @@ module tn_axi_seq (
   localparam [2:0] SEQ_BIN = 3'd2;
   localparam [2:0] SEQ_RENDER = 3'd3;
   localparam [2:0] SEQ_PARTIAL = 3'd4;
-
-  // render mode bits
-  localparam integer MODE_SAVE = 0;
-  localparam integer MODE_RELOAD = 1;
 
   reg  [       2:0] ax_seq_q;
   reg  [       2:0] ax_settle_q;
@@ -116,16 +119,16 @@ module tn_axi_seq (
         end
         SEQ_BIN: begin
           if (ls_bin_done) begin
-            ax_seq_q                      <= SEQ_RENDER;
-            ax_render_start_q             <= 1'b1;
-            ax_render_mode_q[MODE_SAVE]   <= 1'b0;
-            ax_render_mode_q[MODE_RELOAD] <= ax_render_mode_q[MODE_SAVE];
+            ax_seq_q                         <= SEQ_RENDER;
+            ax_render_start_q                <= 1'b1;
+            ax_render_mode_q[TN_MODE_SAVE]   <= 1'b0;
+            ax_render_mode_q[TN_MODE_RELOAD] <= ax_render_mode_q[TN_MODE_SAVE];
           end else if (ls_overflow) begin
-            ax_seq_q                      <= SEQ_PARTIAL;
-            ax_render_start_q             <= 1'b1;
-            ax_overflow_q                 <= 1'b1;
-            ax_render_mode_q[MODE_SAVE]   <= 1'b1;
-            ax_render_mode_q[MODE_RELOAD] <= ax_render_mode_q[MODE_SAVE];
+            ax_seq_q                         <= SEQ_PARTIAL;
+            ax_render_start_q                <= 1'b1;
+            ax_overflow_q                    <= 1'b1;
+            ax_render_mode_q[TN_MODE_SAVE]   <= 1'b1;
+            ax_render_mode_q[TN_MODE_RELOAD] <= ax_render_mode_q[TN_MODE_SAVE];
           end
         end
         SEQ_PARTIAL: begin

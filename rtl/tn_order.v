@@ -64,7 +64,7 @@ module tn_order (
     output wire [ 95:0] od_zt_depth,
     output wire [ 85:0] od_zt_zs,
     output wire         od_zt_facing,
-    output wire [ 19:0] od_zt_tile,
+    output wire [ 35:0] od_zt_tile,
     input  wire         tl_zo_valid,
     input  wire [  3:0] tl_zo_pass,
     // color port and tile token
@@ -198,9 +198,10 @@ module tn_order (
   end
 
   // A TILE entry keeps the ended tile and, for a pending handover, the next
-  // tile (rs_od_handle) in its zq field.
+  // tile (rs_od_handle) in its zq field. The tile visited after the next one
+  // rides in the mask field.
   wire [TN_ZP_W-1:0] rq_payload = in_tile ? {
-    {(TN_ZP_W - 2 * TN_TD_W) {1'b0}}, rs_od_handle[TN_TD_W-1:0], rs_od_tile
+    {(TN_ZP_W - 2 * TN_TD_TOKEN_W) {1'b0}}, rs_od_handle[TN_TD_TOKEN_W-1:0], rs_od_tile
   } : rs_od_zq;
   wire [RQ_W-1:0] rq_write = {
     rq_payload,
@@ -481,6 +482,7 @@ module tn_order (
   reg [QIDX_W-1:0] r2_seq_q;
   reg [TN_STATE_IDX_W-1:0] r2_state_q;
   reg [TN_ZP_W-1:0] r2_zq_q;
+  reg [TN_MASK_W-1:0] r2_next_q;
 
   wire wf_space;
   wire [2:0] wf_slot;
@@ -520,6 +522,7 @@ module tn_order (
       r2_seq_q <= r1_seq_q;
       r2_state_q <= r1_state_idx;
       r2_zq_q <= rq_read[RQ_ZQ+:TN_ZP_W];
+      r2_next_q <= r1_mask;
       r2_grad_q <= r1_grad_idx;
     end else if (r2_emit) begin
       r2_left_q <= r2_left_next;
@@ -613,7 +616,7 @@ module tn_order (
       .emit_paint     (r2_paint_q),
       .emit_facing    (r2_facing_q),
       .emit_seq       (r2_seq_q),
-      .emit_tiles     (r2_zq_q[2*TN_TD_W-1:0]),
+      .emit_tiles     ({r2_next_q, r2_zq_q[2*TN_TD_TOKEN_W-1:0]}),
       .emit_state     (r2_state_q),
       .zs_idx         (zs_idx),
       .zs             (zs),

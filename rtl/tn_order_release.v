@@ -29,7 +29,7 @@ module tn_order_release #(
     input  wire [       3:0] emit_paint,
     input  wire              emit_facing,
     input  wire [QIDX_W-1:0] emit_seq,
-    input  wire [      39:0] emit_tiles,
+    input  wire [      55:0] emit_tiles,
     input  wire [       1:0] emit_state,
     // draw-state table, held until the quad's last word has read it
     output wire [       1:0] zs_idx,
@@ -52,7 +52,7 @@ module tn_order_release #(
     output wire [      95:0] od_zt_depth,
     output wire [      85:0] od_zt_zs,
     output wire              od_zt_facing,
-    output wire [      19:0] od_zt_tile,
+    output wire [      35:0] od_zt_tile,
     input  wire              tl_zo_valid,
     input  wire [       3:0] tl_zo_pass,
     // color port
@@ -191,7 +191,7 @@ module tn_order_release #(
   // to keep the waiting request stable.
   assign od_zt_zs = test_token ? {TN_ZS_W{1'b0}} : zs;
   assign od_zt_facing = slot_facing_q[test_slot];
-  assign od_zt_tile = slot_depth_q[test_slot][TN_TD_W+:TN_TD_W];
+  assign od_zt_tile = slot_depth_q[test_slot][TN_TD_TOKEN_W+:TN_TD_W];
 
   // A late quad with nothing left to test leaves the scoreboard here. So does
   // the count that tn_rast keeps at position 0 for a pending handover, in the
@@ -287,7 +287,7 @@ module tn_order_release #(
       slot_state_q[wr_slot]  <= emit_state;
     end
     if (emit_valid && emit_token) begin
-      slot_depth_q[wr_slot] <= {{(4 * TN_Z_W - 2 * TN_TD_W) {1'b0}}, emit_tiles};
+      slot_depth_q[wr_slot] <= {{(4 * TN_Z_W - TN_TD_TOKEN_W - TN_TD_W) {1'b0}}, emit_tiles};
     end
     if (fill_valid) begin
       slot_depth_q[fill_slot] <= fill_depth;
@@ -365,7 +365,7 @@ module tn_order_release #(
   end
 
   assign od_tok_valid = tok_valid_q;
-  assign od_tok_tile  = slot_depth_q[head_slot][TN_TD_W-1:0];
+  assign od_tok_tile  = slot_depth_q[head_slot][TN_TD_TOKEN_W-1:0];
 
   // valid bits
   always @(posedge clk or negedge rst_n) begin

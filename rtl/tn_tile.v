@@ -24,7 +24,7 @@ module tn_tile (
     input  wire [ 95:0] rs_zt_depth,
     input  wire [ 85:0] rs_zt_zs,
     input  wire         rs_zt_facing,
-    input  wire [ 19:0] rs_zt_tile,
+    input  wire [ 35:0] rs_zt_tile,
     output wire         tl_zr_valid,
     output wire [  3:0] tl_zr_pass,
     input  wire         od_zt_valid,
@@ -35,7 +35,7 @@ module tn_tile (
     input  wire [ 95:0] od_zt_depth,
     input  wire [ 85:0] od_zt_zs,
     input  wire         od_zt_facing,
-    input  wire [ 19:0] od_zt_tile,
+    input  wire [ 35:0] od_zt_tile,
     output wire         tl_zo_valid,
     output wire [  3:0] tl_zo_pass,
     input  wire         od_ct_rd_valid,
@@ -145,11 +145,11 @@ module tn_tile (
   // depth handover, save and reload
   wire         tile_allow;
   wire         tile_wait;
-  wire [ 19:0] tile_wait_desc;
+  wire [ 35:0] tile_wait_desc;
   wire         own_valid;
-  wire [ 19:0] own_desc;
+  wire [ 35:0] own_desc;
   wire         commit_new;
-  wire [ 19:0] commit_desc;
+  wire [ 35:0] commit_desc;
   wire         last_save;
   wire         save_busy;
   wire         fill_busy;

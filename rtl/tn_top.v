@@ -180,7 +180,7 @@ module tn_top (
   wire [ 95:0] rs_zt_depth;
   wire [ 85:0] rs_zt_zs;
   wire         rs_zt_facing;
-  wire [ 19:0] rs_zt_tile;
+  wire [ 35:0] rs_zt_tile;
   wire         tl_zr_valid;
   wire [  3:0] tl_zr_pass;
 
@@ -193,7 +193,7 @@ module tn_top (
   wire [ 95:0] od_zt_depth;
   wire [ 85:0] od_zt_zs;
   wire         od_zt_facing;
-  wire [ 19:0] od_zt_tile;
+  wire [ 35:0] od_zt_tile;
   wire         tl_zo_valid;
   wire [  3:0] tl_zo_pass;
 

@@ -54,6 +54,11 @@ module tn_walk #(
     output wire wk_err_entry
 );
 
+  // The shared include holds every unit's constants, so most are unused here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "tn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
   // Render configuration and pass bounds are captured at the render start,
   // and the pass geometry is worked out over the next three clocks before the
   // front end starts, so no register-block net reaches the walk logic.
@@ -107,10 +112,10 @@ module tn_walk #(
     wk_pool_gran_s3  <= wk_pool_neg ? 24'd0 : wk_pool_huge ? 24'hFF_FFFF : wk_pool_rest[23:0];
   end
 
-  wire        wk_cmd_valid;
-  wire        wk_cmd_ready;
-  wire [ 1:0] wk_cmd_kind;
-  wire [30:0] wk_cmd_data;
+  wire               wk_cmd_valid;
+  wire               wk_cmd_ready;
+  wire [        1:0] wk_cmd_kind;
+  wire [TN_TD_W-1:0] wk_cmd_data;
 
   tn_walk_list u_list (
       .clk            (clk),

@@ -21,7 +21,7 @@ module tn_walk_fetch #(
     input  wire        wk_cmd_valid,
     output wire        wk_cmd_ready,
     input  wire [ 1:0] wk_cmd_kind,
-    input  wire [30:0] wk_cmd_data,
+    input  wire [35:0] wk_cmd_data,
 
     // record memory port
     output wire         wk_rec_ar_valid,
@@ -49,8 +49,8 @@ module tn_walk_fetch #(
   `include "tn_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer CMD_W = 33;
-  localparam integer OQ_W = 22;
+  localparam integer CMD_W = 2 + TN_TD_W;
+  localparam integer OQ_W = 2 + TN_TD_W;
   localparam integer OQ_DEPTH = 16;
   localparam integer OQ_ADDR_W = 4;
   localparam integer NLINE = 4;
@@ -199,9 +199,9 @@ module tn_walk_fetch #(
   assign wk_cmd_pop = wk_push_mark || wk_push_run || wk_take_st;
 
   wire wk_oq_push = wk_push_mark || wk_push_run || wk_st_line_push;
-  wire [OQ_W-1:0]   wk_oq_in   = wk_st_line_push ? {TN_WK_STATE, 18'd0, wk_st_line} :
-                                 wk_push_run ? {TN_WK_PRIM, 13'd0, wk_head_len} :
-                                 {wk_head_kind, wk_cmd_head[19:0]};
+  wire [OQ_W-1:0] wk_oq_in = wk_st_line_push ? {TN_WK_STATE, {(TN_TD_W - 2) {1'b0}}, wk_st_line} :
+      wk_push_run ? {TN_WK_PRIM, {(TN_TD_W - 7) {1'b0}}, wk_head_len} :
+      {wk_head_kind, wk_cmd_head[TN_TD_W-1:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

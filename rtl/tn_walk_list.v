@@ -1,11 +1,13 @@
 // Walker front end: tile table and chunk chains
 //
-// A fetcher runs ahead through the tiles in raster order. It pops each tile's
-// table entry, queues the tile's marker for the decoder and reads the tile's
-// chunks into two chunk slots, following a link as soon as the chunk's last
-// beat brings it in. The decoder turns the slots back into TILE_BEGIN, STATE,
-// PRIM and TILE_END commands in list order, so the next tile's entry and first
-// chunk are already on chip while the current tile is still being decoded.
+// The tile table is read ahead in long bursts, and a scanner picks the tiles
+// to visit from it, passing over the empty tiles of a later partial render at
+// one a clock. A fetcher takes each visited tile's entry, queues its marker
+// for the decoder and reads its chunks into two chunk slots, following a link
+// as soon as the chunk's last beat brings it in. The decoder turns the slots
+// back into TILE_BEGIN, STATE, PRIM and TILE_END commands in list order, so
+// the next tile's entry and first chunk are on chip before the current tile
+// is decoded.
 
 module tn_walk_list (
     input wire clk,
@@ -40,7 +42,7 @@ module tn_walk_list (
     output reg         wk_cmd_valid,
     input  wire        wk_cmd_ready,
     output reg  [ 1:0] wk_cmd_kind,
-    output reg  [30:0] wk_cmd_data,
+    output reg  [35:0] wk_cmd_data,
 
     // errors
     output wire wk_err_pointer,
@@ -53,15 +55,16 @@ module tn_walk_list (
   `include "tn_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer TBL_DEPTH = 4;
-  localparam integer TBL_ADDR_W = 2;
-  localparam integer TBL_BURST = 2;
+  localparam integer TBL_DEPTH = 16;
+  localparam integer TBL_ADDR_W = 4;
+  localparam integer TBL_BURST = 8;
   localparam integer ENTRY_W = 53;
   localparam integer TBL_W = 2 * ENTRY_W + 1;
   localparam integer CHUNK_BEATS = 4;
   localparam integer WORDS_W = 32 * TN_CHUNK_ENTRIES;
   localparam integer INFO_W = TN_TD_W + 1;
   localparam integer NCHUNK = 2;
+  localparam integer VISIT_W = 1 + 4 * TN_TILE_XY_W + ENTRY_W;
 
   // entry fields inside one packed table entry
   localparam integer TE_HEAD = 0;
@@ -105,8 +108,7 @@ module tn_walk_list (
   // fetcher state
   reg [2:0] wk_cf_q;
   reg [16:0] wk_cf_tile_q;
-  reg [7:0] wk_tx_q;
-  reg [7:0] wk_ty_q;
+  reg wk_cf_last_q;
   reg [23:0] wk_cf_gran_q;
   reg [23:0] wk_cf_tail_q;
   reg [3:0] wk_cf_count_q;
@@ -147,19 +149,22 @@ module tn_walk_list (
   reg wk_r_ready_q;
   reg [15:0] wk_tb_left_q;
   reg [31:0] wk_tb_addr_q;
-  reg [3:0] wk_tb_resv_q;
+  reg [4:0] wk_tb_resv_q;
   reg wk_tb_step_q;
   reg wk_ar_valid_q;
   reg [31:0] wk_ar_addr_q;
   reg [7:0] wk_ar_len_q;
 
-  wire wk_cf_last = (wk_cf_tile_q == wk_tile_count - 17'd1);
-
   // ---------------------------------------------------------------------------
   // table prefetch and the shared address register
 
-  wire [2:0] wk_tb_len = (wk_tb_left_q > TBL_BURST[15:0]) ? TBL_BURST[2:0] : wk_tb_left_q[2:0];
-  wire [3:0] wk_tb_free = TBL_DEPTH[3:0] - wk_tb_resv_q;
+  // beats per table burst: at most TBL_BURST, the table's rest, and what fits
+  // before 4 KiB
+  wire [3:0] wk_tb_to_page = (wk_tb_addr_q[11:4] > 8'd248) ? 4'd0 - wk_tb_addr_q[7:4] :
+      TBL_BURST[3:0];
+  wire [3:0] wk_tb_left_cap = (wk_tb_left_q > TBL_BURST[15:0]) ? TBL_BURST[3:0] : wk_tb_left_q[3:0];
+  wire [3:0] wk_tb_len = (wk_tb_to_page < wk_tb_left_cap) ? wk_tb_to_page : wk_tb_left_cap;
+  wire [4:0] wk_tb_free = TBL_DEPTH[4:0] - wk_tb_resv_q;
   wire wk_tb_want = (wk_tb_left_q != 16'd0) && (wk_tb_free >= {1'b0, wk_tb_len});
 
   wire wk_ord_full;
@@ -181,13 +186,13 @@ module tn_walk_list (
       wk_ar_len_q   <= 8'd0;
       wk_tb_left_q  <= 16'd0;
       wk_tb_addr_q  <= 32'd0;
-      wk_tb_resv_q  <= 4'd0;
+      wk_tb_resv_q  <= 5'd0;
       wk_tb_step_q  <= 1'b0;
     end else if (wk_start) begin
       wk_ar_valid_q <= 1'b0;
       wk_tb_left_q  <= wk_tile_count[16:1] + {15'd0, wk_tile_count[0]};
       wk_tb_addr_q  <= wk_table_base;
-      wk_tb_resv_q  <= 4'd0;
+      wk_tb_resv_q  <= 5'd0;
       wk_tb_step_q  <= 1'b0;
     end else begin
       if (wk_load_ck) begin
@@ -197,7 +202,7 @@ module tn_walk_list (
       end else if (wk_load_tb) begin
         wk_ar_valid_q <= 1'b1;
         wk_ar_addr_q  <= wk_tb_addr_q;
-        wk_ar_len_q   <= {5'd0, wk_tb_len} - 8'd1;
+        wk_ar_len_q   <= {4'd0, wk_tb_len} - 8'd1;
       end else if (ax_wkl_ar_ready) begin
         wk_ar_valid_q <= 1'b0;
       end
@@ -206,10 +211,10 @@ module tn_walk_list (
       // same then, and no table burst follows right after another.
       wk_tb_step_q <= wk_load_tb;
       if (wk_tb_step_q) begin
-        wk_tb_left_q <= wk_tb_left_q - {13'd0, wk_tb_len};
-        wk_tb_addr_q <= wk_tb_addr_q + {25'd0, wk_tb_len, 4'd0};
+        wk_tb_left_q <= wk_tb_left_q - {12'd0, wk_tb_len};
+        wk_tb_addr_q <= wk_tb_addr_q + {24'd0, wk_tb_len, 4'd0};
       end
-      wk_tb_resv_q <= wk_tb_resv_q + (wk_load_tb ? {1'b0, wk_tb_len} : 4'd0) - {3'd0, wk_tbl_pop};
+      wk_tb_resv_q <= wk_tb_resv_q + (wk_load_tb ? {1'b0, wk_tb_len} : 5'd0) - {4'd0, wk_tbl_pop};
     end
   end
 
@@ -225,8 +230,8 @@ module tn_walk_list (
   /* verilator lint_off PINCONNECTEMPTY */
   tn_walk_fifo #(
       .WIDTH (1),
-      .DEPTH (4),
-      .ADDR_W(2)
+      .DEPTH (8),
+      .ADDR_W(3)
   ) u_order (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -277,10 +282,109 @@ module tn_walk_list (
       .count    ()
   );
 
-  wire [ENTRY_W-1:0] wk_entry     = wk_cf_tile_q[0] ? wk_tbl_head[ENTRY_W+:ENTRY_W] :
-                                                      wk_tbl_head[0+:ENTRY_W];
-  wire wk_entry_err = wk_tbl_head[TBL_W-1];
-  wire wk_entry_ok = wk_entry[TE_VALID] && !wk_entry_err;
+  // ---------------------------------------------------------------------------
+  // scanner
+
+  // A later partial render skips every tile whose list is empty, except tile
+  // (0, 0) and the last tile. A visited tile waits in wk_pv until the next
+  // visited tile is known, so that its marker can name that tile.
+  reg [16:0] wk_sc_tile_q;
+  reg [7:0] wk_sc_tx_q;
+  reg [7:0] wk_sc_ty_q;
+  reg wk_sc_done_q;
+  reg wk_pv_valid_q;
+  reg wk_pv_last_q;
+  reg [7:0] wk_pv_tx_q;
+  reg [7:0] wk_pv_ty_q;
+  reg [ENTRY_W-1:0] wk_pv_entry_q;
+
+  wire wk_vs_full;
+  wire wk_skip_mode = wk_mode[TN_MODE_SAVE] && wk_mode[TN_MODE_RELOAD];
+  wire [ENTRY_W-1:0] wk_sc_entry = wk_sc_tile_q[0] ? wk_tbl_head[ENTRY_W+:ENTRY_W] :
+      wk_tbl_head[0+:ENTRY_W];
+  wire wk_sc_ok = wk_sc_entry[TE_VALID] && !wk_tbl_head[TBL_W-1];
+  wire wk_sc_last = (wk_sc_tile_q == wk_tile_count - 17'd1);
+  wire wk_sc_visit = !wk_skip_mode || wk_sc_ok || (wk_sc_tile_q == 17'd0) || wk_sc_last;
+  wire wk_sc_have = !wk_sc_done_q && !wk_tbl_empty;
+  wire wk_sc_step = wk_sc_have && !(wk_sc_visit && wk_pv_valid_q && wk_vs_full);
+  wire wk_sc_flush = wk_sc_done_q && wk_pv_valid_q && !wk_vs_full;
+  wire wk_vs_push = (wk_sc_step && wk_sc_visit && wk_pv_valid_q) || wk_sc_flush;
+  wire [7:0] wk_vs_next_tx = wk_sc_flush ? wk_pv_tx_q : wk_sc_tx_q;
+  wire [7:0] wk_vs_next_ty = wk_sc_flush ? wk_pv_ty_q : wk_sc_ty_q;
+
+  assign wk_tbl_pop = wk_sc_step && (wk_sc_tile_q[0] || wk_sc_last);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wk_sc_tile_q  <= 17'd0;
+      wk_sc_tx_q    <= 8'd0;
+      wk_sc_ty_q    <= 8'd0;
+      wk_sc_done_q  <= 1'b1;
+      wk_pv_valid_q <= 1'b0;
+    end else if (wk_start) begin
+      wk_sc_tile_q  <= 17'd0;
+      wk_sc_tx_q    <= 8'd0;
+      wk_sc_ty_q    <= 8'd0;
+      wk_sc_done_q  <= 1'b0;
+      wk_pv_valid_q <= 1'b0;
+    end else begin
+      if (wk_sc_step) begin
+        wk_sc_tile_q <= wk_sc_tile_q + 17'd1;
+        wk_sc_done_q <= wk_sc_last;
+        if (wk_sc_tx_q == wk_tiles_x_m1) begin
+          wk_sc_tx_q <= 8'd0;
+          wk_sc_ty_q <= wk_sc_ty_q + 8'd1;
+        end else begin
+          wk_sc_tx_q <= wk_sc_tx_q + 8'd1;
+        end
+      end
+      if (wk_sc_step && wk_sc_visit) begin
+        wk_pv_valid_q <= 1'b1;
+      end else if (wk_sc_flush) begin
+        wk_pv_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wk_sc_step && wk_sc_visit) begin
+      wk_pv_last_q  <= wk_sc_last;
+      wk_pv_tx_q    <= wk_sc_tx_q;
+      wk_pv_ty_q    <= wk_sc_ty_q;
+      wk_pv_entry_q <= {wk_sc_entry[ENTRY_W-1:TE_VALID+1], wk_sc_ok, wk_sc_entry[TE_VALID-1:0]};
+    end
+  end
+
+  // visited tiles for the fetcher
+  wire [VISIT_W-1:0] wk_vs_head;
+  wire wk_vs_empty;
+  wire wk_vs_pop;
+
+  tn_walk_fifo #(
+      .WIDTH (VISIT_W),
+      .DEPTH (2),
+      .ADDR_W(1)
+  ) u_visit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(wk_start),
+      .push(wk_vs_push),
+      .push_data({
+        wk_pv_last_q, wk_vs_next_ty, wk_vs_next_tx, wk_pv_ty_q, wk_pv_tx_q, wk_pv_entry_q
+      }),
+      .pop(wk_vs_pop),
+      .head(wk_vs_head),
+      .empty(wk_vs_empty),
+      .full(wk_vs_full),
+      .count()
+  );
+
+  wire [ENTRY_W-1:0] wk_entry = wk_vs_head[0+:ENTRY_W];
+  wire wk_entry_ok = wk_entry[TE_VALID];
+  wire [7:0] wk_entry_tx = wk_vs_head[ENTRY_W+:8];
+  wire [7:0] wk_entry_ty = wk_vs_head[ENTRY_W+8+:8];
+  wire [15:0] wk_entry_next = wk_vs_head[ENTRY_W+16+:16];
+  wire wk_entry_last = wk_vs_head[VISIT_W-1];
   wire wk_head_ok = in_pool(wk_entry[TE_HEAD+:24], wk_top_gran, wk_pool_gran);
 
   // ---------------------------------------------------------------------------
@@ -290,18 +394,20 @@ module tn_walk_list (
   wire wk_info_empty;
   wire [INFO_W-1:0] wk_info_head;
   wire wk_info_pop;
-  wire wk_take = (wk_cf_q == CF_ENTRY) && !wk_tbl_empty && !wk_info_full;
+  wire wk_take = (wk_cf_q == CF_ENTRY) && !wk_vs_empty && !wk_info_full;
+  wire wk_cf_last = (wk_cf_q == CF_ENTRY) ? wk_entry_last : wk_cf_last_q;
 
-  assign wk_tbl_pop = wk_take && (wk_cf_tile_q[0] || wk_cf_last);
+  assign wk_vs_pop = wk_take;
 
   wire [TN_TD_W-1:0] wk_desc_now;
 
-  assign wk_desc_now[TN_TD_TX+:8]  = wk_tx_q;
-  assign wk_desc_now[TN_TD_TY+:8]  = wk_ty_q;
-  assign wk_desc_now[TN_TD_LAST]   = wk_cf_last;
+  assign wk_desc_now[TN_TD_TX+:8] = wk_entry_tx;
+  assign wk_desc_now[TN_TD_TY+:8] = wk_entry_ty;
+  assign wk_desc_now[TN_TD_LAST] = wk_cf_last;
   assign wk_desc_now[TN_TD_RELOAD] = wk_mode[1];
-  assign wk_desc_now[TN_TD_SAVE]   = wk_mode[0];
-  assign wk_desc_now[TN_TD_EMPTY]  = !wk_entry_ok;
+  assign wk_desc_now[TN_TD_SAVE] = wk_mode[0];
+  assign wk_desc_now[TN_TD_EMPTY] = !wk_entry_ok;
+  assign wk_desc_now[TN_TD_NEXT_TX+:16] = wk_entry_next;
 
   tn_walk_fifo #(
       .WIDTH (INFO_W),
@@ -357,8 +463,7 @@ module tn_walk_list (
     if (!rst_n) begin
       wk_cf_q          <= CF_IDLE;
       wk_cf_tile_q     <= 17'd0;
-      wk_tx_q          <= 8'd0;
-      wk_ty_q          <= 8'd0;
+      wk_cf_last_q     <= 1'b0;
       wk_cf_gran_q     <= 24'd0;
       wk_cf_tail_q     <= 24'd0;
       wk_cf_count_q    <= 4'd0;
@@ -371,20 +476,12 @@ module tn_walk_list (
     end else if (wk_start) begin
       wk_cf_q          <= CF_ENTRY;
       wk_cf_tile_q     <= 17'd0;
-      wk_tx_q          <= 8'd0;
-      wk_ty_q          <= 8'd0;
       wk_cf_abort_q    <= 1'b0;
       wk_chain_limit_q <= (wk_pool_gran > wk_top_gran) ? wk_pool_gran - wk_top_gran : 24'd0;
     end else begin
       if (wk_cf_tile_done) begin
-        wk_cf_tile_q  <= wk_cf_tile_q + 17'd1;
+        wk_cf_tile_q <= wk_cf_tile_q + 17'd1;
         wk_cf_abort_q <= 1'b0;
-        if (wk_tx_q == wk_tiles_x_m1) begin
-          wk_tx_q <= 8'd0;
-          wk_ty_q <= wk_ty_q + 8'd1;
-        end else begin
-          wk_tx_q <= wk_tx_q + 8'd1;
-        end
         wk_cf_q <= wk_cf_last ? CF_IDLE : CF_ENTRY;
       end else begin
         if (wk_abort_hit) begin
@@ -396,6 +493,7 @@ module tn_walk_list (
               wk_cf_gran_q  <= wk_entry[TE_HEAD+:24];
               wk_cf_tail_q  <= wk_entry[TE_TAIL+:24];
               wk_cf_count_q <= wk_entry[TE_COUNT+:4];
+              wk_cf_last_q  <= wk_entry_last;
               wk_cf_first_q <= 1'b1;
               wk_chain_q    <= 24'd1;
               wk_cf_q       <= CF_ADDR;
@@ -539,7 +637,7 @@ module tn_walk_list (
   always @(*) begin
     wk_cmd_valid = 1'b0;
     wk_cmd_kind  = TN_WK_TILE_BEGIN;
-    wk_cmd_data  = {11'd0, wk_info_head[TN_TD_W-1:0]};
+    wk_cmd_data  = wk_info_head[TN_TD_W-1:0];
     case (wk_dc_q)
       DC_TILE: begin
         wk_cmd_valid = !wk_info_empty;
@@ -548,16 +646,16 @@ module tn_walk_list (
         wk_cmd_valid = wk_dec_push;
         if (wk_dec_run) begin
           wk_cmd_kind = TN_WK_PRIM;
-          wk_cmd_data = {wk_run_clip ? wk_run_avail[6:0] : wk_run_len, wk_word_gran};
+          wk_cmd_data = {5'd0, wk_run_clip ? wk_run_avail[6:0] : wk_run_len, wk_word_gran};
         end else begin
           wk_cmd_kind = TN_WK_STATE;
-          wk_cmd_data = {7'd0, wk_word_gran};
+          wk_cmd_data = {12'd0, wk_word_gran};
         end
       end
       DC_END: begin
         wk_cmd_valid = 1'b1;
         wk_cmd_kind  = TN_WK_TILE_END;
-        wk_cmd_data  = {11'd0, wk_desc_q};
+        wk_cmd_data  = wk_desc_q;
       end
       default: ;
     endcase

@@ -23,7 +23,7 @@ module tn_order_sva (
     input logic         od_zt_valid,
     input logic         tl_zo_ready,
     input logic         od_zt_kind,
-    input logic [ 19:0] od_zt_tile,
+    input logic [ 35:0] od_zt_tile,
     input logic [  7:0] od_zt_word,
     input logic [  3:0] od_zt_mask,
     input logic [ 95:0] od_zt_depth,
@@ -382,7 +382,7 @@ module tn_order_sva (
 
 
   // pending handovers leave in item order, each with the next tile it was given
-  logic [19:0] hands_owed[$];
+  logic [35:0] hands_owed[$];
   wire hand_in = rs_od_valid && od_rs_ready && rs_od_kind == 2'd3 && rs_od_late;
   wire hand_out = od_zt_valid && tl_zo_ready && od_zt_kind;
 
@@ -395,7 +395,7 @@ module tn_order_sva (
         else if (hands_owed.pop_front() != od_zt_tile)
           $error("depth handover names the wrong tile");
       end
-      if (hand_in) hands_owed.push_back(rs_od_handle[19:0]);
+      if (hand_in) hands_owed.push_back({rs_od_mask, rs_od_handle[19:0]});
     end
   end
 

@@ -11,7 +11,13 @@ module tn_walk_sva (
     input logic         ax_wkl_ar_ready,
     input logic [ 31:0] wk_lst_ar_addr,
     input logic [  7:0] wk_lst_ar_len,
+    input logic         ax_wkl_r_valid,
     input logic         wk_lst_r_ready,
+    input logic [127:0] ax_wkl_r_data,
+    input logic [  1:0] ax_wkl_r_resp,
+    input logic         ax_wkl_r_last,
+    input logic [ 31:0] wk_pb_base_q,
+    input logic [ 31:0] wk_pool_base_s3,
     input logic         wk_rec_ar_valid,
     input logic         ax_wkr_ar_ready,
     input logic [ 31:0] wk_rec_ar_addr,
@@ -25,6 +31,7 @@ module tn_walk_sva (
 
   localparam logic [1:0] TILE_BEGIN = 2'd0;
   localparam logic [1:0] TILE_END = 2'd3;
+  localparam int DESC_W = 36;
 
   // nothing is offered in reset
   a_reset_quiet :
@@ -77,33 +84,95 @@ module tn_walk_sva (
       wk_rec_ar_addr, wk_rec_ar_len
   ));
 
-  // item order: markers pair up, tiles come in raster order
-  logic        in_tile;
-  logic [19:0] open_desc;
-  logic [ 7:0] next_tx;
-  logic [ 7:0] next_ty;
-  logic [ 1:0] mode;
-  wire         fire = wk_rs_valid && rs_wk_ready;
-  wire  [19:0] desc = wk_rs_data[19:0];
-  wire         begin_item = fire && (wk_rs_kind == TILE_BEGIN);
-  wire         end_item = fire && (wk_rs_kind == TILE_END);
+  // Tile-table beats seen on the list port. Bursts answer in order on the
+  // one ID, so a queue of the bursts' first table beats (or a chunk mark)
+  // follows the responses.
+  localparam int MAX_TILES = 65536;
+  localparam logic [16:0] CHUNK_MARK = '1;
+
+  logic        table_read [MAX_TILES];
+  logic        table_full [MAX_TILES];
+  logic [16:0] burst_q    [$];
+  logic [16:0] beat_at;
+  wire         lst_ar_fire = wk_lst_ar_valid && ax_wkl_ar_ready;
+  wire         lst_r_fire = ax_wkl_r_valid && wk_lst_r_ready;
+  wire  [31:0] table_offset = wk_lst_ar_addr - wk_pb_base_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_tile   <= 1'b0;
-      open_desc <= '0;
-      next_tx   <= '0;
-      next_ty   <= '0;
-      mode      <= '0;
+      burst_q.delete();
+      beat_at <= '0;
+    end else begin
+      if (lst_ar_fire) begin
+        burst_q.push_back((wk_lst_ar_addr < wk_pool_base_s3) ? {1'b0, table_offset[19:4]} : CHUNK_MARK);
+      end
+      if (lst_r_fire && burst_q.size() != 0 && burst_q[0] != CHUNK_MARK) begin
+        for (int half = 0; half < 2; half++) begin
+          table_read[2*(burst_q[0]+beat_at)+half] <= 1'b1;
+          table_full[2*(burst_q[0]+beat_at)+half] <= ax_wkl_r_data[64*half+31] && !ax_wkl_r_resp[1];
+        end
+      end
+      if (lst_r_fire && burst_q.size() != 0) begin
+        beat_at <= ax_wkl_r_last ? '0 : beat_at + 17'd1;
+        if (ax_wkl_r_last) void'(burst_q.pop_front());
+      end
+      if (ax_render_start) begin
+        for (int tile = 0; tile < MAX_TILES; tile++) table_read[tile] <= 1'b0;
+      end
+    end
+  end
+
+  // item order: markers pair up, tiles come in raster order
+  logic        in_tile;
+  logic [DESC_W-1:0] open_desc;
+  logic [15:0] named_next;
+  logic [ 7:0] next_tx;
+  logic [ 7:0] next_ty;
+  logic [ 1:0] mode;
+  logic        last_done;
+  logic        any_render;
+  logic        skipped_ok;
+  wire         fire = wk_rs_valid && rs_wk_ready;
+  wire  [DESC_W-1:0] desc = wk_rs_data[DESC_W-1:0];
+  wire         begin_item = fire && (wk_rs_kind == TILE_BEGIN);
+  wire         end_item = fire && (wk_rs_kind == TILE_END);
+  wire         later_partial = mode == 2'b11;
+  wire  [16:0] tiles_x = {9'd0, cfg_tiles_x_m1} + 17'd1;
+  wire  [16:0] desc_index = {9'd0, desc[15:8]} * tiles_x + {9'd0, desc[7:0]};
+  wire  [16:0] next_index = {9'd0, next_ty} * tiles_x + {9'd0, next_tx};
+
+  // every tile passed over was read and found empty
+  always_comb begin
+    skipped_ok = 1'b1;
+    if (begin_item && later_partial) begin
+      for (int tile = int'(next_index); tile < int'(desc_index); tile++) begin
+        skipped_ok &= table_read[tile] && !table_full[tile];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_tile    <= 1'b0;
+      open_desc  <= '0;
+      named_next <= '0;
+      next_tx    <= '0;
+      next_ty    <= '0;
+      mode       <= '0;
+      last_done  <= 1'b0;
+      any_render <= 1'b0;
     end else if (ax_render_start) begin
-      in_tile <= 1'b0;
-      next_tx <= '0;
-      next_ty <= '0;
-      mode    <= ax_render_mode;
+      in_tile    <= 1'b0;
+      next_tx    <= '0;
+      next_ty    <= '0;
+      mode       <= ax_render_mode;
+      last_done  <= 1'b0;
+      any_render <= 1'b1;
     end else begin
       if (begin_item) begin
-        in_tile   <= 1'b1;
-        open_desc <= desc;
+        in_tile    <= 1'b1;
+        open_desc  <= desc;
+        named_next <= desc[35:20];
         if (desc[7:0] == cfg_tiles_x_m1) begin
           next_tx <= '0;
           next_ty <= desc[15:8] + 8'd1;
@@ -114,6 +183,7 @@ module tn_walk_sva (
       end
       if (end_item) begin
         in_tile <= 1'b0;
+        if (desc[16]) last_done <= 1'b1;
       end
     end
   end
@@ -125,9 +195,35 @@ module tn_walk_sva (
     fire && (wk_rs_kind != TILE_BEGIN) |-> in_tile);
   a_end_matches :
   assert property (@(posedge clk) disable iff (!rst_n) end_item |-> desc == open_desc);
+
+  // Every render visits tile (0, 0) first and ends with the last tile. Only a
+  // later partial render passes over tiles, and only over empty ones, and it
+  // sends no marker for an empty tile other than those two.
   a_raster :
   assert property (@(posedge clk) disable iff (!rst_n)
-    begin_item |-> desc[7:0] == next_tx && desc[15:8] == next_ty);
+    begin_item && !later_partial |-> desc[7:0] == next_tx && desc[15:8] == next_ty);
+  a_first_tile :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    begin_item && next_tx == 8'd0 && next_ty == 8'd0 |-> desc[15:0] == 16'd0);
+  a_skip_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    begin_item && later_partial |-> desc_index >= next_index);
+  a_skip_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) begin_item && later_partial |-> skipped_ok);
+  a_visit_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    begin_item && later_partial && desc[15:0] != 16'd0 && !desc[16] |->
+      table_read[desc_index] && table_full[desc_index]);
+  a_last_visited :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ax_render_start && any_render |-> last_done && !in_tile);
+  // Each marker names the tile visited after it, and the last tile names itself.
+  a_next_named :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    begin_item && !(next_tx == 8'd0 && next_ty == 8'd0) |-> desc[15:0] == named_next);
+  a_last_names_itself :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    begin_item && desc[16] |-> desc[35:20] == desc[15:0]);
   a_last_flag :
   assert property (@(posedge clk) disable iff (!rst_n)
     begin_item |-> desc[16] == (desc[7:0] == cfg_tiles_x_m1 && desc[15:8] == cfg_tiles_y_m1));
@@ -141,6 +237,11 @@ module tn_walk_sva (
   cover property (@(posedge clk) disable iff (!rst_n) begin_item && desc[19]);
   c_last_tile :
   cover property (@(posedge clk) disable iff (!rst_n) end_item && desc[16]);
+  c_tile_skipped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    begin_item && later_partial && desc_index > next_index);
+  c_empty_ends_partial :
+  cover property (@(posedge clk) disable iff (!rst_n) begin_item && later_partial && desc[19] && desc[16]);
 
 endmodule
 
@@ -187,7 +288,7 @@ module tn_walk_list_sva (
     input logic        wk_cmd_valid,
     input logic        wk_cmd_ready,
     input logic [ 1:0] wk_cmd_kind,
-    input logic [30:0] wk_cmd_data,
+    input logic [35:0] wk_cmd_data,
     input logic        wk_err_pointer,
     input logic        wk_err_chain,
     input logic        wk_err_entry
@@ -409,7 +510,7 @@ module tn_walk_fetch_sva #(
   // unused bits of markers and states are zero
   a_marker_clean :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wk_rs_valid && wk_show_m |-> wk_rs_data[511:20] == '0);
+    wk_rs_valid && wk_show_m |-> wk_rs_data[511:36] == '0);
   a_state_clean :
   assert property (@(posedge clk) disable iff (!rst_n)
     wk_rs_valid && wk_rs_kind == STATE |-> wk_rs_data[511:256] == '0);

@@ -178,14 +178,23 @@ localparam [1:0] TN_RO_STATE       = 2'd1;
 localparam [1:0] TN_RO_GRAD        = 2'd2;
 localparam [1:0] TN_RO_TILE        = 2'd3;
 
-// Tile descriptor carried by tile markers and tokens
-localparam integer TN_TD_W         = 20;
+// Render mode bits from the frame sequencer. Both set is a later partial
+// render, which skips tiles with an empty list.
+localparam integer TN_MODE_SAVE    = 0;
+localparam integer TN_MODE_RELOAD  = 1;
+
+// Tile descriptor carried by tile markers and handovers. A token needs only
+// the low TN_TD_TOKEN_W bits, so tokens drop the next visited tile.
+localparam integer TN_TD_W         = 36;
+localparam integer TN_TD_TOKEN_W   = 20;
 localparam integer TN_TD_TX        = 0;     // 8 bits
 localparam integer TN_TD_TY        = 8;     // 8 bits
 localparam integer TN_TD_LAST      = 16;    // last tile of this render
 localparam integer TN_TD_RELOAD    = 17;    // start from the save area, not from clear
 localparam integer TN_TD_SAVE      = 18;    // raw save (partial render), not writeback
 localparam integer TN_TD_EMPTY     = 19;    // tile list was empty
+localparam integer TN_TD_NEXT_TX   = 20;    // next visited tile, 8 bits
+localparam integer TN_TD_NEXT_TY   = 28;    // 8 bits, the tile itself when LAST
 
 // Draw-state and gradient tables in tn_order
 localparam integer TN_NSLOT        = 4;     // draw-state slots in tn_setup

@@ -89,7 +89,7 @@ module tb_order;
   logic [ 95:0] od_zt_depth;
   logic [ 85:0] od_zt_zs;
   logic         od_zt_facing;
-  logic [ 19:0] od_zt_tile;
+  logic [ 35:0] od_zt_tile;
   logic         tl_zo_valid;
   logic [  3:0] tl_zo_pass;
   logic         od_ct_rd_valid;
@@ -748,7 +748,7 @@ module tb_order;
         got = '0;
         if (od_zt_kind) begin
           got.kind = 1'b1;
-          got.tile = od_zt_tile;
+          got.tile = od_zt_tile[19:0];
         end else begin
           got = '{od_zt_word, od_zt_mask, od_zt_depth, od_zt_zs, od_zt_facing, 1'b0, 20'd0};
         end
