@@ -51,7 +51,7 @@ module tn_rast (
     output wire [95:0] rs_zt_depth,
     output wire [85:0] rs_zt_zs,
     output wire        rs_zt_facing,
-    output wire [19:0] rs_zt_tile,
+    output wire [35:0] rs_zt_tile,
     input  wire        tl_zr_valid,
     input  wire [ 3:0] tl_zr_pass
 );
@@ -61,7 +61,7 @@ module tn_rast (
   wire            bk_st_ready;
   wire [     2:0] st_bk_kind;
   wire [     2:0] st_bk_slot;
-  wire [    19:0] st_bk_tile;
+  wire [    35:0] st_bk_tile;
   wire [   191:0] st_bk_edge;
   wire [    57:0] st_bk_z;
 

@@ -18,7 +18,7 @@ module tn_rast_block (
     output wire         bk_st_ready,
     input  wire [  2:0] st_bk_kind,
     input  wire [  2:0] st_bk_slot,
-    input  wire [ 19:0] st_bk_tile,
+    input  wire [ 35:0] st_bk_tile,
     input  wire [191:0] st_bk_edge,
     input  wire [ 57:0] st_bk_z,
 
@@ -370,8 +370,7 @@ module tn_rast_block (
 
       // Markers carry their tile descriptor in the depth field.
       if (st_take && !st_prim) begin
-        sg_in_zhi_q <= {ZH{1'b0}};
-        sg_in_zlo_q <= {{(ZL - TN_TD_W) {1'b0}}, st_bk_tile};
+        {sg_in_zhi_q, sg_in_zlo_q} <= {{(ZW - TN_TD_W) {1'b0}}, st_bk_tile};
         sg_in_zcy_q <= 1'b0;
       end
 

@@ -71,7 +71,7 @@ module tn_rast_issue (
     output reg  [95:0] rs_zt_depth,
     output reg  [85:0] rs_zt_zs,
     output reg         rs_zt_facing,
-    output reg  [19:0] rs_zt_tile,
+    output reg  [35:0] rs_zt_tile,
     input  wire        tl_zr_valid,
     input  wire [ 3:0] tl_zr_pass
 );
@@ -209,11 +209,11 @@ module tn_rast_issue (
   reg dc_state_q;
   reg dc_has_state_q;
   reg dc_early_q;
-  reg [19:0] dc_tile_q;
+  reg [TN_TD_W-1:0] dc_tile_q;
   reg dc_late_hit_q;
   reg [7:0] dc_late_pos_q;
   reg dc_tend_valid_q;
-  reg [19:0] dc_tend_q;
+  reg [TN_TD_TOKEN_W-1:0] dc_tend_q;
   reg dc_hand_q;
 
   wire dc_early_ok = dc_has_state_q && rg_early_q[dc_state_q];
@@ -226,7 +226,7 @@ module tn_rast_issue (
   wire [7:0] hd_pos = msaa_q ? {2'b00, la_qy_q[0][2:0], la_qx_q[0][2:0]} :
       {la_qy_q[0][3:0], la_qx_q[0][3:0]};
   wire [7:0] hd_word = msaa_q ? {la_sample_q[0], la_qy_q[0][2:0], la_qx_q[0][2:0]} : hd_pos;
-  wire [19:0] hd_desc = la_zq_q[0][TN_TD_W-1:0];
+  wire [TN_TD_W-1:0] hd_desc = la_zq_q[0][TN_TD_W-1:0];
 
   // A late decision of the previous clock may not be visible in the
   // scoreboard yet, so it is bypassed here.
@@ -294,7 +294,7 @@ module tn_rast_issue (
       dc_late_hit_q   <= 1'b0;
       dc_late_pos_q   <= 8'd0;
       dc_tend_valid_q <= 1'b0;
-      dc_tend_q       <= {TN_TD_W{1'b0}};
+      dc_tend_q       <= {TN_TD_TOKEN_W{1'b0}};
       dc_hand_q       <= 1'b0;
       rs_zt_valid     <= 1'b0;
       rs_zt_kind      <= ZT_TEST;
@@ -309,7 +309,7 @@ module tn_rast_issue (
       end
       if (dc_go && hd_kind == IK_TEND && tend_hold) begin
         dc_tend_valid_q <= 1'b1;
-        dc_tend_q       <= hd_desc;
+        dc_tend_q       <= hd_desc[TN_TD_TOKEN_W-1:0];
       end
       if (dc_tile) begin
         dc_tile_q       <= hd_desc;
@@ -336,20 +336,26 @@ module tn_rast_issue (
   end
 
   // A tile item is pushed when the next tile begins, so it can tell tn_order
-  // whether the handover is still pending and name the next tile.
+  // whether the handover is still pending and name the next tile. The tile
+  // visited after that one rides in the position fields.
+  wire [10:0] wt_qx_in = push_tile ? {3'd0, hd_desc[TN_TD_NEXT_TX+:8]} : la_qx_q[0];
+  wire [10:0] wt_qy_in = push_tile ? {3'd0, hd_desc[TN_TD_NEXT_TY+:8]} : la_qy_q[0];
+  wire [TN_ZP_W-1:0] wt_zq_in = push_tile ? {3'd0, hd_desc[TN_TD_TOKEN_W-1:0], dc_tend_q} :
+      la_zq_q[0];
+
   always @(posedge clk) begin
     if (wt_push) begin
       wt_kind_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= push_tile ? IK_TEND : hd_kind;
       wt_slot_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= la_slot_q[0];
-      wt_qx_q[wt_wr_q[WAIT_PTR_W-1:0]]     <= push_tile ? 11'd0 : la_qx_q[0];
-      wt_qy_q[wt_wr_q[WAIT_PTR_W-1:0]]     <= push_tile ? 11'd0 : la_qy_q[0];
+      wt_qx_q[wt_wr_q[WAIT_PTR_W-1:0]]     <= wt_qx_in;
+      wt_qy_q[wt_wr_q[WAIT_PTR_W-1:0]]     <= wt_qy_in;
       wt_sample_q[wt_wr_q[WAIT_PTR_W-1:0]] <= la_sample_q[0];
       wt_last_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= la_last_q[0];
       wt_end_q[wt_wr_q[WAIT_PTR_W-1:0]]    <= !push_tile && la_end_q[0];
       wt_cover_q[wt_wr_q[WAIT_PTR_W-1:0]]  <= la_cover_q[0];
       wt_late_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= push_tile ? !tb_now : hd_quad && !hd_early;
       wt_test_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= !push_tile && hd_quad && hd_test;
-      wt_zq_q[wt_wr_q[WAIT_PTR_W-1:0]]     <= push_tile ? {3'd0, hd_desc, dc_tend_q} : la_zq_q[0];
+      wt_zq_q[wt_wr_q[WAIT_PTR_W-1:0]]     <= wt_zq_in;
     end
     if (tl_zr_valid) rp_pass_q[rp_wr_q[WAIT_PTR_W-1:0]] <= tl_zr_pass;
   end
@@ -504,14 +510,15 @@ module tn_rast_issue (
   reg [TN_DS_USED_W-1:0] od_state_q;
   assign rs_od_state = {{(TN_STATE_W - TN_DS_USED_W) {1'b0}}, od_state_q};
 
-  // A TILE item carries the next tile in the handle field and sets the late
-  // flag when tn_order must hand the depth buffer over on release.
+  // A TILE item carries the next tile in the handle field, the tile visited
+  // after that in the mask field, and sets the late flag when tn_order must
+  // hand the depth buffer over on release.
   always @(posedge clk) begin
     if (head_sends) begin
-      rs_od_x <= {wt_qx_q[wt_head], 1'b0};
-      rs_od_y <= {wt_qy_q[wt_head], 1'b0};
-      rs_od_mask <= wh_mask;
-      rs_od_handle    <= send_tile ? {12'd0, wt_zq_q[wt_head][2*TN_TD_W-1:TN_TD_W]} :
+      rs_od_x <= send_tile ? 12'd0 : {wt_qx_q[wt_head], 1'b0};
+      rs_od_y <= send_tile ? 12'd0 : {wt_qy_q[wt_head], 1'b0};
+      rs_od_mask <= send_tile ? {wt_qy_q[wt_head][7:0], wt_qx_q[wt_head][7:0]} : wh_mask;
+      rs_od_handle    <= send_tile ? {12'd0, wt_zq_q[wt_head][2*TN_TD_TOKEN_W-1:TN_TD_TOKEN_W]} :
           slot_handle[32*wh_slot+:32];
       rs_od_facing <= slot_facing[wh_slot];
       rs_od_late <= wh_late;
@@ -520,7 +527,7 @@ module tn_rast_issue (
       rs_od_zq <= wt_zq_q[wt_head];
       rs_od_gx <= slot_gx[TN_GRAD_W*wh_slot+:TN_GRAD_W];
       rs_od_gy <= slot_gy[TN_GRAD_W*wh_slot+:TN_GRAD_W];
-      rs_od_tile <= wt_zq_q[wt_head][TN_TD_W-1:0];
+      rs_od_tile <= wt_zq_q[wt_head][TN_TD_TOKEN_W-1:0];
     end
     if (is_state_take) begin
       rs_od_state_idx <= state_pick;

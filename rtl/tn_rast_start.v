@@ -26,7 +26,7 @@ module tn_rast_start (
     input  wire         bk_st_ready,
     output reg  [  2:0] st_bk_kind,
     output reg  [  2:0] st_bk_slot,
-    output reg  [ 19:0] st_bk_tile,
+    output reg  [ 35:0] st_bk_tile,
     output wire [191:0] st_bk_edge,
     output wire [ 57:0] st_bk_z,
 

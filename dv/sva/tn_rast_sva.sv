@@ -43,7 +43,7 @@ module tn_rast_sva (
     input wire [95:0] rs_zt_depth,
     input wire [85:0] rs_zt_zs,
     input wire        rs_zt_facing,
-    input wire [19:0] rs_zt_tile,
+    input wire [35:0] rs_zt_tile,
     input wire        tl_zr_valid,
     input wire [ 3:0] tl_zr_pass
 );

@@ -56,7 +56,7 @@ module tb_rast;
   wire [ 95:0] rs_zt_depth;
   wire [ 85:0] rs_zt_zs;
   wire         rs_zt_facing;
-  wire [ 19:0] rs_zt_tile;
+  wire [ 35:0] rs_zt_tile;
   reg          tl_zr_valid;
   reg  [  3:0] tl_zr_pass;
 
@@ -271,9 +271,9 @@ module tb_rast;
       zr_valid_line[0] = 1'b0;
       if (rs_zt_valid && tl_zr_ready) begin
         if (rs_zt_kind) begin
-          take_tile(rs_zt_tile);
+          take_tile(rs_zt_tile[19:0]);
         end else begin
-          if (!owner_valid || rs_zt_tile != owner) begin
+          if (!owner_valid || rs_zt_tile[19:0] != owner) begin
             $display("ERROR: early test for tile %h while tile %h owns the depth buffer",
                      rs_zt_tile, owner);
           end
