@@ -1,12 +1,12 @@
 // Tile handover control, save-area traffic and write arbitration
 //
-// In a reloading render the color of the tile after the depth owner, in
-// raster order, is read into the spare buffer as soon as writeback has read
-// that buffer out, so the token finds it ready; a handover to another tile
-// reads the right one again. Depth moves block by block as tn_tile_pending
-// asks, saves ahead of writeback on the write channel and block fetches
-// ahead of color on the read channel. Render done waits for every write
-// response.
+// In a reloading render the color of the tile that the walker visits after
+// the depth owner (named in the owner's descriptor) is read into the spare
+// buffer as soon as writeback has read that buffer out, so the token finds it
+// ready; a handover to another tile reads the right one again. Depth moves
+// block by block as tn_tile_pending asks, saves ahead of writeback on the
+// write channel and block fetches ahead of color on the read channel. Render
+// done waits for every write response.
 
 module tn_tile_move (
     input  wire         clk,
@@ -18,11 +18,11 @@ module tn_tile_move (
     input  wire         ax_render_start,
     output wire         tile_allow,
     input  wire         tile_wait,
-    input  wire [ 19:0] tile_wait_desc,
+    input  wire [ 35:0] tile_wait_desc,
     input  wire         own_valid,
-    input  wire [ 19:0] own_desc,
+    input  wire [ 35:0] own_desc,
     input  wire         commit_new,
-    input  wire [ 19:0] commit_desc,
+    input  wire [ 35:0] commit_desc,
     output wire         last_save,
     input  wire         save_busy,
     input  wire         fill_busy,
@@ -134,18 +134,28 @@ module tn_tile_move (
     end
   end
 
-  // owner and its successor in raster order
+  // owner and the next tile visited after it
   wire own_reload = own_valid && own_desc[TN_TD_RELOAD];
   wire [7:0] own_tx = own_desc[TN_TD_TX+:8];
   wire [7:0] own_ty = own_desc[TN_TD_TY+:8];
   wire row_end = (own_tx == cfg_tiles_x_m1);
-  wire [15:0] next_tile = row_end ? {own_ty + 8'd1, 8'd0} : {own_ty, own_tx + 8'd1};
-  wire next_match = own_valid && (commit_desc[TN_TD_TX+:16] == next_tile);
+  wire [15:0] successor = row_end ? {own_ty + 8'd1, 8'd0} : {own_ty, own_tx + 8'd1};
+  wire [15:0] next_tile = own_desc[TN_TD_NEXT_TX+:16];
+  wire next_adjacent = (next_tile == successor);
 
-  // Save-area base by shift and add over ty, for a new owner that is not the
-  // successor and for the first tile's color.
+  // save-area base of the next tile
+  reg next_base_valid_q;
+  reg [15:0] next_base_tile_q;
+  reg [31:0] next_base_q;
+  wire next_match = own_valid && next_base_valid_q &&
+      (commit_desc[TN_TD_TX+:16] == next_base_tile_q);
+
+  // Save-area base by shift and add over ty, for a new owner whose base is
+  // not known, for the first tile's color, and for a next tile that is not
+  // the successor.
   reg base_busy_q;
   reg base_own_q;
+  reg base_next_q;
   reg [2:0] base_bit_q;
   reg [7:0] base_ty_q;
   reg [15:0] base_tile_q;
@@ -168,10 +178,14 @@ module tn_tile_move (
   wire first_loaded = cj_valid_q && cj_cur_q && (cj_tile_q == tile_wait_desc[TN_TD_TX+:16]);
   wire base_own = commit_new && !next_match;
   wire base_first = first_color && !first_loaded && !base_busy_q && !commit_new;
-  wire base_go = base_own || base_first;
-  wire [15:0] base_desc = base_own ? commit_desc[15:0] : tile_wait_desc[15:0];
-  wire base_done = base_busy_q && (base_bit_q == 3'd7);
   wire own_base_ok = !(base_busy_q && base_own_q);
+  wire next_base_want = own_valid && !own_desc[TN_TD_LAST] && !next_base_valid_q && !commit_new;
+  wire next_base_step = next_base_want && next_adjacent && own_base_ok;
+  wire base_next = next_base_want && !next_adjacent && !base_busy_q && !tile_wait;
+  wire base_go = base_own || base_first || base_next;
+  wire [15:0] base_desc = base_own ? commit_desc[15:0] :
+      base_next ? next_tile : tile_wait_desc[15:0];
+  wire base_done = base_busy_q && (base_bit_q == 3'd7);
   wire [8:0] tiles_x = {1'b0, cfg_tiles_x_m1} + 9'd1;
 
   always @(posedge clk or negedge rst_n) begin
@@ -192,6 +206,7 @@ module tn_tile_move (
       base_tile_q <= base_desc[TN_TD_TX+:16];
       base_bit_q  <= 3'd0;
       base_own_q  <= base_own;
+      base_next_q <= base_next;
     end else if (base_busy_q) begin
       if (base_ty_q[base_bit_q]) begin
         base_sum_q <= base_sum_q + base_mult_q;
@@ -201,16 +216,34 @@ module tn_tile_move (
     end
   end
 
-  // The old owner's base stays for its save, and the successor's base is
-  // the owner's plus one tile.
+  // The old owner's base stays for its save. The next tile's base is the
+  // owner's plus one tile for the successor, and it becomes the owner's base
+  // when that tile is handed over.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_base_valid_q <= 1'b0;
+    end else if (ax_render_start || commit_new) begin
+      next_base_valid_q <= 1'b0;
+    end else if (next_base_step || (base_done && base_next_q)) begin
+      next_base_valid_q <= 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (commit_new || last_save) begin
       save_base_q <= own_base_q;
     end
     if (commit_new && next_match) begin
-      own_base_q <= own_base_q + SAVE_TILE_BYTES;
+      own_base_q <= next_base_q;
     end else if (base_done && base_own_q) begin
       own_base_q <= base_sum_q;
+    end
+    if (next_base_step) begin
+      next_base_q      <= own_base_q + SAVE_TILE_BYTES;
+      next_base_tile_q <= next_tile;
+    end else if (base_done && base_next_q) begin
+      next_base_q      <= base_sum_q;
+      next_base_tile_q <= next_tile;
     end
   end
 
@@ -218,11 +251,11 @@ module tn_tile_move (
   // into the spare once bal_q says the spare is no longer the owner's, and a
   // handover to another tile corrects the spare. A new job leaves the beats
   // of an old one to land in the spare uncounted.
-  wire cj_next = own_reload && !own_desc[TN_TD_LAST] && (bal_q == 2'd1) && own_base_ok &&
+  wire cj_next = own_reload && !own_desc[TN_TD_LAST] && (bal_q == 2'd1) && next_base_valid_q &&
       !cj_want_q && !commit_new && (!cj_valid_q || cj_done) &&
       !(cj_valid_q && !cj_cur_q && (cj_tile_q == next_tile));
   wire cj_fix = cj_want_q && own_base_ok && !commit_new;
-  wire cj_first = base_done && !base_own_q;
+  wire cj_first = base_done && !base_own_q && !base_next_q;
   wire cj_start = cj_first || cj_fix || cj_next;
   wire cj_miss = own_valid && commit_desc[TN_TD_RELOAD] &&
       !(cj_valid_q && !cj_cur_q && (cj_tile_q == commit_desc[TN_TD_TX+:16]));
@@ -297,7 +330,7 @@ module tn_tile_move (
     if (cj_start) begin
       cj_cur_q  <= cj_first;
       cj_tile_q <= cj_first ? base_tile_q : cj_fix ? own_desc[TN_TD_TX+:16] : next_tile;
-      cj_base_q <= cj_first ? base_sum_q : cj_fix ? own_base_q : own_base_q + SAVE_TILE_BYTES;
+      cj_base_q <= cj_first ? base_sum_q : cj_fix ? own_base_q : next_base_q;
       cj_word_q <= 9'd0;
     end else if (ar_color) begin
       cj_word_q <= cj_word_q + {4'd0, cj_beats};

@@ -11,7 +11,7 @@ module tn_tile_sva (
     input logic [ 95:0] rs_zt_depth,
     input logic [ 85:0] rs_zt_zs,
     input logic         rs_zt_facing,
-    input logic [ 19:0] rs_zt_tile,
+    input logic [ 35:0] rs_zt_tile,
     input logic         tl_zr_valid,
     input logic         od_zt_valid,
     input logic         tl_zo_ready,
@@ -21,7 +21,7 @@ module tn_tile_sva (
     input logic [ 95:0] od_zt_depth,
     input logic [ 85:0] od_zt_zs,
     input logic         od_zt_facing,
-    input logic [ 19:0] od_zt_tile,
+    input logic [ 35:0] od_zt_tile,
     input logic         tl_zo_valid,
     input logic         od_ct_rd_valid,
     input logic         tl_ct_rd_valid,
@@ -394,13 +394,14 @@ module tn_tile_move_sva (
     input logic        rst_n,
     input logic [ 1:0] bal_q,
     input logic        own_valid,
-    input logic [19:0] own_desc,
+    input logic [35:0] own_desc,
     input logic        own_reload,
     input logic [ 3:0] own_count_q,
     input logic        tok_take,
     input logic [19:0] od_tok_tile,
     input logic        commit_new,
     input logic        base_busy_q,
+    input logic        base_next_q,
     input logic        ax_tl_r_valid,
     input logic        ax_tl_r_last,
     input logic        r_take,
@@ -459,9 +460,10 @@ module tn_tile_move_sva (
   assert property (tok_take && own_reload && !od_tok_tile[TN_TD_LAST] |->
       cj_done && !cj_cur_q && cj_tile_q == own_desc[15:0]);
 
-  // one base computation at a time
+  // A handover never meets the owner's own base computation. It may cut short
+  // the one for the next tile, which is then done again.
   a_commit_base :
-  assert property (commit_new && own_valid |-> !base_busy_q);
+  assert property (commit_new && own_valid |-> !base_busy_q || base_next_q);
 
 endmodule
 

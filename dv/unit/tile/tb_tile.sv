@@ -30,7 +30,7 @@ module tb_tile;
   logic [ 95:0] rs_zt_depth = '0;
   logic [ 85:0] rs_zt_zs = '0;
   logic         rs_zt_facing = 1'b0;
-  logic [ 19:0] rs_zt_tile = '0;
+  logic [ 35:0] rs_zt_tile = '0;
   logic         tl_zr_valid;
   logic [  3:0] tl_zr_pass;
   logic         od_zt_valid = 1'b0;
@@ -41,7 +41,7 @@ module tb_tile;
   logic [ 95:0] od_zt_depth = '0;
   logic [ 85:0] od_zt_zs = '0;
   logic         od_zt_facing = 1'b0;
-  logic [ 19:0] od_zt_tile = '0;
+  logic [ 35:0] od_zt_tile = '0;
   logic         tl_zo_valid;
   logic [  3:0] tl_zo_pass;
 
@@ -771,7 +771,7 @@ module tb_tile;
       stall_cycles++;
   end
 
-  task automatic rast_tile(input logic [19:0] desc);
+  task automatic rast_tile(input logic [35:0] desc);
     @(negedge clk);
     while (rs_zt_valid) @(negedge clk);
     rs_zt_valid = 1;
@@ -795,6 +795,13 @@ module tb_tile;
     wait (!rs_zt_valid);
   endtask
 
+  // handover descriptor of tile i, naming the tile handed over after it
+  function automatic logic [35:0] hand_desc(input logic [19:0] descs[$], input int i);
+    logic last = (i == descs.size() - 1);
+    logic [19:0] desc = descs[i] | (last ? TD_LAST : 20'd0);
+    return {last ? desc[15:0] : descs[i+1][15:0], desc};
+  endfunction
+
   // tiles of one render: depth traffic per tile, color traffic and a token
   task automatic render_tiles(input string name, input logic [19:0] descs[$], input int tests,
                               input int span, input int color_cycles);
@@ -803,7 +810,7 @@ module tb_tile;
     fork
       begin
         foreach (descs[i]) begin
-          rast_tile(descs[i] | ((i == descs.size() - 1) ? TD_LAST : 20'd0));
+          rast_tile(hand_desc(descs, i));
           run_depth(tests, span, 0, 0);
           tested++;
         end
@@ -837,7 +844,7 @@ module tb_tile;
         foreach (descs[i]) begin
           longint t0, t1, t2, t3;
           t0 = cycle;
-          rast_tile(descs[i] | ((i == descs.size() - 1) ? TD_LAST : 20'd0));
+          rast_tile(hand_desc(descs, i));
           t1 = cycle;
           rast_test(8'd0);
           wait (exp_zr.size() == 0);
