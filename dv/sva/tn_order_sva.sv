@@ -240,6 +240,7 @@ module tn_order_sva (
   logic    release_returned;
   logic    head_in_time;
   longint  head_since;
+  longint  head_wait_max = 0;
   logic    late_there;
 
   // Up to four tile tokens can sit ahead of the oldest entry, and in a
@@ -297,6 +298,7 @@ module tn_order_sva (
             && (shadow[0].tile || (rq_read[1] == shadow[0].late && rq_read[16+:16] == shadow[0].mask));
         release_returned <= shadow[0].tile || (shadow[0].returned && r1_discard == shadow[0].discard);
         head_in_time <= cycle - head_since < RELEASE_LIMIT;
+        if (cycle - head_since > head_wait_max) head_wait_max <= cycle - head_since;
       end else begin
         release_match    <= !r1_advance;
         release_returned <= 1'b1;
@@ -374,6 +376,9 @@ module tn_order_sva (
   a_release_progress :
   assert property (@(posedge clk) disable iff (!rst_n) head_in_time)
   else $error("oldest queue entry not released within %0d clocks", RELEASE_LIMIT);
+
+  // longest wait of the oldest entry, for setting the bound above
+  final $display("perf release_wait_max %0d", head_wait_max);
 
   // the scoreboard covers every late quad from its decision to its last depth answer
   a_sb_covers_late :
