@@ -211,17 +211,27 @@ Render path
 
 ``ax_render_start`` pulses once per render, with ``ax_render_mode`` bit 0 set
 for a partial render (raw save) and bit 1 set when tiles reload from the save
-area. tn_walk then sends, for every tile in raster order, ``TILE_BEGIN`` (tile
-descriptor in ``wk_rs_data[19:0]``), the tile's draw states and primitives in
-list order (``STATE`` with the 256-bit state in the low bits, ``PRIM`` with
-the 512-bit record), and ``TILE_END`` with the same descriptor. Empty tiles
-get the two markers, because they still have to be cleared and written.
+area. tn_walk then sends, for every tile it visits in raster order,
+``TILE_BEGIN`` (tile descriptor in ``wk_rs_data[35:0]``), the tile's draw
+states and primitives in list order (``STATE`` with the 256-bit state in the
+low bits, ``PRIM`` with the 512-bit record), and ``TILE_END`` with the same
+descriptor. Empty tiles get the two markers, because they still have to be
+cleared and written. The exception is a later partial render (both mode bits
+set). There an empty tile other than tile (0, 0) and the last tile gets no
+marker at all, because its save area already holds its contents, and nothing
+downstream ever hears of it.
 
-The walker runs a fetcher ahead of its decoder. The fetcher reads tile-table
-entries (two tiles to a beat, in bursts of two beats) and chunks into two chunk
-slots, follows a link as soon as the chunk's last beat brings it, and reads the
-next tile's table entry and first chunk while the current tile is still being
-decoded.
+The walker reads the tile table ahead in bursts of up to eight beats (16
+tiles), into a 16-beat flop queue, so two bursts are in flight at once. A
+scanner takes one tile a clock from that queue and drops the tiles to skip.
+It holds each visited tile back until it has found the next visited one, so
+that the tile's descriptor can name it, and then passes the tile to a
+two-entry queue. The fetcher behind it takes the visited tiles, reads chunks
+into two chunk slots, follows a link as soon as the chunk's last beat brings
+it, and reads the next visited tile's first chunk while the current tile is
+still being decoded. A run of empty tiles costs the scanner one clock a tile
+once its entries are on chip, so it is normally passed while the current tile
+is still rendering.
 
 Records of a run are fetched in bursts of up to four into a ring of 60 whole
 512-bit records (``REC_SLOTS``). The ring lives in four 64x128 lane RAMs, one
@@ -253,7 +263,13 @@ the pass geometry from the copies in the next three clocks and then starts the
 front end, so no register-block net reaches the walk logic.
 
 The tile descriptor (``TN_TD_*``) holds the tile position, ``LAST`` for the
-last tile of the render, ``RELOAD``, ``SAVE`` and ``EMPTY``.
+last tile of the render, ``RELOAD``, ``SAVE``, ``EMPTY`` and the position of
+the next tile the walker visits (the tile itself when ``LAST`` is set). A
+token needs only the low 20 bits (``TN_TD_TOKEN_W``). A TILE item therefore
+carries the full descriptor of the new tile and the short one of the ended
+tile. tn_rast_issue keeps the new tile's next position in the position
+fields of its wait queue, and sends it to tn_order in ``rs_od_mask``, where it
+stays in the mask field of the queue entry until release.
 
 Rasterizer
 ^^^^^^^^^^
@@ -566,7 +582,8 @@ until it has taken ``EOF``. ``ls_bin_done`` starts the final render with
 ``ax_render_mode`` bit 0 set. Its ``tl_render_done`` pulses ``ax_bin_resume``
 and binning goes on. ``ax_render_mode`` bit 1 is set for every render after
 the first of the frame, and the mode holds from ``ax_render_start`` until
-the next one. Only tn_list sees ``ax_bin_resume``. tn_setup must not see a
+the next one. Both bits set mark a later partial render, which is all the
+walker needs to know to skip empty tiles. Only tn_list sees ``ax_bin_resume``. tn_setup must not see a
 second ``ax_bin_start``, because the stream may already have taken ``EOF``.
 
 A reloading render loads the color of its first tile, always tile (0, 0),
@@ -621,15 +638,16 @@ quads for about 550 clocks per resumed tile, so the handover stays early.
 
 Color moves by tile. The first tile of a reloading render, always (0, 0),
 loads into the current buffer while its handover waits. After that,
-tn_tile_move reads the color of the owner's successor in raster order into
-the spare buffer as soon as writeback has read that buffer out, and the
-token of the owner's tile waits until the spare holds the next owner's
-color. A handover to a tile other than the successor reads that tile again,
-and the beats of the abandoned read still land in the spare but are not
-counted. The walker visits tiles in raster order, so at the top level this
-only happens in the unit testbench. The successor's save-area base is the
-owner's plus 8 KiB, and any other tile's base takes eight clocks of shift and
-add.
+tn_tile_move reads the color of the next tile the walker visits, named in the
+owner's descriptor, into the spare buffer as soon as writeback has read that
+buffer out, and the token of the owner's tile waits until the spare holds the
+next owner's color. A handover to a tile other than the named one reads that
+tile again, and the beats of the abandoned read still land in the spare but
+are not counted. At the top level the walker always hands over the tile it
+named, so this only happens in the unit testbench. The next tile's save-area
+base is the owner's plus 8 KiB when it is the raster successor. Any other
+tile's base takes eight clocks of shift and add, which start as soon as the
+owner is known and so finish long before the spare is free.
 
 A render ends when every write response and every read beat has arrived,
 and the last tile's depth store waits until its reload is complete.
