@@ -43,8 +43,6 @@ module tb_perf_monitor (
   longint cycle;
   longint idle_run;
   longint render_clocks;
-  longint render_start;
-  logic [1:0] render_mode;
   longint released;
   longint quads;
   longint first_quad;
@@ -95,8 +93,6 @@ module tb_perf_monitor (
       cycle = 0;
       idle_run = 0;
       render_clocks = 0;
-      render_start = 0;
-      render_mode = 2'b00;
       released = 0;
       quads = 0;
       first_quad = 0;
@@ -123,8 +119,6 @@ module tb_perf_monitor (
 
       if (ax_render_start) begin
         close_resumed();
-        render_start = cycle;
-        render_mode = ax_render_mode;
         rendering = 1'b1;
         render_started = cycle;
         resumed = ax_render_mode[1];
@@ -183,7 +177,6 @@ module tb_perf_monitor (
       // Each render adds its own span from first to last quad.
       if (rendering && tl_render_done) begin
         close_resumed();
-        $display("perf render mode %b: %0d clocks", render_mode, cycle - render_start);
         rendering = 1'b0;
         render_spans.push_back(cycle - render_started + 1);
         if (seen_quad) raster_clocks += last_quad - first_quad + 1;
