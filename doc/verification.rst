@@ -664,11 +664,11 @@ resumed_empty_tiles   256x64      ``+mem_lat=100``          the same over three
                                                             so the later partial
                                                             render skips every other
                                                             tile
-sparse_large_target   1024x512    ``+mem_lat=100``          render clocks per pass of
-                                                            a frame of 300 small
+sparse_large_target   1024x256    ``+mem_lat=100``          render clocks per pass of
+                                                            a frame of 150 small
                                                             triangles that overflows
-                                                            twice and skips about 320
-                                                            of 512 tiles in the middle
+                                                            twice and skips about 160
+                                                            of 256 tiles in the middle
                                                             pass
 ====================  ==========  ========================  ==========================
 
@@ -678,9 +678,10 @@ A scene with a target fails when its figure crosses it: ``quad_rate`` and
 ``overflow_tile_change`` and ``resumed_empty_tiles`` above 64 idle clocks. A
 figure that is missing from ``result.txt`` fails too. Scenes that miss their
 target today are listed in ``dv/tests/known_failures.txt`` with the figure.
-``sparse_large_target`` is on 1024x512 rather than a larger target because
+``sparse_large_target`` is on 1024x256 rather than a larger target because
 the first partial render saves every tile and the final render reloads and
-writes back every tile, so 4096x2048 would take about 10 million clocks.
+writes back every tile, about 1,300 clocks a tile, so 4096x2048 would take
+more than 10 million clocks.
 
 Depth accuracy
 --------------
@@ -724,8 +725,7 @@ nothing.
 ``test_scenes.py`` builds every scene, checks its docstring and plusargs and
 the files that ``gen`` writes, and passes every scene up to 640x480 through
 the checker and the stand-in. The two 1920x1080 scenes pass as well, but take
-about 20 seconds each in the stand-in, so the self-test leaves them out, and
-``sparse_large_target`` with them. It
+about 20 seconds each in the stand-in, so the self-test leaves them out. It
 then checks that each new scene does what its row in the test plan says, by
 tracing the serial render: every depth function passes and fails somewhere,
 every stencil operation changes a value in every slot on both faces, discards

@@ -175,7 +175,7 @@ def test_stand_in_passes_every_scene():
             if any(frame.expect_overflow for frame in frames):
                 continue
             assert fake_run(name, outdir), name
-    assert skipped == ["bin_rate_mesh", "bin_rate_scattered", "sparse_large_target"], skipped
+    assert skipped == ["bin_rate_mesh", "bin_rate_scattered"], skipped
 
 
 def test_small_mode_scenes_match_loop_render():
@@ -475,7 +475,7 @@ def test_skip_scenes_place_their_overflows():
     for busy in estimated("reset_skipped_tiles")[0]:
         assert len(busy) >= 3 and busy[1] == {1, 30}, busy
     for busy in estimated("sparse_large_target")[0]:
-        assert len(busy) >= 3 and len(busy[1]) < 256, busy
+        assert len(busy) >= 3 and len(busy[1]) < 128, busy
     for busy in estimated("resumed_empty_tiles")[0]:
         assert len(busy) >= 3 and all(tiles == set(range(0, 16, 2)) for tiles in busy)
     for frame in estimated("handover_light_tile"):

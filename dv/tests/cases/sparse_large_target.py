@@ -9,21 +9,22 @@ from tnref.scene import Scene
 
 PLUSARGS = "+mem_lat=100"
 
-# 1024x512 at 1x is 512 tiles and a 64-granule table. A bigger target costs
-# minutes of simulation, because the first partial render saves every tile
-# and the final render reloads and writes back every tile. The 300 triangles
-# take about 700 granules, so 300 above the reserve give three passes, and
-# the middle one visits about 190 tiles.
-WIDTH, HEIGHT = 1024, 512
-TRIANGLES = 300
-PB_SIZE = (64 + RESERVE + 300) * 64
+# 1024x256 at 1x is 256 tiles and a table of 32 granules. The first partial
+# render saves every tile and the final render reloads and writes back every
+# tile, which costs about 1,300 clocks a tile, so a bigger target costs
+# minutes of simulation. The 150 triangles take about 350 granules, so 150
+# above the reserve give three passes, and the middle one visits about 100
+# tiles.
+WIDTH, HEIGHT = 1024, 256
+TRIANGLES = 150
+PB_SIZE = (32 + RESERVE + 150) * 64
 
 
 def build(seed):
     rng = random.Random(seed + 173)
     scene = Scene("sparse_large_target", WIDTH, HEIGHT, clear_color=0xFF000020,
                   pb_size=PB_SIZE, expect_overflow=True)
-    scene.expect_skipped = 250
+    scene.expect_skipped = 120
     scene.state(depth_test=1, depth_write=1, depth_func=arith.CMP_LESS)
     for index in range(TRIANGLES):
         box = rng.randint(4, 24)
