@@ -334,7 +334,15 @@ rounded up to a multiple of 64 bytes. The rest is the pool of 64-byte
 granules. Granule ``g`` is at ``PB_BASE + table_bytes + 64*g``, and there are
 ``G = (PB_SIZE - table_bytes) / 64`` granules. Primitive records take granules
 upward from 0, so record ``k`` is the ``k``-th triangle binned in the pass.
-List chunks and draw-state records take granules downward from ``G - 1``.
+List chunks and draw-state records take granules downward from ``G - 1``,
+one at a time in binning order. A tile's first chunk is taken when the tile
+gets its first triangle of the pass, and a further chunk when an entry no
+longer fits the tail chunk. A draw state's record is taken at the first append
+in the pass of a triangle that uses it, so that append can take a record and a
+chunk, in either order. Every granule taken from the top therefore holds a
+chunk or a draw-state record that a list of the pass names. For example, when
+the first triangle of a pass touches only tile 0 and the second only tile 1,
+both under one draw state, tile 1's head chunk is granule ``G - 3``.
 
 Tile-table entry (little-endian 64-bit, word 0 at the lower address):
 
@@ -405,6 +413,32 @@ otherwise free: the block may split a run, repeat a draw-state entry or name
 equal states by different records. Verification therefore compares the
 decoded list, the sequence of (record, draw-state contents) pairs, against the
 reference, and compares every record bit for bit.
+
+List walk
+^^^^^^^^^
+
+A render reads each list from its tile-table entry and checks every granule
+that it reads from memory against the allocations of the pass. Below, ``T`` is
+the lowest granule taken from the top in the pass (``G`` when none), so the
+pass took ``G - T`` granules from the top, chunks and draw-state records
+together.
+
+The walk starts at the head chunk. A chunk whose granule equals the entry's
+tail granule is the last one: its first ``used`` entries are read and the list
+ends. Any other chunk has its 15 entries read, and then its link decides:
+
+1. A link that names a granule outside ``T`` to ``G - 1`` sets
+   ``ERROR.POINTER``, and the list ends.
+2. Otherwise, when this chunk was the ``(G - T)``-th of the list, the link is
+   not followed. ``ERROR.CHAIN`` is set and the list ends.
+3. Otherwise the walk goes on at the named chunk.
+
+A list therefore uses at most ``G - T`` chunks, repeats included. A list that
+the block wrote never reaches the bound, because its chunks are distinct
+granules and its tail ends it first, so only a corrupted link does. For
+example, in a pass that took 7 granules from the top, a tile whose head chunk
+(not its tail) links back to itself is rendered from the 15 entries of that
+chunk 7 times over, and its other chunks are never read.
 
 Reserve and overflow
 ^^^^^^^^^^^^^^^^^^^^
@@ -529,8 +563,10 @@ ERROR bit   name    cause and effect
 3           COORD   a coordinate at or above 8192.0; the triangle is dropped.
 4           POINTER a granule read from memory lies outside the pass's
                     allocations; the list ends there or the record is dropped.
-5           CHAIN   a chunk chain longer than the chunks allocated in the pass;
-                    the list ends.
+                    For a chunk link see List walk.
+5           CHAIN   a list that reaches its ``(G - T)``-th chunk, and that
+                    chunk is not its tail (see List walk); the list ends
+                    after that chunk.
 6           REG_    a register write that would change a running frame; the
             BUSY    write is ignored.
 7           STRAY   a shader return whose tag is not in flight; it is dropped.

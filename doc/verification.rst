@@ -139,6 +139,17 @@ rate tests), reorders responses across IDs, keeps order within an ID, and
 starts from random contents drawn from the run's seed. Error responses can be
 injected per ID and address range.
 
+A scene can also name one word that the model writes over each time the block
+writes it (``+overwrite_addr`` and ``+overwrite_data``, hex, byte address of
+the word). Later reads by the block return the scene's value, while
+``writes.hex`` keeps the block's own data, so the lists are still checked as
+written. The checker then walks every list by the List walk rules of the
+Interface specification, and a tile whose walked list differs from the
+reference list is drawn from the walked list alone. It takes ``T`` as the
+lowest granule above the records that the frame wrote, because the list
+encoding is free and so the model cannot count the chunks itself. The scene
+fails when no list walk reads the overwritten word.
+
 Reference model
 ---------------
 
@@ -562,6 +573,12 @@ axi_error_records    128x128  ``+err_id=2``       error responses on record and
 axi_error_writes     256x128  ``+err_id=0``       error responses on list-unit writes
 axi_error_writeback  64x64    ``+err_id=3``       error responses on framebuffer
                                                   writes
+chain_loop           64x32    ``+overwrite_*``    tile 1's head-chunk link rewritten
+                                                  to name that chunk, so it repeats
+                                                  until the chain bound (CHAIN)
+chain_pointer        64x32    ``+overwrite_*``    the same link rewritten to name
+                                                  record 0, so the list ends after
+                                                  that chunk (POINTER)
 backpressure_mesh    256x128  ``+bp=1``           random backpressure on every port
 returns_reversed     128x128  ``+sh_reverse=1``   every 64 returns newest first
 handover_empty_tile  256x64                       tiles ending on a late quad, each

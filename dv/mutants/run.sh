@@ -35,10 +35,6 @@ lines[number - 1] = text
 open(path, "w").write("\n".join(lines))
 PY
 
-# top-level scenes that every top mutant runs against
-TOP_SCENES="one_triangle depth_overlap tile_edges blend_modes stencil_ops msaa_4x_depth \
-mesh_256x128 discard_late cull_and_drop late_then_early_backpressure"
-
 case $test in
   unit_*)
     target=${test#unit_}
@@ -46,10 +42,12 @@ case $test in
       || { echo "$id: no-build"; exit 4; }
     make -s -C "$work/dv/unit/$target" BUILD="$work/build" run >"$work/test.log" 2>&1
     ;;
-  top)
+  *)
+    # the killing scene, run on the top-level simulation built from the copy
+    [ -f "$work/dv/tests/cases/$test.py" ] || { echo "$id: no scene $test"; exit 6; }
     (cd "$work" && python3 dv/run_tests.py "$work/build" --jobs 2 --build-only) \
       >"$work/build.log" 2>&1 || { echo "$id: no-build"; exit 4; }
-    (cd "$work" && python3 dv/run_tests.py "$work/build" --jobs 2 --no-build --scenes $TOP_SCENES) \
+    (cd "$work" && python3 dv/run_tests.py "$work/build" --jobs 1 --no-build --scenes "$test") \
       >"$work/test.log" 2>&1
     ;;
 esac

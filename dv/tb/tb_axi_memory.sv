@@ -69,6 +69,10 @@ module tb_axi_memory
   bit error_enable;
   string out_dir;
   tb_random rng;
+  bit overwrite_enable;
+  logic [31:0] overwrite_addr;
+  logic [31:0] overwrite_data;
+  bit overwrite_armed;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -78,6 +82,9 @@ module tb_axi_memory
     if (!$value$plusargs("err_lo=%h", error_lo)) error_lo = 32'h0000_0000;
     if (!$value$plusargs("err_hi=%h", error_hi)) error_hi = 32'hFFFF_FFFF;
     if (!$value$plusargs("out_dir=%s", out_dir)) out_dir = ".";
+    overwrite_enable = $value$plusargs("overwrite_addr=%h", overwrite_addr);
+    if (!$value$plusargs("overwrite_data=%h", overwrite_data)) overwrite_data = '0;
+    overwrite_armed = 1'b0;
     rng = new({32'hA11E_0000, seed});
   end
 
@@ -149,12 +156,24 @@ module tb_axi_memory
     return initial_beat(beat_addr, seed);
   endfunction
 
+  // Reads see the overwrite word in place of what the block last wrote there,
+  // while the dumps keep the block's own data for the list check.
+  function automatic logic [127:0] read_seen(input logic [27:0] beat_addr);
+    logic [127:0] beat;
+    beat = read_beat(beat_addr);
+    if (overwrite_armed && beat_addr == overwrite_addr[31:4])
+      beat[32*overwrite_addr[3:2]+:32] = overwrite_data;
+    return beat;
+  endfunction
+
   task automatic write_beat(input logic [27:0] beat_addr, input logic [127:0] data,
                             input logic [15:0] strobe);
     logic [127:0] beat;
     beat = read_beat(beat_addr);
     for (int b = 0; b < 16; b++) if (strobe[b]) beat[8*b+:8] = data[8*b+:8];
     memory[beat_addr] = beat;
+    if (overwrite_enable && beat_addr == overwrite_addr[31:4] && |strobe[4*overwrite_addr[3:2]+:4])
+      overwrite_armed = 1'b1;
     if (written.exists(beat_addr)) written[beat_addr] = written[beat_addr] | strobe;
     else written[beat_addr] = strobe;
   endtask
@@ -423,7 +442,7 @@ module tb_axi_memory
           m_axi_rlast <= (burst.beat == burst.len);
           m_axi_rresp <= burst.error ? RESP_SLVERR : RESP_OKAY;
           m_axi_rdata <= burst.error ? {rng.next(), rng.next(), rng.next(), rng.next()} : scramble(
-              read_beat(burst.addr[31:4] + 28'(burst.beat)), burst.bytes[16*int'(burst.beat)+:16]
+              read_seen(burst.addr[31:4] + 28'(burst.beat)), burst.bytes[16*int'(burst.beat)+:16]
           );
         end
       end

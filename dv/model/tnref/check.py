@@ -7,7 +7,7 @@ import sys
 import numpy as np
 
 from . import arith, binning, cases, passes, render
-from .scene import INT_FRAME_DONE, INT_OVERFLOW, REGISTER_NAMES
+from .scene import ERR_CHAIN, ERR_ENTRY, ERR_POINTER, INT_FRAME_DONE, INT_OVERFLOW, REGISTER_NAMES
 
 SHOW = 8
 
@@ -214,6 +214,100 @@ def _walk_chain(memory, pool, granules, head, tail, used, where, report):
         granule = link & 0xFFFFFF
     report.fail("lists", "%s: chunk chain longer than the pool" % where)
     return decoded
+
+
+def overwrite_of(words):
+    """The word that the memory model writes over after the block writes it,
+    from +overwrite_addr and +overwrite_data, as (address, value) or None."""
+    values = dict(word[1:].split("=", 1) for word in words if "=" in word)
+    if "overwrite_addr" not in values:
+        return None
+    return int(values["overwrite_addr"], 16), int(values.get("overwrite_data", "0"), 16)
+
+
+def walk_lists(scene, memory, binned, overwrite, report):
+    """Every tile's list as the render reads it, by the bound checks of the
+    Interface specification (List walk), with the overwrite word in place.
+
+    Returns the lists as (record, state) sequences and the ERROR bits the walk
+    sets. T, the lowest granule taken from the top, is the lowest granule above
+    the records that the frame wrote, because the list encoding is free.
+    """
+    granules = passes.granules(scene)
+    pool = scene.pb_base + scene.table_bytes
+    records = len(binned.records)
+    written = {(byte - pool) // 64 for byte in memory.written_bytes()
+               if pool <= byte < pool + 64 * granules}
+    top = min((granule for granule in written if granule >= records), default=granules)
+    limit = granules - top
+    errors = 0
+
+    hits = []
+
+    def word(address):
+        if overwrite is not None and address == overwrite[0] and memory.read_int(address, 4) is not None:
+            hits.append(address)
+            return overwrite[1]
+        return memory.read_int(address, 4)
+
+    lists = {}
+    for tile in range(scene.tiles_x * scene.tiles_y):
+        where = "tile (%d, %d)" % (tile % scene.tiles_x, tile // scene.tiles_x)
+        low, high = word(scene.pb_base + 8 * tile), word(scene.pb_base + 8 * tile + 4)
+        if low is None or high is None or not low >> 31 & 1:
+            lists[tile] = []
+            continue
+        head, tail, used = low & 0xFFFFFF, high & 0xFFFFFF, high >> 24 & 0xF
+        decoded, state, granule, chunks = [], None, head, 0
+        while True:
+            if not top <= granule < granules:
+                errors |= ERR_POINTER
+                break
+            chunks += 1
+            base = pool + 64 * granule
+            entries = [word(base + 4 * index)
+                       for index in range(used if granule == tail else 15)]
+            if None in entries:
+                report.fail("list walk", "%s: chunk %d read but not written" % (where, granule))
+                break
+            ended = False
+            for entry in entries:
+                kind, low24 = entry >> 30, entry & 0xFFFFFF
+                if kind == 1 and top <= low24 < granules:
+                    state = memory.read_int(pool + 64 * low24, 32)
+                elif kind == 0 and state is not None and low24 + (entry >> 24 & 0x3F) < records:
+                    decoded += [(index, state)
+                                for index in range(low24, low24 + (entry >> 24 & 0x3F) + 1)]
+                elif kind >= 2:
+                    errors |= ERR_ENTRY
+                    ended = True
+                    break
+                else:
+                    report.fail("list walk", "%s: entry %08X in chunk %d is outside what the "
+                                "model predicts" % (where, entry, granule))
+                    ended = True
+                    break
+            if ended or granule == tail:
+                break
+            link = word(base + 60)
+            if link is None or not link >> 31 & 1:
+                report.fail("list walk", "%s: link of chunk %d not written or not valid, which "
+                            "the model does not predict" % (where, granule))
+                break
+            if not top <= link & 0xFFFFFF < granules:
+                errors |= ERR_POINTER
+                break
+            if chunks == limit:
+                errors |= ERR_CHAIN
+                break
+            granule = link & 0xFFFFFF
+        lists[tile] = decoded
+    report.note("list walk: %d granules taken from the top, so at most %d chunks a list"
+                % (limit, limit))
+    if not hits:
+        report.fail("scene purpose", "the overwritten word %08X is not read by any list walk"
+                    % overwrite[0])
+    return lists, errors
 
 
 def check_lists(scene, binned, lists):
@@ -594,13 +688,14 @@ ERROR_AXI_WRITE = 1 << 1
 ERROR_STRAY = 1 << 7
 
 
-def check_registers(scene, binned, results, report):
+def check_registers(scene, binned, results, report, walk_errors=0):
     strays = results.get("stray_returns", 0)
     expected = {
         "CNT_TRI_IN": binned.triangles_in,
         "CNT_CULLED": binned.culled,
         "CNT_STRAY": strays,
-        "ERROR": binned.errors | scene.expect_error | (ERROR_STRAY if strays else 0),
+        "ERROR": (binned.errors | scene.expect_error | walk_errors
+                  | (ERROR_STRAY if strays else 0)),
     }
     if results.get("error_responses", 0):
         # injected AXI errors: the frame must still end, flagged; its contents are not defined
@@ -634,15 +729,24 @@ def check_registers(scene, binned, results, report):
         report.fail("registers", "CNT_ISSUED %d but CNT_RELEASED %s" % (issued, released))
 
 
-def check_frame(scene, frame, outdir, results, memory, traffic, packet_offset, report):
+def check_frame(scene, frame, outdir, results, memory, traffic, packet_offset, report,
+                overwrite=None):
     binned = binning.bin_scene(frame)
-    rendered = render.render(frame, binned)
     partial = results.get("CNT_PARTIAL", 0)
+    walk_errors = 0
+    if overwrite is None:
+        rendered = render.render(frame, binned)
+    elif partial:
+        report.fail("list walk", "a frame with an overwritten word must not overflow")
+        rendered = render.render(frame, binned)
+    else:
+        walked, walk_errors = walk_lists(frame, memory, binned, overwrite, report)
+        rendered = render.render(frame, binned, walked)
     for name, least in frame.expect_counts.items():
         if results.get(name, 0) < least:
             report.fail("scene purpose", "%s: at least %d expected, seen %d"
                         % (name, least, results.get(name, 0)))
-    check_registers(frame, binned, results, report)
+    check_registers(frame, binned, results, report, walk_errors)
     if binned.pool_small:
         written = sum(1 for _ in memory.written_bytes())
         if written:
@@ -752,11 +856,12 @@ def run(name, outdir, seed=None):
         traffic = []
     traffic += [{}] * (len(frames) - len(traffic))
 
+    overwrite = overwrite_of(cases.plusargs(name).split())
     packet_offset = 0
     for frame, values, memory, seen in zip(frames, results, memories, traffic):
         prefix = "frame %d: " % frame.index if len(frames) > 1 else ""
         check_frame(scene, frame, outdir, values, memory, seen, packet_offset,
-                    FrameReport(report, prefix))
+                    FrameReport(report, prefix), overwrite)
         packet_offset += len(frame.packets)
     return report.print(name)
 

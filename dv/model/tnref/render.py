@@ -20,7 +20,10 @@ def clear_depth_value(scene):
     return scene.clear_depth
 
 
-def render(scene, binned):
+def render(scene, binned, tile_lists=None):
+    """Every triangle in submission order. A tile whose entry in tile_lists
+    differs from the reference list is drawn again from that list alone, as
+    the render reads it from memory."""
     count = len(arith.sample_offsets(scene.msaa))
     shape = (count, scene.height, scene.width)
     color = np.full(shape, scene.clear_color & 0xFFFFFFFF, dtype=np.int64)
@@ -36,6 +39,22 @@ def render(scene, binned):
             decoded[packet] = arith.decode_draw_state(packet)
         _draw(scene, rec, decoded[packet], color, depth, stencil, has_stencil)
 
+    size = arith.tile_size(scene.msaa)
+    for tile, entries in (tile_lists or {}).items():
+        if entries == binned.tile_lists.get(tile, []):
+            continue
+        ty, tx = divmod(tile, scene.tiles_x)
+        area = (slice(None), slice(ty * size, (ty + 1) * size), slice(tx * size, (tx + 1) * size))
+        color[area] = scene.clear_color & (0xFFFF if scene.color_format == arith.CFMT_RGB565
+                                           else 0xFFFFFFFF)
+        depth[area] = clear_depth_value(scene)
+        stencil[area] = scene.clear_stencil & 0xFF
+        for index, packet in entries:
+            if packet not in decoded:
+                decoded[packet] = arith.decode_draw_state(packet)
+            _draw(scene, binned.records[index], decoded[packet], color, depth, stencil,
+                  has_stencil, (tx * size, ty * size, size))
+
     if count == 1:
         pixels = color[0].copy()
     else:
@@ -43,9 +62,15 @@ def render(scene, binned):
     return Rendered(count, color, depth, stencil, pixels)
 
 
-def _draw(scene, rec, state, color, depth, stencil, has_stencil):
+def _draw(scene, rec, state, color, depth, stencil, has_stencil, clip=None):
     x0, x1 = rec["xmin"], rec["xmax"] + 1
     y0, y1 = rec["ymin"], rec["ymax"] + 1
+    if clip is not None:
+        left, top, size = clip
+        x0, x1 = max(x0, left), min(x1, left + size)
+        y0, y1 = max(y0, top), min(y1, top + size)
+        if x0 >= x1 or y0 >= y1:
+            return
     py, px = np.mgrid[y0:y1, x0:x1].astype(np.int64)
     shaded, discard = arith.shader_color_array(rec["handle"], px, py)
 
