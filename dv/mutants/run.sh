@@ -1,13 +1,18 @@
 #!/usr/bin/env bash
 # Runs one mutant from mutants.tsv on a copy of the tree: killed, survived or no-build
-# Usage: run.sh ID BUILD_DIR
+# Usage: run.sh ID BUILD_DIR [SCENE...]
+# Scenes given after the build folder replace the row's test and run in turn
+# until one fails, which names the scene that kills the row.
 set -uo pipefail
 id=$1
 build=$2
+shift 2
+search=("$@")
 root=$(cd "$(dirname "$0")/../.." && pwd)
 row=$(awk -F'\t' -v id="$id" '$1 == id' "$root/dv/mutants/mutants.tsv")
 [ -n "$row" ] || { echo "$id: not in table"; exit 2; }
 IFS=$'\t' read -r _ unit file line _ _ old new test <<<"$row"
+[ ${#search[@]} -gt 0 ] && test=search
 
 work="$build/$id"
 rm -rf "$work"
@@ -41,6 +46,20 @@ case $test in
     make -s -C "$work/dv/unit/$target" BUILD="$work/build" build >"$work/build.log" 2>&1 \
       || { echo "$id: no-build"; exit 4; }
     make -s -C "$work/dv/unit/$target" BUILD="$work/build" run >"$work/test.log" 2>&1
+    ;;
+  search)
+    (cd "$work" && python3 dv/run_tests.py "$work/build" --jobs 2 --build-only) \
+      >"$work/build.log" 2>&1 || { echo "$id: no-build"; exit 4; }
+    for scene in "${search[@]}"; do
+      if ! (cd "$work" && python3 dv/run_tests.py "$work/build" --jobs 1 --no-build \
+        --scenes "$scene") >>"$work/test.log" 2>&1; then
+        grep -qs "timed out after" "$work/build/runs/$scene/sim.log" && continue
+        echo "$id: killed by $scene"
+        exit 0
+      fi
+    done
+    echo "$id: survived ${search[*]}"
+    exit 1
     ;;
   *)
     # the killing scene, run on the top-level simulation built from the copy
