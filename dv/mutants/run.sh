@@ -40,6 +40,10 @@ lines[number - 1] = text
 open(path, "w").write("\n".join(lines))
 PY
 
+# The top-level copy is compiled without C++ optimization, which takes about a
+# quarter of the time, and one scene runs in seconds either way.
+top_flags="VM_USER_CFLAGS=-DVL_TIME_CONTEXT OPT_FAST=-O0 OPT_GLOBAL=-O0"
+
 case $test in
   unit_*)
     target=${test#unit_}
@@ -48,7 +52,7 @@ case $test in
     make -s -C "$work/dv/unit/$target" BUILD="$work/build" run >"$work/test.log" 2>&1
     ;;
   search)
-    (cd "$work" && python3 dv/run_tests.py "$work/build" --jobs 2 --build-only) \
+    (cd "$work" && MAKEFLAGS=$top_flags python3 dv/run_tests.py "$work/build" --jobs 2 --build-only) \
       >"$work/build.log" 2>&1 || { echo "$id: no-build"; exit 4; }
     for scene in "${search[@]}"; do
       if ! (cd "$work" && python3 dv/run_tests.py "$work/build" --jobs 1 --no-build \
@@ -64,7 +68,7 @@ case $test in
   *)
     # the killing scene, run on the top-level simulation built from the copy
     [ -f "$work/dv/tests/cases/$test.py" ] || { echo "$id: no scene $test"; exit 6; }
-    (cd "$work" && python3 dv/run_tests.py "$work/build" --jobs 2 --build-only) \
+    (cd "$work" && MAKEFLAGS=$top_flags python3 dv/run_tests.py "$work/build" --jobs 2 --build-only) \
       >"$work/build.log" 2>&1 || { echo "$id: no-build"; exit 4; }
     (cd "$work" && python3 dv/run_tests.py "$work/build" --jobs 1 --no-build --scenes "$test") \
       >"$work/test.log" 2>&1
