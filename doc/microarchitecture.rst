@@ -221,8 +221,8 @@ set). There an empty tile other than tile (0, 0) and the last tile gets no
 marker at all, because its save area already holds its contents, and nothing
 downstream ever hears of it.
 
-The walker reads the tile table ahead in bursts of up to eight beats (16
-tiles), into a 16-beat flop queue, so two bursts are in flight at once. A
+The walker reads the tile table ahead in bursts of four beats (eight tiles)
+into an eight-beat flop queue, so two bursts are in flight at once. A
 scanner takes one tile a clock from that queue and drops the tiles to skip.
 It holds each visited tile back until it has found the next visited one, so
 that the tile's descriptor can name it, and then passes the tile to a

@@ -55,9 +55,9 @@ module tn_walk_list (
   `include "tn_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer TBL_DEPTH = 16;
-  localparam integer TBL_ADDR_W = 4;
-  localparam integer TBL_BURST = 8;
+  localparam integer TBL_DEPTH = 8;
+  localparam integer TBL_ADDR_W = 3;
+  localparam integer TBL_BURST = 4;
   localparam integer ENTRY_W = 53;
   localparam integer TBL_W = 2 * ENTRY_W + 1;
   localparam integer CHUNK_BEATS = 4;
@@ -158,12 +158,9 @@ module tn_walk_list (
   // ---------------------------------------------------------------------------
   // table prefetch and the shared address register
 
-  // beats per table burst: at most TBL_BURST, the table's rest, and what fits
-  // before 4 KiB
-  wire [3:0] wk_tb_to_page = (wk_tb_addr_q[11:4] > 8'd248) ? 4'd0 - wk_tb_addr_q[7:4] :
-      TBL_BURST[3:0];
-  wire [3:0] wk_tb_left_cap = (wk_tb_left_q > TBL_BURST[15:0]) ? TBL_BURST[3:0] : wk_tb_left_q[3:0];
-  wire [3:0] wk_tb_len = (wk_tb_to_page < wk_tb_left_cap) ? wk_tb_to_page : wk_tb_left_cap;
+  // A table burst of four beats starts on a 64-byte boundary, because the
+  // table base does, so it never crosses 4 KiB.
+  wire [3:0] wk_tb_len = (wk_tb_left_q > TBL_BURST[15:0]) ? TBL_BURST[3:0] : wk_tb_left_q[3:0];
   wire [4:0] wk_tb_free = TBL_DEPTH[4:0] - wk_tb_resv_q;
   wire wk_tb_want = (wk_tb_left_q != 16'd0) && (wk_tb_free >= {1'b0, wk_tb_len});
 
