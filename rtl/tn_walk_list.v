@@ -357,23 +357,25 @@ module tn_walk_list (
   wire wk_vs_empty;
   wire wk_vs_pop;
 
+  wire [VISIT_W-1:0] wk_vs_in = {
+    wk_pv_last_q, wk_vs_next_ty, wk_vs_next_tx, wk_pv_ty_q, wk_pv_tx_q, wk_pv_entry_q
+  };
+
   tn_walk_fifo #(
       .WIDTH (VISIT_W),
       .DEPTH (2),
       .ADDR_W(1)
   ) u_visit (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(wk_start),
-      .push(wk_vs_push),
-      .push_data({
-        wk_pv_last_q, wk_vs_next_ty, wk_vs_next_tx, wk_pv_ty_q, wk_pv_tx_q, wk_pv_entry_q
-      }),
-      .pop(wk_vs_pop),
-      .head(wk_vs_head),
-      .empty(wk_vs_empty),
-      .full(wk_vs_full),
-      .count()
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (wk_start),
+      .push     (wk_vs_push),
+      .push_data(wk_vs_in),
+      .pop      (wk_vs_pop),
+      .head     (wk_vs_head),
+      .empty    (wk_vs_empty),
+      .full     (wk_vs_full),
+      .count    ()
   );
 
   wire [ENTRY_W-1:0] wk_entry = wk_vs_head[0+:ENTRY_W];
