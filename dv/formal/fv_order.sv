@@ -155,7 +155,7 @@ module fv_order #(
   logic [ 95:0] od_zt_depth;
   logic [ 85:0] od_zt_zs;
   logic         od_zt_facing;
-  logic [ 19:0] od_zt_tile;
+  logic [ 35:0] od_zt_tile;
   logic         od_ct_rd_valid;
   logic [  7:0] od_ct_rd_word;
   logic         od_ct_wr_valid;
