@@ -230,7 +230,8 @@ The revision after the first full build (empty tiles skipped in later partial
 renders, paired tail-cache lines, the depth handover without a wait at the
 port) was read again by working cases through the changes, and four faults
 were found and fixed in the plan before its RTL. The status column gives what
-the scenes showed on the RTL before the revision landed.
+the scenes showed with the walker's skip in place, and with the paired list
+unit added on top of it where that is said.
 
 .. list-table::
    :header-rows: 1
@@ -256,8 +257,9 @@ the scenes showed on the RTL before the revision landed.
        middle one with triangles in top-row tiles only, or with triangles
        that reach no tile; frame-done, framebuffer and the visits of every
        render
-     - fail until the walker skips empty tiles: every tile is still saved and
-       reloaded
+     - with the old reserve of 96 the pools overflow once, so both fail
+       their purpose check; with the reserve of 176 both pass with two
+       partial renders, visits included
    * - 20
      - With 64 paired lines, 128 tile tails can hold open runs. Full-screen
        triangles interleaved with small ones fill every tile's chunk, and
@@ -271,7 +273,8 @@ the scenes showed on the RTL before the revision landed.
      - ``overflow_full_screen_mix`` (512x256, admission stops after the 14th
        full-screen triangle), lists over passes against the reference; the
        reserve check of every overflow
-     - passes on the old reserve, which is one overflow later than intended
+     - passes with the reserve of 96, where admission stops one full-screen
+       triangle later, and with the reserve of 176
    * - 21
      - With empty tiles skipped, the spare color buffer is loaded with the
        raster successor, which is never visited. The next visited tile's
@@ -284,7 +287,8 @@ the scenes showed on the RTL before the revision landed.
        before the current tile ends.
      - ``resumed_empty_tiles``: heavy and empty tiles alternate over three
        passes; its tile-change figure must stay at 64 or below
-     - fail until the walker skips empty tiles
+     - 324 idle clocks per resumed tile change against 64 with the skip
+       and the reserve of 176; open
    * - 22
      - The ready-block mask does not say which tile it describes. A TILE item
        that waits in the port's holding register while the previous reload
@@ -299,4 +303,5 @@ the scenes showed on the RTL before the revision landed.
        tn_rast never meets it.
      - ``handover_light_tile``: light tiles between heavy ones in resumed
        renders, the next tile's first quads on four blocks, at 1x and 4x
-     - see the test plan
+     - passes bit for bit with the reserve of 176; the assertion that tn_rast
+       never meets a pending block is not in the checkers yet

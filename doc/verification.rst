@@ -480,9 +480,10 @@ late_partial_1x_short    128x80                        short case of the same
 release_stall_4x_short   96x64, 4x   ``+bp=1``         19 packets reduced from
                                                        ``random_frames`` seed 2, where
                                                        the oldest ordered-queue
-                                                       entry also waits more than
+                                                       entry waited more than
                                                        4,096 clocks in a partial
-                                                       render
+                                                       render before empty tiles
+                                                       were skipped
 =======================  ==========  ================  ============================
 
 The overflow scenes were sized for a reserve of 96 granules. With the reserve
@@ -891,10 +892,15 @@ The bounded proofs are short, so note what they leave out:
   is false, PDR stalled at frame 19 for 18 minutes, and at B = 24 it stalled
   at frame 26 for 14 minutes. The bound for quads accepted later, and at
   the real queue depth, is therefore not proved.
-  In simulation ``a_release_progress`` is a watchdog of 8,192 clocks on the
-  oldest entry (four tile periods of a reloading 4x render under AXI
-  backpressure, about 1,730 clocks each at worst in ``random_frames``; this
-  figure is measured, not proved), and ``a_release_step`` holds the step.
+  In simulation ``a_release_progress`` is a watchdog of 4,096 clocks on the
+  oldest entry, and ``a_release_step`` holds the step. The watchdog was 8,192
+  clocks while every tile of a later partial render paid a full save and
+  reload. With empty tiles skipped, the longest wait of the oldest entry
+  (``perf release_wait_max`` in ``sim.log``) is 2,173 clocks, in
+  ``random_frames`` at seed 2, over every scene at seed 1 and the seeded
+  scenes with ``random_frames``, ``release_stall_4x_short`` and
+  ``overflow_4x`` at seeds 2 and 3, so the bound leaves about twice that. The
+  figure is measured, not proved.
 - The scoreboard proof follows the first late quad at the watched position
   and assumes that no second late quad is decided there until the first one
   has its last depth answer. That is the case of the design review's first

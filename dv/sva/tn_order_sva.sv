@@ -245,8 +245,10 @@ module tn_order_sva (
 
   // Up to four tile tokens can sit ahead of the oldest entry, and in a
   // reloading 4x render under AXI backpressure each waits out one tile's save
-  // and reload, about 1,730 clocks at worst in the random frames.
-  localparam longint RELEASE_LIMIT = 8192;
+  // and reload. Later partial renders skip empty tiles, and the longest wait
+  // seen over the scenes is 2,173 clocks (random_frames, seed 2), so the
+  // bound leaves about twice that. It is a measured figure, not a proof.
+  localparam longint RELEASE_LIMIT = 4096;
 
   // pending late quads per position, and late depth words still to answer.
   // A pending depth handover counts at position 0 until tn_tile takes it.
