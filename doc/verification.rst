@@ -982,11 +982,20 @@ datapath, and took each line's fault from a fixed list of operators. The table
 was committed before any run. A row leaves it only when its line is gone or it
 does not build, and later draws only add rows, with numbers never reused.
 
-``make mutants`` applies each fault to its own copy of the tree and runs its
-test: the unit testbench for tn_setup, tn_order and tn_tile, and ten
-top-level scenes for the other units. A fault is killed when the test fails,
-including by an assertion or the testbench's cycle watchdog. A build error or
-a wall-clock time-out is not a kill. A mutant that survives is either given a
-new test, proved equivalent, waived with a reason in ``waivers.tsv`` (at most
-two), or listed in ``known_survivors.txt`` as an open test gap until then.
+``make mutants`` applies each fault to its own copy of the tree and runs the
+test that the row names, which is the test found to kill it. For tn_setup,
+tn_order and tn_tile that is the unit testbench (``unit_setup``,
+``unit_order``, ``unit_tile``). For the other units it is one top-level scene,
+run on a top-level simulation built from the copy. The copy is compiled
+without C++ optimization, because a build then takes about a quarter of the
+time and a scene runs in seconds either way. A fault is killed when the test
+fails, including by an assertion or the testbench's cycle watchdog. A build
+error or a wall-clock time-out is not a kill. A scene listed in
+``dv/tests/known_failures.txt`` cannot kill a fault, because the runner does
+not count it as failed.
 
+To find a row's killing scene, ``dv/mutants/run.sh ID BUILD_DIR SCENE...``
+runs the given scenes on the mutated copy in turn and names the first one that
+fails. A mutant that survives its test is given a new test, proved equivalent,
+waived with a reason in ``waivers.tsv`` (at most two), or listed in
+``known_survivors.txt`` as an open test gap until then.

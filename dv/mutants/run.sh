@@ -1,23 +1,79 @@
 #!/usr/bin/env bash
-# Runs one mutant from mutants.tsv on a copy of the tree: killed, survived or no-build
+# One mutant of mutants.tsv on a copy of the tree: killed, survived or no-build
 # Usage: run.sh ID BUILD_DIR [SCENE...]
+#        run.sh baseline BUILD_DIR
 # Scenes given after the build folder replace the row's test and run in turn
-# until one fails, which names the scene that kills the row.
+# until one fails, which names the scene that kills the row. The baseline runs
+# every test of the table on the unmutated tree and keeps, per scene, the
+# longest frame in clocks, from which the mutant runs take their watchdog.
 set -uo pipefail
 id=$1
 build=$2
 shift 2
 search=("$@")
 root=$(cd "$(dirname "$0")/../.." && pwd)
-row=$(awk -F'\t' -v id="$id" '$1 == id' "$root/dv/mutants/mutants.tsv")
+table=$root/dv/mutants/mutants.tsv
+work="$build/$id"
+
+# The top-level copy is compiled without C++ optimization, which takes about a
+# quarter of the time, and one scene runs in seconds either way.
+top_flags="VM_USER_CFLAGS=-DVL_TIME_CONTEXT OPT_FAST=-O0 OPT_GLOBAL=-O0"
+
+copy_tree() {
+  rm -rf "$work"
+  mkdir -p "$work"
+  (cd "$root" && git ls-files -z rtl dv syn Makefile | xargs -0 cp --parents -t "$work")
+}
+
+build_top() {
+  (cd "$work" && MAKEFLAGS=$top_flags python3 dv/run_tests.py "$work/build" --jobs 2 --build-only) \
+    >"$work/build.log" 2>&1
+}
+
+build_unit() {
+  make -s -C "$work/dv/unit/${1#unit_}" BUILD="$work/build/$1" build >>"$work/build.log" 2>&1
+}
+
+run_unit() {
+  make -s -C "$work/dv/unit/${1#unit_}" BUILD="$work/build/$1" run >>"$work/test.log" 2>&1
+}
+
+run_scene() {
+  (cd "$work" && python3 dv/run_tests.py "$work/build" --jobs 1 --no-build --scenes "$1" \
+    --plusargs "${@:2}") >>"$work/test.log" 2>&1
+}
+
+timed_out() {
+  grep -qs "timed out after" "$work"/build/runs/*/sim.log
+}
+
+# baseline: every test of the table on the unmutated tree
+if [ "$id" = baseline ]; then
+  copy_tree
+  tests=$(tail -n +2 "$table" | cut -f9 | sort -u)
+  : >"$build/baseline.txt"
+  echo "$tests" | grep -q '^unit_' -v && { build_top || { echo "baseline: no-build"; exit 4; }; }
+  for test in $tests; do
+    case $test in
+      unit_*) build_unit "$test" && run_unit "$test" && echo "$test 0" >>"$build/baseline.txt" ;;
+      *)
+        if run_scene "$test" && ! timed_out; then
+          clocks=$(awk '$1 == "cycles_frame" && $2 > n { n = $2 } END { print n + 0 }' \
+            "$work/build/runs/$test/result.txt")
+          echo "$test $clocks" >>"$build/baseline.txt"
+        fi
+        ;;
+    esac
+    grep -q "^$test " "$build/baseline.txt" || echo "baseline: $test fails unmutated"
+  done
+  exit 0
+fi
+
+row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
 [ -n "$row" ] || { echo "$id: not in table"; exit 2; }
 IFS=$'\t' read -r _ unit file line _ _ old new test <<<"$row"
 [ ${#search[@]} -gt 0 ] && test=search
-
-work="$build/$id"
-rm -rf "$work"
-mkdir -p "$work"
-(cd "$root" && git ls-files -z rtl dv syn Makefile | xargs -0 cp --parents -t "$work")
+copy_tree
 
 # a line that moved is found again by its text; one that is gone ends the row
 trim() { sed 's/^[[:space:]]*//;s/[[:space:]]*$//'; }
@@ -40,24 +96,25 @@ lines[number - 1] = text
 open(path, "w").write("\n".join(lines))
 PY
 
-# The top-level copy is compiled without C++ optimization, which takes about a
-# quarter of the time, and one scene runs in seconds either way.
-top_flags="VM_USER_CFLAGS=-DVL_TIME_CONTEXT OPT_FAST=-O0 OPT_GLOBAL=-O0"
+# A test counts only when it passed unmutated. Its watchdog is four times the
+# longest baseline frame, so that a hang ends in seconds, not at the default.
+watchdog=()
+if [ "$test" != search ] && [ -f "$build/baseline.txt" ]; then
+  clocks=$(awk -v t="$test" '$1 == t { print $2 }' "$build/baseline.txt")
+  [ -n "$clocks" ] || { echo "$id: $test fails unmutated"; exit 7; }
+  [ "$clocks" -gt 0 ] && watchdog=(+max_cycles=$((4 * clocks + 20000)))
+fi
 
 case $test in
   unit_*)
-    target=${test#unit_}
-    make -s -C "$work/dv/unit/$target" BUILD="$work/build" build >"$work/build.log" 2>&1 \
-      || { echo "$id: no-build"; exit 4; }
-    make -s -C "$work/dv/unit/$target" BUILD="$work/build" run >"$work/test.log" 2>&1
+    build_unit "$test" || { echo "$id: no-build"; exit 4; }
+    run_unit "$test"
     ;;
   search)
-    (cd "$work" && MAKEFLAGS=$top_flags python3 dv/run_tests.py "$work/build" --jobs 2 --build-only) \
-      >"$work/build.log" 2>&1 || { echo "$id: no-build"; exit 4; }
+    build_top || { echo "$id: no-build"; exit 4; }
     for scene in "${search[@]}"; do
-      if ! (cd "$work" && python3 dv/run_tests.py "$work/build" --jobs 1 --no-build \
-        --scenes "$scene") >>"$work/test.log" 2>&1; then
-        grep -qs "timed out after" "$work/build/runs/$scene/sim.log" && continue
+      if ! run_scene "$scene" +max_cycles=200000; then
+        timed_out && continue
         echo "$id: killed by $scene"
         exit 0
       fi
@@ -66,17 +123,14 @@ case $test in
     exit 1
     ;;
   *)
-    # the killing scene, run on the top-level simulation built from the copy
     [ -f "$work/dv/tests/cases/$test.py" ] || { echo "$id: no scene $test"; exit 6; }
-    (cd "$work" && MAKEFLAGS=$top_flags python3 dv/run_tests.py "$work/build" --jobs 2 --build-only) \
-      >"$work/build.log" 2>&1 || { echo "$id: no-build"; exit 4; }
-    (cd "$work" && python3 dv/run_tests.py "$work/build" --jobs 1 --no-build --scenes "$test") \
-      >"$work/test.log" 2>&1
+    build_top || { echo "$id: no-build"; exit 4; }
+    run_scene "$test" "${watchdog[@]}"
     ;;
 esac
 status=$?
 # a wall-clock time-out is no kill; the testbench's cycle watchdog is
-if grep -qs "timed out after" "$work"/build/runs/*/sim.log; then
+if timed_out; then
   echo "$id: timeout"
   exit 5
 fi
