@@ -91,8 +91,10 @@ the current tree; ``make test`` runs the top-level tests.
      - An errored read ends the list or drops the record, every pointer is
        bounds-checked and chain walks are bounded.
      - top-level tests ``axi_error_table``, ``axi_error_records``,
-       ``axi_error_writes`` and ``axi_error_writeback``
-     - ``axi_error_table``, ``axi_error_records``, ``axi_error_writes`` and ``axi_error_writeback`` pass
+       ``axi_error_writes`` and ``axi_error_writeback``; ``chain_loop`` and
+       ``chain_pointer`` rewrite a chunk link to point back at its own chunk
+       or at a record
+     - all six pass
    * - 8
      - A tag is at the shaders when the block resets; the first new quad
        gets the same tag and the old return is blended into it.
