@@ -16,7 +16,7 @@ YOSYS      ?= yosys
 RUMUR      ?= rumur
 IVERILOG   ?= iverilog
 
-.PHONY: all ci lint elab test test-unit test-top model synth synth-report mutants clean
+.PHONY: all ci lint elab test test-unit test-top model synth synth-report pnr pnr-summary gate gate-reset gate-scene mutants clean
 
 all: lint elab test
 
@@ -123,10 +123,65 @@ synth-report:
 	@for unit in $(SYNTH_UNITS); do \
 	  grep -Eq "^unit $$unit: cells [0-9]" $(SYNTH_DIR)/report.txt \
 	    && grep -Eq "^unit_slack_ps $$unit: -?[0-9]" $(SYNTH_DIR)/report.txt \
+	    && grep -Eq "^submodule $$unit\.[^:]+: cells [0-9]" $(SYNTH_DIR)/report.txt \
 	    || { echo "synth: $$unit missing from report"; exit 1; }; \
 	done
 	@cat $(SYNTH_DIR)/report.txt
 	@! grep -q '^missing:' $(SYNTH_DIR)/report.txt || { echo "synth: report incomplete"; exit 1; }
+
+# Layout of one unit through routing and the final reports (outside CI), from
+# the same config.mk and SDC as synthesis: make pnr UNIT=tn_bin. The block as
+# a whole is too large for the flow, so it is laid out unit by unit.
+PNR_UNITS := tn_setup tn_bin tn_list tn_walk tn_rast tn_order tn_tile tn_axi
+PNR_CORES ?= 2
+PNR_DIR   := $(BUILD)/pnr_$(UNIT)
+PNR_VARS  := DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_CORES) \
+  DESIGN_NAME=$(UNIT) DESIGN_NICKNAME=$(UNIT)
+
+pnr:
+	@echo " $(PNR_UNITS) " | grep -q " $(UNIT) " || { echo "pnr: UNIT must be one of $(PNR_UNITS)"; exit 1; }
+	@mkdir -p $(PNR_DIR)
+	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile $(PNR_VARS) finish
+	rm -f $(PNR_DIR)/checks.rpt
+	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile $(PNR_VARS) PNR_CHECKS=$(PNR_DIR)/checks.rpt \
+	  RUN_SCRIPT=$(ROOT)/syn/pnr_checks.tcl run
+	$(PYTHON) scripts/pnr_summary.py $(PNR_DIR)
+
+# Routed figures of every unit laid out so far; a unit without reports fails
+pnr-summary:
+	$(PYTHON) scripts/pnr_summary.py $(wildcard $(BUILD)/pnr_tn_*)
+
+# Gate-level checks of the tn_top netlist from make synth (outside CI). The
+# reset from X runs in Icarus, the scene against the reference model in
+# Verilator, both on the ASAP7 cell models and the register-file models.
+GATE_NETLIST ?= $(SYNTH_DIR)/results/asap7/tn_top/base/1_2_yosys.v
+GATE_SCENE   ?= full_screen
+GATE_DIR     := $(BUILD)/gate
+ASAP7_CELLS  := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_LIBS    := $(wildcard $(ASAP7_CELLS)/*RVT*.v) $(ASAP7_CELLS)/empty.v $(wildcard $(ROOT)/syn/models/*.v)
+
+gate:
+	@status=0; \
+	$(MAKE) --no-print-directory gate-reset || status=1; \
+	$(MAKE) --no-print-directory gate-scene || status=1; \
+	exit $$status
+
+gate-reset:
+	@test -f $(GATE_NETLIST) || { echo "gate: no netlist at $(GATE_NETLIST), run make synth"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	$(IVERILOG) -g2012 -o $(GATE_DIR)/reset.vvp -s tb_gate_reset $(GATE_LIBS) $(GATE_NETLIST) \
+	  dv/gate/tb_gate_reset.v > $(GATE_DIR)/reset_build.log 2>&1 || { cat $(GATE_DIR)/reset_build.log; exit 1; }
+	vvp -n $(GATE_DIR)/reset.vvp | tee $(GATE_DIR)/reset.log
+	@grep -q '^PASS gate reset' $(GATE_DIR)/reset.log
+
+# The netlist's top is renamed so that dv/gate/tn_top_gate.v can wrap it.
+gate-scene:
+	@test -f $(GATE_NETLIST) || { echo "gate: no netlist at $(GATE_NETLIST), run make synth"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	sed 's/^module tn_top(/module tn_top_netlist(/' $(GATE_NETLIST) > $(GATE_DIR)/tn_top_netlist.v
+	grep -q '^module tn_top_netlist(' $(GATE_DIR)/tn_top_netlist.v
+	$(PYTHON) dv/run_tests.py $(GATE_DIR)/scene --jobs $(JOBS) --scenes $(GATE_SCENE) --sva \
+	  --rtl $(GATE_DIR)/tn_top_netlist.v $(ROOT)/dv/gate/tn_top_gate.v $(GATE_LIBS)
 
 clean:
 	rm -rf $(BUILD)

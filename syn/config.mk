@@ -30,3 +30,6 @@ export MACRO_PLACE_HALO    = 2 2
 
 export CORE_UTILIZATION    = 50
 export PLACE_DENSITY       = 0.60
+
+# Reset recovery and removal are timed once placement has buffered the tree
+export PRE_CTS_TCL         = $(TN_ROOT)/syn/reset_timing.tcl

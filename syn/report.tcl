@@ -39,7 +39,17 @@ proc unit_of {name units} {
   return other
 }
 
-# cells, flops and area per unit
+# submodule of a leaf instance: its second path element, or "own" for the
+# unit's own cells
+proc submodule_of {name unit} {
+  set parts [split $name /.]
+  if {$unit eq "other" || [llength $parts] < 3} {
+    return "$unit.own"
+  }
+  return "$unit.[lindex $parts 1]"
+}
+
+# cells, flops and area per unit and submodule
 set block [ord::get_db_block]
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
 set flop_masters {}
@@ -56,24 +66,35 @@ set total_cells 0
 set total_flops 0
 set total_macros 0
 set total_macro_area 0.0
+set submodules {}
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   set name [$inst getName]
   set unit [unit_of $name $units]
+  set sub [submodule_of $name $unit]
+  if {![info exists tally($sub,cells)]} {
+    foreach key {cells flops area macros macro_area} {
+      set tally($sub,$key) 0
+    }
+    lappend submodules $sub
+  }
   set area [expr {double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
   if {[$master isBlock]} {
-    incr tally($unit,macros)
-    set tally($unit,macro_area) [expr {$tally($unit,macro_area) + $area}]
+    foreach group [list $unit $sub] {
+      incr tally($group,macros)
+      set tally($group,macro_area) [expr {$tally($group,macro_area) + $area}]
+    }
     incr total_macros
     set total_macro_area [expr {$total_macro_area + $area}]
     continue
   }
   incr total_cells
-  incr tally($unit,cells)
-  set tally($unit,area) [expr {$tally($unit,area) + $area}]
-  if {[dict exists $flop_masters [$master getName]]} {
-    incr tally($unit,flops)
-    incr total_flops
+  set flop [dict exists $flop_masters [$master getName]]
+  incr total_flops $flop
+  foreach group [list $unit $sub] {
+    incr tally($group,cells)
+    incr tally($group,flops) $flop
+    set tally($group,area) [expr {$tally($group,area) + $area}]
   }
 }
 
@@ -161,6 +182,13 @@ foreach unit [concat $units other] {
   puts $report [format "unit %s: cells %d flops %d area_um2 %.1f macros %d macro_area_um2 %.1f" \
     $unit $tally($unit,cells) $tally($unit,flops) $tally($unit,area) \
     $tally($unit,macros) $tally($unit,macro_area)]
+}
+
+# per-submodule table
+foreach sub [lsort $submodules] {
+  puts $report [format "submodule %s: cells %d flops %d area_um2 %.1f macros %d macro_area_um2 %.1f" \
+    $sub $tally($sub,cells) $tally($sub,flops) $tally($sub,area) \
+    $tally($sub,macros) $tally($sub,macro_area)]
 }
 close $report
 
