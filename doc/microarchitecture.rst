@@ -643,3 +643,56 @@ enable and held while the enable is low, and a read of a word written in the
 same clock returns the old data). Reset enters through
 ``tn_reset_sync``. RAM contents are not reset; every control bit that says
 whether RAM data is valid is.
+
+Storage over 1 Kbit
+^^^^^^^^^^^^^^^^^^^
+
+The table lists every array of 1 Kbit or more, sized from the RTL
+parameters. A macro row is built by ``tn_ram_1r1w`` from the platform's
+register files in columns of 64 bits and rows of 128 words (64 where the
+depth is not a multiple of 128), so its macro count follows from its shape.
+
+========  ==========================================  ===============  =====  ===================
+unit      array                                       words x bits     Kbit   kind
+========  ==========================================  ===============  =====  ===================
+tn_setup  draw-state slots (``slot_mem``)             4 x 256          1.0    flops
+tn_list   tail-cache lines (``u_tail.u_lines``)       48 x 112         5.3    2 macros, 64x64
+tn_list   combine-buffer entries (``lc_e_data``)      4 x 512          2.0    flops
+tn_list   record double buffer (``lm_rec_buf``)       2 x 512          1.0    flops
+tn_list   pending appends (``ls_q_*``)                32 x 32          1.0    flops
+tn_walk   record ring, one per lane (``u_records``)   4 x 64 x 128     32.0   8 macros, 64x64
+tn_order  quad requests (``u_request_ram``)           128 x 75         9.4    2 macros, 128x64
+tn_order  shader returns (``u_return_ram``)           128 x 160        20.0   3 macros, 128x64
+tn_order  scoreboard counters (``u_sb``)              256 x 8          2.0    flops
+tn_tile   depth banks (``u_depth``)                   2 x 128 x 128    32.0   4 macros, 128x64
+tn_tile   color buffers (``u_color``)                 4 x 128 x 128    64.0   8 macros, 128x64
+========  ==========================================  ===============  =====  ===================
+
+tn_bin, tn_rast and tn_axi hold no array that large. The reciprocal seed
+table of tn_setup (128 x 17) is a constant and becomes logic.
+
+A register file costs about 0.06 um2 a bit in the 64x64 macro (234 um2) and
+0.03 in the 128x64 one (281 um2), against about 0.4 for a flop with its
+write enable and read multiplexer. The macros only come 64 or 128 words
+deep, though, and four of the arrays kept in flops are 2 to 256 words deep.
+
+- The draw-state slots are read without a clock of latency, because tn_list
+  picks a slot and uses its state in the same clock. Behind the wrapper the
+  four words of 256 bits would also take four 64x64 macros (940 um2) for
+  1 Kbit.
+- The combine buffer is written one 32-bit word at a time and read in
+  128-bit beats. Its four entries of 512 bits would take eight 64x64 macros
+  (1,870 um2).
+- The record double buffer has two entries, one filling while the other is
+  read without latency by the list writer. It would take eight macros too.
+- The scoreboard takes one increment and two decrements a clock, each a
+  read-modify-write of a different counter, answers tn_rast's query for one
+  position without latency, and ORs all 256 pending flags into ``any``. A
+  RAM with one read and one write port can do none of this at rate.
+
+The pending-append queue is the exception. It is a plain FIFO with one
+write and one read a clock, 32 entries of 32 bits held in three parallel
+arrays, and it fits one 64x64 macro (234 um2) in place of about 1,000 flops.
+Its head is read without latency today, so behind ``tn_ram_1r1w`` it needs
+a one-entry output register that is refilled as the head leaves. It should
+move, and a queue of 40 or more entries still fits the same macro.
