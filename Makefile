@@ -152,13 +152,24 @@ pnr-summary:
 	$(PYTHON) scripts/pnr_summary.py $(wildcard $(BUILD)/pnr_tn_*)
 
 # Gate-level checks of the tn_top netlist from make synth (outside CI). The
-# reset from X runs in Icarus, the scene against the reference model in
-# Verilator, both on the ASAP7 cell models and the register-file models.
+# reset from X runs in Icarus on the ASAP7 Verilog cell models. For the scene
+# against the reference model, Verilator builds 373k model instances too
+# slowly, so Yosys first replaces every cell by its function from the ASAP7
+# Liberty files and flattens the netlist. Both use the register-file models.
 GATE_NETLIST ?= $(SYNTH_DIR)/results/asap7/tn_top/base/1_2_yosys.v
 GATE_SCENE   ?= full_screen
 GATE_DIR     := $(BUILD)/gate
 ASAP7_CELLS  := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GATE_LIBS    := $(wildcard $(ASAP7_CELLS)/*RVT*.v) $(ASAP7_CELLS)/empty.v $(wildcard $(ROOT)/syn/models/*.v)
+ASAP7_LIBS   := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, \
+  AO_RVT_TT_nldm_211120.lib.gz INVBUF_RVT_TT_nldm_220122.lib.gz OA_RVT_TT_nldm_211120.lib.gz \
+  SEQ_RVT_TT_nldm_220123.lib SIMPLE_RVT_TT_nldm_211120.lib.gz)
+GATE_MODELS  := $(wildcard $(ROOT)/syn/models/*.v)
+GATE_TB      := $(addprefix $(ROOT)/dv/tb/,tb_pkg.sv tb_apb_driver.sv tb_packet_driver.sv \
+  tb_shader_model.sv tb_axi_memory.sv tb_watchdog.sv tb_perf_monitor.sv tb_top.sv)
+
+GATE_FLATTEN := $(foreach lib,$(ASAP7_LIBS),read_liberty -ignore_miss_func $(lib);) \
+  read_verilog $(GATE_MODELS) $(GATE_NETLIST); hierarchy -check -top tn_top; flatten; opt_clean; \
+  rename tn_top tn_top_netlist; write_verilog -noattr $(GATE_DIR)/tn_top_netlist.v
 
 gate:
 	@status=0; \
@@ -169,19 +180,23 @@ gate:
 gate-reset:
 	@test -f $(GATE_NETLIST) || { echo "gate: no netlist at $(GATE_NETLIST), run make synth"; exit 1; }
 	@mkdir -p $(GATE_DIR)
-	$(IVERILOG) -g2012 -o $(GATE_DIR)/reset.vvp -s tb_gate_reset $(GATE_LIBS) $(GATE_NETLIST) \
-	  dv/gate/tb_gate_reset.v > $(GATE_DIR)/reset_build.log 2>&1 || { cat $(GATE_DIR)/reset_build.log; exit 1; }
+	$(IVERILOG) -g2012 -o $(GATE_DIR)/reset.vvp -s tb_gate_reset $(wildcard $(ASAP7_CELLS)/*RVT*.v) \
+	  $(ASAP7_CELLS)/empty.v $(GATE_MODELS) $(GATE_NETLIST) dv/gate/tb_gate_reset.v \
+	  > $(GATE_DIR)/reset_build.log 2>&1 || { cat $(GATE_DIR)/reset_build.log; exit 1; }
 	vvp -n $(GATE_DIR)/reset.vvp | tee $(GATE_DIR)/reset.log
 	@grep -q '^PASS gate reset' $(GATE_DIR)/reset.log
 
-# The netlist's top is renamed so that dv/gate/tn_top_gate.v can wrap it.
+# The flattened netlist's top is renamed so that dv/gate/tn_top_gate.v can
+# wrap it for the testbench. The C++ is built at -O0 to keep the build short.
 gate-scene:
 	@test -f $(GATE_NETLIST) || { echo "gate: no netlist at $(GATE_NETLIST), run make synth"; exit 1; }
-	@mkdir -p $(GATE_DIR)
-	sed 's/^module tn_top(/module tn_top_netlist(/' $(GATE_NETLIST) > $(GATE_DIR)/tn_top_netlist.v
-	grep -q '^module tn_top_netlist(' $(GATE_DIR)/tn_top_netlist.v
-	$(PYTHON) dv/run_tests.py $(GATE_DIR)/scene --jobs $(JOBS) --scenes $(GATE_SCENE) --sva \
-	  --rtl $(GATE_DIR)/tn_top_netlist.v $(ROOT)/dv/gate/tn_top_gate.v $(GATE_LIBS)
+	@mkdir -p $(GATE_DIR)/scene
+	TMPDIR=/tmp $(YOSYS) -q -l $(GATE_DIR)/flatten.log -p '$(GATE_FLATTEN)'
+	$(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+	  $(INC) -Idv/tb --top-module tb_top -Mdir $(GATE_DIR)/scene/obj -o tb_sim -j $(JOBS) -CFLAGS -O0 \
+	  $(GATE_TB) $(GATE_DIR)/tn_top_netlist.v dv/gate/tn_top_gate.v > $(GATE_DIR)/scene/build.log 2>&1 \
+	  || { tail -20 $(GATE_DIR)/scene/build.log; exit 1; }
+	$(PYTHON) dv/run_tests.py $(GATE_DIR)/scene --no-build --jobs 1 --scenes $(GATE_SCENE)
 
 clean:
 	rm -rf $(BUILD)
