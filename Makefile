@@ -168,7 +168,7 @@ GATE_TB      := $(addprefix $(ROOT)/dv/tb/,tb_pkg.sv tb_apb_driver.sv tb_packet_
   tb_shader_model.sv tb_axi_memory.sv tb_watchdog.sv tb_perf_monitor.sv tb_top.sv)
 
 GATE_FLATTEN := $(foreach lib,$(ASAP7_LIBS),read_liberty -ignore_miss_func $(lib);) \
-  read_verilog $(GATE_MODELS) $(GATE_NETLIST); hierarchy -check -top tn_top; flatten; opt_clean; \
+  read_verilog $(GATE_MODELS) $(GATE_NETLIST); hierarchy -check -top tn_top; proc; flatten; opt_clean; \
   rename tn_top tn_top_netlist; write_verilog -noattr $(GATE_DIR)/tn_top_netlist.v
 
 gate:

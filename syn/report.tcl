@@ -40,7 +40,9 @@ proc unit_of {name units} {
 }
 
 # submodule of a leaf instance: its second path element, or "own" for the
-# unit's own cells
+# unit's own cells. Synthesis keeps the larger submodules as hierarchy. A
+# smaller one is flattened into its unit, where only its flops keep their
+# names, so its logic is counted under "own".
 proc submodule_of {name unit} {
   set parts [split $name /.]
   if {$unit eq "other" || [llength $parts] < 3} {
