@@ -164,8 +164,10 @@ ASAP7_LIBS   := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, 
   AO_RVT_TT_nldm_211120.lib.gz INVBUF_RVT_TT_nldm_220122.lib.gz OA_RVT_TT_nldm_211120.lib.gz \
   SEQ_RVT_TT_nldm_220123.lib SIMPLE_RVT_TT_nldm_211120.lib.gz)
 GATE_MODELS  := $(wildcard $(ROOT)/syn/models/*.v)
+# The performance monitor binds to nets inside tn_top that the netlist does
+# not keep, and it only reports figures, so the gate-level testbench leaves it out.
 GATE_TB      := $(addprefix $(ROOT)/dv/tb/,tb_pkg.sv tb_apb_driver.sv tb_packet_driver.sv \
-  tb_shader_model.sv tb_axi_memory.sv tb_watchdog.sv tb_perf_monitor.sv tb_top.sv)
+  tb_shader_model.sv tb_axi_memory.sv tb_watchdog.sv tb_top.sv)
 
 GATE_FLATTEN := $(foreach lib,$(ASAP7_LIBS),read_liberty -ignore_miss_func $(lib);) \
   read_verilog $(GATE_MODELS) $(GATE_NETLIST); hierarchy -check -top tn_top; proc; flatten; opt_clean; \
@@ -191,7 +193,8 @@ gate-reset:
 gate-scene:
 	@test -f $(GATE_NETLIST) || { echo "gate: no netlist at $(GATE_NETLIST), run make synth"; exit 1; }
 	@mkdir -p $(GATE_DIR)/scene
-	TMPDIR=/tmp $(YOSYS) -q -l $(GATE_DIR)/flatten.log -p '$(GATE_FLATTEN)'
+	[ $(GATE_DIR)/tn_top_netlist.v -nt $(GATE_NETLIST) ] || \
+	  TMPDIR=/tmp $(YOSYS) -q -l $(GATE_DIR)/flatten.log -p '$(GATE_FLATTEN)'
 	$(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
 	  $(INC) -Idv/tb --top-module tb_top -Mdir $(GATE_DIR)/scene/obj -o tb_sim -j $(JOBS) -CFLAGS -O0 \
 	  $(GATE_TB) $(GATE_DIR)/tn_top_netlist.v dv/gate/tn_top_gate.v > $(GATE_DIR)/scene/build.log 2>&1 \

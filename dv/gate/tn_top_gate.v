@@ -1,4 +1,4 @@
-// Synthesized tn_top for the scene testbench, with the nets its monitor taps
+// Flattened tn_top netlist under the name the scene testbench expects
 
 module tn_top (
     input wire clk,
@@ -143,17 +143,6 @@ module tn_top (
       .irq_frame_done(irq_frame_done),
       .irq_overflow(irq_overflow)
   );
-
-  // Nets the performance monitor binds to, kept by name in the netlist
-  wire rst_sync_n = u_netlist.rst_sync_n;
-  wire cfg_msaa = u_netlist.cfg_msaa;
-  wire ax_render_start = u_netlist.ax_render_start;
-  wire [1:0] ax_render_mode = {u_netlist.\ax_render_mode[1] , u_netlist.\ax_render_mode[0] };
-  wire tl_render_done = u_netlist.tl_render_done;
-  wire rs_od_valid = u_netlist.rs_od_valid;
-  wire od_rs_ready = u_netlist.od_rs_ready;
-  wire [1:0] rs_od_kind = {u_netlist.\rs_od_kind[1] , u_netlist.\rs_od_kind[0] };
-  wire od_cnt_released = u_netlist.od_cnt_released;
 
   // The testbench starts the reset synchronizer released, so that the first
   // reset edge reaches every unit. Synthesis renamed the synchronizer's
