@@ -142,6 +142,33 @@ cells.
 The total was 58,855 um2 with a worst slack of -482 ps after buffering
 (-545 ps before) ahead of the unit timing and area work.
 
+The same run split by submodule (`make synth-report`, lines `submodule`),
+for every submodule over 1,000 um2 of cells. Submodules that synthesis
+flattens into their unit keep only their flops' names, so their logic is
+counted in the unit's own line.
+
+| submodule | cells | flops | area (um2) | macros (um2) |
+|---|---|---|---|---|
+| u_setup.u_core | 52,690 | 7,151 | 7,200.7 | |
+| u_order.u_release | 40,018 | 3,126 | 5,043.7 | |
+| u_list.u_mem | 20,962 | 3,709 | 2,950.2 | |
+| u_rast.u_block | 24,429 | 1,419 | 2,822.9 | |
+| u_rast.u_start | 20,899 | 3,154 | 2,789.1 | |
+| u_list.u_combine | 19,079 | 2,965 | 2,518.2 | |
+| u_tile.u_depth | 18,716 | 2,669 | 2,476.8 | 4 (1,123.6) |
+| u_order.u_sb | 14,009 | 2,145 | 2,080.6 | |
+| u_rast.u_cover | 17,287 | 870 | 2,065.9 | |
+| u_list (own) | 12,475 | 1,781 | 1,654.0 | |
+| u_setup (own) | 11,407 | 1,734 | 1,541.3 | |
+| u_walk.u_list | 11,048 | 1,862 | 1,518.2 | |
+| u_list.u_tail | 11,267 | 1,224 | 1,476.6 | 2 (468.2) |
+| u_bin (own) | 11,240 | 1,212 | 1,460.7 | |
+| u_rast.u_issue | 9,923 | 1,894 | 1,420.6 | |
+| u_tile.u_wb | 11,012 | 1,125 | 1,361.7 | |
+| u_tile.u_color | 11,680 | 1,083 | 1,335.8 | 8 (2,247.2) |
+| u_rast.u_quad | 10,308 | 871 | 1,263.3 | |
+| u_order.u_tables | 7,341 | 1,529 | 1,066.6 | |
+
 ## Known issues
 
 - The tile-change target is missed in resumed renders: `overflow_tile_change`
