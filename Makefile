@@ -149,7 +149,7 @@ pnr:
 
 # Routed figures of every unit laid out so far; a unit without reports fails
 pnr-summary:
-	$(PYTHON) scripts/pnr_summary.py $(wildcard $(BUILD)/pnr_tn_*)
+	$(PYTHON) scripts/pnr_summary.py $(wildcard $(BUILD)/pnr_tn_*/)
 
 # Gate-level checks of the tn_top netlist from make synth (outside CI). The
 # reset from X runs in Icarus on the ASAP7 Verilog cell models. For the scene

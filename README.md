@@ -187,11 +187,25 @@ counted in the unit's own line.
   on the fill limit. In the setup alone, small triangles whose gradient
   quotients need 43 to 50 bits take up to 25 clocks in the divider, so random
   depth runs 0 to 3% over 12 clocks in the setup unit testbench.
-- The clock is met before placement only. Layout has not been run, and there
-  is no `make pnr` target yet, so routed timing, hold at the fast corner and
-  the gate-level check of the netlist from unknown values are still open.
-  The worst path (+88 ps) runs from the rasterizer's issue stage into the
-  block stage's depth adders.
+- Layout goes unit by unit (`make pnr UNIT=...`), because the block is far
+  past what the flow takes whole. This round the layouts of tn_bin, tn_axi
+  and tn_walk were started; tn_setup, tn_list, tn_rast, tn_order and tn_tile change in this
+  round and are laid out after it. Detailed routing of the three was still in
+  its first iterations after about an hour on a shared machine (tn_axi had
+  2,209 router violations left after the first pass), so this round has no
+  routed figure yet. Up to global routing the stage reports of `make pnr` show
+  no negative setup slack, and its clock-tree repair found no hold
+  violation in tn_bin and tn_axi and 29 in tn_walk, fixed with 49 buffers.
+  The register-file Liberty files have a single corner, which the flow reads
+  for both WC and BC, so macro pins see the same figures at both corners.
+- `make gate-scene` has not run to the end. Verilator's conversion of the
+  flattened 373k-cell netlist had reached 7.5 GB after 7 minutes on a shared
+  machine with 2 GB left, and was stopped. On tn_axi alone (8k cells) the
+  build took 92 s with Liberty functions at -O0 and 261 s with the Verilog
+  cell models at -O1, so the whole netlist needs a machine of its own for an
+  hour or more. `make gate-reset` passes: from unknown values the netlist
+  leaves reset with every control output known and reads `ID` as 0x544E0100
+  in the first clock after reset (Icarus, 164 s, 4 GB).
 - The formal proofs are bounded. The release bound (24 clocks under a fair
   return environment) is judged for quads accepted up to clock 12 of a
   36-clock run; unbounded runs did not finish. The list proofs stay within
