@@ -178,7 +178,7 @@ module tb_gate_reset;
     input [7:0] address;
     input [31:0] expected;
     begin
-      psel = 1'b1;
+      psel  = 1'b1;
       paddr = address;
       @(negedge clk);
       penable = 1'b1;
