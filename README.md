@@ -90,7 +90,10 @@ The test command is `make ci` (lint, elab, test and mutants), which
 | `make mutants` | the deliberate test faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
 | `make formal` | the SymbiYosys proofs in `dv/formal/` (outside CI) |
 | `make model` | the two Murphi protocol models (rumur, outside CI) |
-| `make synth` | synthesis of `tn_top` on ASAP7, then the report of `make synth-report`: cells, flops and area per unit with the macros apart, and pre-placement timing at the slow corner after high-fanout buffering, with the worst path of every unit (outside CI); `SYNTH_TOP=tn_rast` synthesizes one unit alone |
+| `make synth` | synthesis of `tn_top` on ASAP7, then the report of `make synth-report`: cells, flops and area per unit and per submodule with the macros apart, and pre-placement timing at the slow corner after high-fanout buffering, with the worst path of every unit (outside CI); `SYNTH_TOP=tn_rast` synthesizes one unit alone |
+| `make pnr UNIT=tn_bin` | layout of one unit by the OpenROAD flow through routing and the final reports, from the same `syn/config.mk` and SDC, then its routed figures: cells, area, utilization, setup slack at the slow corner, hold slack at the fast corner, router DRC count and unrouted nets (outside CI; the whole block is too large for the flow) |
+| `make pnr-summary` | the routed figures of every unit laid out so far; a missing report, section or unparsed line fails it |
+| `make gate` | gate-level checks of the `make synth` netlist on the ASAP7 cell models: reset from unknown values with an APB read right after it (Icarus), and the `full_screen` scene against the reference model (Verilator, `GATE_SCENE=` picks another) (outside CI) |
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with SymbiYosys, Python 3 with
 NumPy, the OpenROAD flow with ASAP7 for `make synth`, and for `make model`
@@ -139,6 +142,33 @@ cells.
 The total was 58,855 um2 with a worst slack of -482 ps after buffering
 (-545 ps before) ahead of the unit timing and area work.
 
+The same run split by submodule (`make synth-report`, lines `submodule`),
+for every submodule over 1,000 um2 of cells. Submodules that synthesis
+flattens into their unit keep only their flops' names, so their logic is
+counted in the unit's own line.
+
+| submodule | cells | flops | area (um2) | macros (um2) |
+|---|---|---|---|---|
+| u_setup.u_core | 52,690 | 7,151 | 7,200.7 | |
+| u_order.u_release | 40,018 | 3,126 | 5,043.7 | |
+| u_list.u_mem | 20,962 | 3,709 | 2,950.2 | |
+| u_rast.u_block | 24,429 | 1,419 | 2,822.9 | |
+| u_rast.u_start | 20,899 | 3,154 | 2,789.1 | |
+| u_list.u_combine | 19,079 | 2,965 | 2,518.2 | |
+| u_tile.u_depth | 18,716 | 2,669 | 2,476.8 | 4 (1,123.6) |
+| u_order.u_sb | 14,009 | 2,145 | 2,080.6 | |
+| u_rast.u_cover | 17,287 | 870 | 2,065.9 | |
+| u_list (own) | 12,475 | 1,781 | 1,654.0 | |
+| u_setup (own) | 11,407 | 1,734 | 1,541.3 | |
+| u_walk.u_list | 11,048 | 1,862 | 1,518.2 | |
+| u_list.u_tail | 11,267 | 1,224 | 1,476.6 | 2 (468.2) |
+| u_bin (own) | 11,240 | 1,212 | 1,460.7 | |
+| u_rast.u_issue | 9,923 | 1,894 | 1,420.6 | |
+| u_tile.u_wb | 11,012 | 1,125 | 1,361.7 | |
+| u_tile.u_color | 11,680 | 1,083 | 1,335.8 | 8 (2,247.2) |
+| u_rast.u_quad | 10,308 | 871 | 1,263.3 | |
+| u_order.u_tables | 7,341 | 1,529 | 1,066.6 | |
+
 ## Known issues
 
 - The tile-change target is missed in resumed renders: `overflow_tile_change`
@@ -156,11 +186,25 @@ The total was 58,855 um2 with a worst slack of -482 ps after buffering
   master's limit of 60 outstanding writes, on tail-cache port conflicts and
   on the fill limit. The setup alone holds 12 clocks per small triangle,
   slivers and steep planes included (setup unit testbench, 12.00).
-- The clock is met before placement only. Layout has not been run, and there
-  is no `make pnr` target yet, so routed timing, hold at the fast corner and
-  the gate-level check of the netlist from unknown values are still open.
-  The worst path (+88 ps) runs from the rasterizer's issue stage into the
-  block stage's depth adders.
+- Layout goes unit by unit (`make pnr UNIT=...`), because the block is far
+  past what the flow takes whole. This round the layouts of tn_bin, tn_axi
+  and tn_walk were started; tn_setup, tn_list, tn_rast, tn_order and tn_tile change in this
+  round and are laid out after it. Detailed routing of the three was still in
+  its first iterations after about an hour on a shared machine (tn_axi had
+  2,209 router violations left after the first pass), so this round has no
+  routed figure yet. Up to global routing the stage reports of `make pnr` show
+  no negative setup slack, and its clock-tree repair found no hold
+  violation in tn_bin and tn_axi and 29 in tn_walk, fixed with 49 buffers.
+  The register-file Liberty files have a single corner, which the flow reads
+  for both WC and BC, so macro pins see the same figures at both corners.
+- `make gate-scene` has not run to the end. Verilator's conversion of the
+  flattened 373k-cell netlist had reached 7.5 GB after 7 minutes on a shared
+  machine with 2 GB left, and was stopped. On tn_axi alone (8k cells) the
+  build took 92 s with Liberty functions at -O0 and 261 s with the Verilog
+  cell models at -O1, so the whole netlist needs a machine of its own for an
+  hour or more. `make gate-reset` passes: from unknown values the netlist
+  leaves reset with every control output known and reads `ID` as 0x544E0100
+  in the first clock after reset (Icarus, 164 s, 4 GB).
 - The formal proofs are bounded. The release bound (24 clocks under a fair
   return environment) is judged for quads accepted up to clock 12 of a
   36-clock run; unbounded runs did not finish. The list proofs stay within
