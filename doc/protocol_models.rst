@@ -9,30 +9,38 @@ finishes in well under a second. They are not part of CI.
 Tail cache against the AXI channels
 -----------------------------------
 
-``tail_cache.m`` models the list unit's tail cache with two lines and three
-tiles, so lines are evicted while fills and write-backs of the same tile-table
-entry are still in flight. A table entry is reduced to the number of appends
-it holds. A miss queues its fill read at once, and reads leave the queue in
-order. Reads keep their order and writes keep theirs (one AXI ID), but
+``tail_cache.m`` models the list unit's tail cache with two lines and two
+tile pairs. A line holds the tails of both tiles of a pair, and fills and
+write-backs move the pair's whole table beat, as in the block. Lines are
+evicted while fills and write-backs of the same beat are still in flight, and
+a pair can be missed again on either of its tiles. A table entry is reduced
+to the number of appends it holds. A miss queues its fill read at once, and
+reads leave the queue in order. Appends to either tile of a filling line wait
+in the line. Reads keep their order and writes keep theirs (one AXI ID), but
 memory may serve a read before or after an older write to the same address
-has landed, which is what AXI allows. The model checks that a cached tail
-always holds every append made to its tile, that memory holds every append
-once the cache is flushed, that no read data arrives for a line that is not
-filling, and that no state is stuck (after a flush the model starts over, so a
-state with no enabled rule is a real deadlock).
+has landed, which is what AXI allows. The model checks that a cached line
+always holds every append made to both of its tiles, that memory holds every
+append once the cache is flushed, that no read data arrives for a line that
+is not filling, and that no state is stuck (after a flush the model starts
+over, so a state with no enabled rule is a real deadlock).
 
-The model explores 9,644 states. It leaves out the pending-append queue's
-capacity limit (appends wait in the line as a count), chunk allocation and
-the contents of the entries.
+The model explores 17,896 states in well under a second (``make model``).
+It leaves out the pending-append queue's capacity limit (appends wait in the
+line as a count), the two clocks in which an eviction closes the runs of its
+two tiles (a write-back is one step), chunk allocation and the contents of
+the entries.
 
-With the rule removed that a fill read waits for its tile's outstanding
-write response, the model fails in 14 steps. Tile 1 misses with one append
-and its fill returns, the line is evicted, tile 1 misses again, and the new
-read is served before the write-back lands, so the first append is lost. The specification therefore requires the
-wait, and tn_list holds such a fill at the head of its fill queue until the
-write response has arrived. The top-level test ``tail_refill_race`` repeats
-the trace with a memory model whose writes land late while reads are served
-early.
+With the rule removed that a fill read waits for its pair's outstanding
+write response, the model fails in 14 steps. The odd tile of pair 0 misses,
+its fill returns and it takes an append, and the line is evicted. The even
+tile of the same pair then misses, and its read of the beat is served before
+the write-back lands, so the odd tile's appends are lost although the even
+tile was never written. The specification therefore requires the wait for
+every tile of the beat, and tn_list holds such a fill at the head of its fill
+queue until the write response has arrived. The top-level test
+``tail_refill_race`` runs the single-tile form of this trace with a memory
+model whose writes land late while reads are served early. The paired form
+is left to the directed pair scenes.
 
 Early and late depth across tile changes
 ----------------------------------------

@@ -1,50 +1,53 @@
 -- List-unit tail cache against AXI's independent read and write channels.
--- Two cache lines and three tiles, so lines are evicted while fills and
--- write-backs of the same table entry are still in flight. A table entry is
--- abstracted to the number of appends it holds. Reads and writes each keep
+-- A line holds the tails of a tile pair, one beat of the tile table. Two
+-- lines and two pairs, so a pair is evicted and missed again, on either of
+-- its tiles, while its write-back or fill is still in flight. A table entry
+-- is abstracted to the number of appends it holds. Reads and writes each keep
 -- their order (one AXI ID), but a read may be served before or after an
 -- older write to the same address has reached memory.
 
 const
-  NTILE          : 3;
+  NPAIR          : 2;
   NLINE          : 2;
   MAXAPP         : 4;
   QDEPTH         : 2;
-  -- the rule of the specification: a fill read waits for the tile's write response
+  -- the rule of the specification: a fill read waits for the pair's write response
   WAIT_FOR_WRITE : true;
 
 type
-  tile_t  : 0..NTILE-1;
+  pair_t  : 0..NPAIR-1;
+  half_t  : 0..1;
   line_t  : 0..NLINE-1;
   count_t : 0..MAXAPP;
   slot_t  : 0..QDEPTH-1;
   fill_t  : 0..QDEPTH;
   lstate_t : enum { L_INVALID, L_FILLING, L_VALID };
+  beat_t  : array [half_t] of count_t;
 
   line_rec : record
     state   : lstate_t;
-    tile    : tile_t;
-    value   : count_t;
-    pending : count_t;
+    pair    : pair_t;
+    value   : beat_t;
+    pending : beat_t;
   end;
 
   read_rec : record
     line   : line_t;
-    tile   : tile_t;
+    pair   : pair_t;
     sent   : boolean;
     served : boolean;
-    data   : count_t;
+    data   : beat_t;
   end;
 
   write_rec : record
-    tile      : tile_t;
-    data      : count_t;
+    pair      : pair_t;
+    data      : beat_t;
     committed : boolean;
   end;
 
 var
-  mem      : array [tile_t] of count_t;
-  ghost    : array [tile_t] of count_t;
+  mem      : array [pair_t] of beat_t;
+  ghost    : array [pair_t] of beat_t;
   issued   : count_t;
   lines    : array [line_t] of line_rec;
   reads    : array [slot_t] of read_rec;
@@ -52,10 +55,10 @@ var
   writes   : array [slot_t] of write_rec;
   nwrites  : fill_t;
 
-function write_pending(t : tile_t) : boolean;
+function write_pending(p : pair_t) : boolean;
 begin
   for s : slot_t do
-    if s < nwrites & writes[s].tile = t then
+    if s < nwrites & writes[s].pair = p then
       return true;
     endif;
   endfor;
@@ -73,10 +76,10 @@ begin
   return nreads;
 end;
 
-function line_of(t : tile_t) : 0..NLINE;
+function line_of(p : pair_t) : 0..NLINE;
 begin
   for l : line_t do
-    if lines[l].state != L_INVALID & lines[l].tile = t then
+    if lines[l].state != L_INVALID & lines[l].pair = p then
       return l;
     endif;
   endfor;
@@ -86,15 +89,15 @@ end;
 procedure clear_line(l : line_t);
 begin
   lines[l].state := L_INVALID;
-  undefine lines[l].tile;
+  undefine lines[l].pair;
   undefine lines[l].value;
   undefine lines[l].pending;
 end;
 
-procedure push_write(t : tile_t; v : count_t);
+procedure push_write(p : pair_t; v : beat_t);
 begin
   assert nwrites < QDEPTH "write queue overflow";
-  writes[nwrites].tile := t;
+  writes[nwrites].pair := p;
   writes[nwrites].data := v;
   writes[nwrites].committed := false;
   nwrites := nwrites + 1;
@@ -102,9 +105,11 @@ end;
 
 procedure reset_all();
 begin
-  for t : tile_t do
-    mem[t] := 0;
-    ghost[t] := 0;
+  for p : pair_t do
+    for h : half_t do
+      mem[p][h] := 0;
+      ghost[p][h] := 0;
+    endfor;
   endfor;
   issued := 0;
   for l : line_t do
@@ -122,62 +127,64 @@ startstate "reset"
   reset_all();
 end;
 
--- append to a tile whose tail is cached or being filled
-ruleset t : tile_t do
+-- append to a tile whose pair is cached or being filled
+ruleset p : pair_t; h : half_t do
   rule "append hit"
-    issued < MAXAPP & line_of(t) != NLINE
+    issued < MAXAPP & line_of(p) != NLINE
   ==>
   var l : line_t;
   begin
-    l := line_of(t);
+    l := line_of(p);
     if lines[l].state = L_VALID then
-      lines[l].value := lines[l].value + 1;
+      lines[l].value[h] := lines[l].value[h] + 1;
     else
-      lines[l].pending := lines[l].pending + 1;
+      lines[l].pending[h] := lines[l].pending[h] + 1;
     endif;
-    ghost[t] := ghost[t] + 1;
+    ghost[p][h] := ghost[p][h] + 1;
     issued := issued + 1;
   end;
 end;
 
--- append that misses into a free line
-ruleset t : tile_t; l : line_t do
+-- append that misses into a free line and reads the pair's beat
+ruleset p : pair_t; h : half_t; l : line_t do
   rule "append miss"
-    issued < MAXAPP & line_of(t) = NLINE & lines[l].state = L_INVALID &
+    issued < MAXAPP & line_of(p) = NLINE & lines[l].state = L_INVALID &
     nreads < QDEPTH
   ==>
   begin
     lines[l].state := L_FILLING;
-    lines[l].tile := t;
-    lines[l].pending := 1;
+    lines[l].pair := p;
+    lines[l].pending[0] := 0;
+    lines[l].pending[1] := 0;
+    lines[l].pending[h] := 1;
     undefine lines[l].value;
     reads[nreads].line := l;
-    reads[nreads].tile := t;
+    reads[nreads].pair := p;
     reads[nreads].sent := false;
     reads[nreads].served := false;
     undefine reads[nreads].data;
     nreads := nreads + 1;
-    ghost[t] := ghost[t] + 1;
+    ghost[p][h] := ghost[p][h] + 1;
     issued := issued + 1;
   end;
 end;
 
--- write back a valid line to free it
+-- write the whole beat back to free a valid line
 ruleset l : line_t do
   rule "evict"
     lines[l].state = L_VALID & nwrites < QDEPTH
   ==>
   begin
-    push_write(lines[l].tile, lines[l].value);
+    push_write(lines[l].pair, lines[l].value);
     clear_line(l);
   end;
 end;
 
 -- The oldest unsent fill read goes out on AR, only once no write-back of
--- its tile awaits a response.
+-- its pair awaits a response.
 rule "send read"
   first_unsent() < nreads &
-  (!WAIT_FOR_WRITE | !write_pending(reads[first_unsent()].tile))
+  (!WAIT_FOR_WRITE | !write_pending(reads[first_unsent()].pair))
 ==>
 begin
   reads[first_unsent()].sent := true;
@@ -194,7 +201,7 @@ begin
     first := first + 1;
   endwhile;
   reads[first].served := true;
-  reads[first].data := mem[reads[first].tile];
+  reads[first].data := mem[reads[first].pair];
 end;
 
 -- memory commits the oldest uncommitted write now
@@ -208,20 +215,22 @@ begin
     first := first + 1;
   endwhile;
   writes[first].committed := true;
-  mem[writes[first].tile] := writes[first].data;
+  mem[writes[first].pair] := writes[first].data;
 end;
 
--- read response for the oldest read
+-- read response for the oldest read, with the appends that waited on either tile
 rule "R"
   nreads > 0 & reads[0].served
 ==>
 var l : line_t;
 begin
   l := reads[0].line;
-  if lines[l].state != L_FILLING | lines[l].tile != reads[0].tile then
+  if lines[l].state != L_FILLING | lines[l].pair != reads[0].pair then
     error "read data for a line that is not filling";
   endif;
-  lines[l].value := reads[0].data + lines[l].pending;
+  for h : half_t do
+    lines[l].value[h] := reads[0].data[h] + lines[l].pending[h];
+  endfor;
   lines[l].state := L_VALID;
   undefine lines[l].pending;
   for s : slot_t do
@@ -256,12 +265,13 @@ begin
   reset_all();
 end;
 
-invariant "cached tail holds every append"
+invariant "cached tails hold every append"
   forall l : line_t do
-    lines[l].state = L_VALID -> lines[l].value = ghost[lines[l].tile]
+    lines[l].state = L_VALID ->
+      forall h : half_t do lines[l].value[h] = ghost[lines[l].pair][h] endforall
   endforall;
 
 invariant "memory holds every append once flushed"
   (nreads = 0 & nwrites = 0 &
    forall l : line_t do lines[l].state = L_INVALID endforall)
-  -> forall t : tile_t do mem[t] = ghost[t] endforall;
+  -> forall p : pair_t do forall h : half_t do mem[p][h] = ghost[p][h] endforall endforall;
