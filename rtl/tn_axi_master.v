@@ -125,7 +125,8 @@ module tn_axi_master (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer NCLIENT = 4;
-  localparam integer OUTST_W = 6;
+  localparam integer OUTST_W = 8;
+  localparam [OUTST_W-1:0] OUTST_STOP = 8'd126;
   localparam integer AR_W = TN_AXI_ID_W + TN_ADDR_W + 8;
   localparam integer R_W = TN_AXI_ID_W + TN_AXI_DATA_W + 2 + 1;
   localparam integer W_W = TN_AXI_DATA_W + TN_AXI_STRB_W + 1;
@@ -157,11 +158,11 @@ module tn_axi_master (
   reg ax_ar_any;
   wire ax_ar_in_ready;
 
-  // An ID stops being granted a little short of the counter's top, because
+  // An ID stops being granted two short of 128 outstanding bursts, because
   // up to two of its bursts can still sit in the skid buffer uncounted.
   generate
     for (client = 0; client < NCLIENT; client = client + 1) begin : g_rd_full
-      assign ax_rd_full[client] = &ax_rd_outst_q[client][OUTST_W-1:2];
+      assign ax_rd_full[client] = (ax_rd_outst_q[client] >= OUTST_STOP);
     end
   endgenerate
 
@@ -307,8 +308,8 @@ module tn_axi_master (
                      (ax_wq_wr_q[WQ_PTR_W-1:0] == ax_wq_rd_q[WQ_PTR_W-1:0]);
   wire ax_wq_empty = (ax_wq_wr_q == ax_wq_rd_q);
 
-  wire ax_aw_req_list = ls_aw_valid && !(&ax_wr_outst_q[WR_LIST][OUTST_W-1:2]);
-  wire ax_aw_req_tile = tl_aw_valid && !(&ax_wr_outst_q[WR_TILE][OUTST_W-1:2]);
+  wire ax_aw_req_list = ls_aw_valid && (ax_wr_outst_q[WR_LIST] < OUTST_STOP);
+  wire ax_aw_req_tile = tl_aw_valid && (ax_wr_outst_q[WR_TILE] < OUTST_STOP);
   wire ax_aw_any = (ax_aw_req_list || ax_aw_req_tile) && !ax_wq_full;
   wire ax_aw_pick = ax_aw_req_tile && (!ax_aw_req_list || (ax_aw_last_q == WR_LIST));
   wire ax_aw_fire = ax_aw_any && ax_aw_in_ready;
