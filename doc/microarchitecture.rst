@@ -53,8 +53,10 @@ arbitrates the address channels round robin, tags each burst with the client's
 ID and returns read data and write responses to the client in that client's
 order. A client may present write data before its address is accepted; tn_axi
 only passes the beats of a burst whose address it has granted, in grant order,
-so write data is never interleaved. Clients keep ``r_ready`` and ``b_ready``
-high unless they say otherwise below.
+so write data is never interleaved. Each ID may have up to 128 read bursts
+and 128 write bursts outstanding, which covers one burst a clock at
+100 cycles of memory latency. Clients keep ``r_ready`` and ``b_ready`` high
+unless they say otherwise below.
 
 Binning path
 ------------
@@ -136,17 +138,24 @@ are empty. Taking it lets tn_bin drop the record that it holds for a resume,
 and an overflow at one of the triangle's ``APPEND`` items still waiting in
 tn_list would then write the next triangle's record instead.
 
-The tail-cache lookup takes two clocks. The skid head's tile is compared with
-the 48 tags, and the match vector is registered as the item moves into D.
+A tail-cache line holds the tails of two tiles, an even tile and its odd
+neighbour in index order, whose table entries make up one 16-byte beat of the
+tile table. A small triangle over a 2x2 group of tiles thus needs two lines
+when the group starts at an even index and three or four otherwise. When the
+tile count is odd, the last line uses only its even half, and the odd half
+reads and writes the table's padding.
+
+The tail-cache lookup takes two clocks. The skid head's tile pair is compared
+with the 64 tags, and the match vector is registered as the item moves into D.
 One clock later D chooses a direct append, a queued append, a miss or a
 stall from that match and the current line states. A miss decided in the
 compare clock writes a tag that the compare did not see, so the registered
 match drops every line whose tag is written in that clock and sets it where
-the written tile is the item's own. The same correction runs every clock
+the written pair is the item's own. The same correction runs every clock
 while an item waits in D. For example, a probe for tile 7 misses and takes
-line 3 while ``APPEND`` 7 is being compared. In the next clock the append
-finds line 3 in its match and queues behind the fill instead of taking a
-second line. Probes wait in a four-entry FIFO, are compared at its head and
+line 3 for tiles 6 and 7 while ``APPEND`` 6 is being compared. In the next
+clock the append finds line 3 in its match and queues behind the fill instead
+of taking a second line. Probes wait in a four-entry FIFO, are compared at its head and
 decided in their own register (p2), which holds a probe that finds no free
 port and keeps its match current in the same way. A probe that finds the
 FIFO full is dropped. The bound checker compares both registered matches
@@ -156,18 +165,25 @@ with a fresh compare against the tags in every clock (``a_lookup_current``,
 
 An append to a line that is filling, or that already has queued appends,
 waits in the pending queue, and so does every append that misses. The queue
-holds appends only. A ``TRI_END`` marks its triangle's last queued append,
+holds appends only, each with its line and the half of the line it goes to. A ``TRI_END`` marks its triangle's last queued append,
 and that append's replay releases the draw-state slot. A queued append takes
 its draw-state granule from the slot table at replay, which is safe because
 the slot cannot be reloaded before the release.
 
-Tags, states and the lookup sit in flops. The line contents (run, chunk
-position and draw state, 112 bits) sit in a 48-word register-file RAM behind
-``tn_ram_1r1w``, read in the clock an operation is chosen and written by the
-apply stage one clock later. A read of a line written in the same clock
-takes the written value from a bypass register. The RAM has one write port,
-so ``ls_r_ready`` is low in a clock where an append writes its line and a
-fill's read data waits one clock.
+Tags, states and the lookup sit in flops. The line contents (for each tile
+the run, chunk position and draw state, 112 bits, so 224 bits a line) sit in
+a 64-word register-file RAM behind ``tn_ram_1r1w``, read in the clock an
+operation is chosen and written by the apply stage one clock later. A read
+of a line written in the same clock takes the written value from a bypass
+register. The RAM has one write port, so ``ls_r_ready`` is low in a clock
+where an append writes its line and a fill's read data waits one clock. That
+holds only the read channel, never the decision register.
+
+The read port takes one operation a clock, and the item in D has it first.
+A replay from the pending queue takes the port only in a clock where D does
+not use it, so D never waits for the queue. A hit append that finds the port
+taken goes to the queue instead of waiting, and only a miss waits for the
+port, for at most one clock (the second clock of an eviction).
 
 An append that opens a run keeps the run and, when the draw state changed,
 the draw-state entry in the line. Both entries are written when the run
@@ -175,36 +191,52 @@ closes (at the next append that does not extend it, or when the line is
 evicted), so most closes leave as one burst of two words.
 
 A miss takes a line that is neither filling nor has queued appends, writes
-the evicted tile's table entry back and reads the new tile's entry. Empty
-lines go first, then lines not used since the last sweep. The victim is
-chosen one clock ahead, away from the line offered in that clock, and is
-checked once more when a miss takes it, so the choice over 48 lines is off
-the miss decision path. The
-evicted tile stays in a list of 32 tags until its write response arrives,
-and a fill whose tile is in that list waits at the head of the fill queue.
-This is the wait rule of the tail-cache protocol model, since AXI does not
-order a read behind a write to the same address.
+the evicted pair's beat back and reads the new pair's beat. Empty lines go
+first, then lines not used since the last sweep. The victim is chosen one
+clock ahead, away from the line offered in that clock, and is checked once
+more when a miss takes it, so the choice over 64 lines is off the miss
+decision path.
+
+An eviction (a miss or a flush) holds the apply stage for two clocks. The
+first closes the even tile's open run, the second the odd tile's, so each
+clock sends at most three chunk words and takes at most one chunk, as an
+append does. No operation is chosen in the first of the two clocks
+(``lt_port_busy``). The beat is written back with both entries when either
+tile has changed since its fill. The evicted pair stays in a list of 32 tags
+until its write response arrives, and a fill of a pair in that list waits at
+the head of the fill queue. This is the wait rule of the tail-cache protocol
+model, since AXI does not order a read behind a write to the same address.
+It applies to both tiles of the beat: a miss on the even tile must wait for
+a write-back that only the odd tile's appends made. A fill with an error
+response gives both tiles an empty list.
+
+The combine buffer's word queue holds 16 words. An operation is chosen only
+while it holds at most 7, because up to nine words can still arrive behind
+that check: the second clock of an eviction already chosen and both clocks
+of the next one.
 
 =====================  =======  ======================================
 storage                entries  held until
 =====================  =======  ======================================
 skid buffer            2        moved into D
 probe FIFO and p2      4 + 1    decided or dropped
-tail-cache lines       48       evicted
-pending appends        32       replayed into a ready line
-fills                  32       read data returns
+tail-cache lines       64       evicted (two tiles each)
+pending appends        40       replayed into a ready line
+fills                  40       read data returns
 write-back tags        32       write response
 write-back data        8        last beat written
+write bursts           128      write response
 record buffers         2        last beat written
+combine words          16       moved into an entry
 combine entries        4        last beat written
 =====================  =======  ======================================
 
 The work in flight that the reserve of the Interface specification covers
-is at most 81 granules: a chunk for each of the 32 pending appends and the
-one being applied, and one to close the open run of each of the 48 lines.
-The admission flags are one clock old and the pool shrinks by at most three
-granules a clock, so 84 granules must fit the reserve of 96. A deeper queue
-or more lines must come with a larger reserve.
+is at most 169 granules: a chunk for each of the 40 pending appends and the
+one being applied, and one to close each open run, of which a line holds
+two. The admission flags are one clock old and the pool shrinks by at most
+three granules a clock, so 172 granules must fit the reserve of 176. A
+deeper queue or more lines must come with a larger reserve.
 
 Render path
 -----------

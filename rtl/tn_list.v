@@ -70,20 +70,22 @@ module tn_list (
   `include "tn_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer NLINE = 48;
+  localparam integer NLINE = 64;
   localparam integer LW = 6;
-  localparam [LW-1:0] LAST_LINE = 6'd47;
+  localparam [LW-1:0] LAST_LINE = 6'd63;
   localparam integer GW = TN_GRANULE_W;
-  localparam integer QDEPTH = 32;
-  localparam [5:0] QFULL = 6'd32;
-  localparam [5:0] MAX_FILLS = 6'd32;
+  localparam integer QDEPTH = 40;
+  localparam integer QW = 6;
+  localparam [QW-1:0] QLAST = 6'd39;
+  localparam [5:0] QFULL = 6'd40;
+  localparam [5:0] MAX_FILLS = 6'd40;
   localparam [GW-1:0] GRANULE_MAX = {GW{1'b1}};
 
-  // Work already admitted can still take 81 granules: a chunk for each of 32
-  // queued appends and the one being applied, and one for closing the open run
-  // of each of the 48 lines. The admission flags are registered and the pool
-  // drops by at most 3 granules a clock, so 96 leaves room for that lag.
-  localparam integer RESERVE = 96;
+  // Work already admitted can still take 169 granules: a chunk for each of 40
+  // queued appends and the one being applied, and one for closing each open
+  // run, two per line. The admission flags are registered and the pool drops
+  // by at most 3 granules a clock, so 176 leaves room for that lag.
+  localparam integer RESERVE = 176;
   localparam integer RW = GW + 2;
   localparam [RW-1:0] ROOM_START = RESERVE[RW-1:0] + 2;
 
@@ -155,11 +157,12 @@ module tn_list (
 
   // pending-append queue
   reg     [QDEPTH-1:0] ls_q_end;
+  reg     [QDEPTH-1:0] ls_q_odd;
   reg     [    LW-1:0] ls_q_line                               [  0:QDEPTH-1];
   reg     [    GW-1:0] ls_q_rec                                [  0:QDEPTH-1];
   reg     [       1:0] ls_q_slot                               [  0:QDEPTH-1];
-  reg     [       4:0] ls_q_wr;
-  reg     [       4:0] ls_q_rd;
+  reg     [    QW-1:0] ls_q_wr;
+  reg     [    QW-1:0] ls_q_rd;
   reg     [       5:0] ls_q_level;
   reg     [       5:0] ls_pend_count                           [   0:NLINE-1];
   reg     [       5:0] ls_fills_out;
@@ -181,21 +184,22 @@ module tn_list (
   reg     [    GW-1:0] ls_op_rec;
   reg     [    GW-1:0] ls_op_draw;
   wire                 lt_apply_busy;
+  wire                 lt_port_busy;
   wire                 lt_alloc;
   wire    [       2:0] lt_word_valid;
   wire    [      71:0] lt_word_granule;
   wire    [      11:0] lt_word_index;
   wire    [      95:0] lt_word_data;
   wire                 lt_victim_valid;
-  wire    [      15:0] lt_victim_tile;
-  wire    [      63:0] lt_victim_entry;
+  wire    [      14:0] lt_victim_pair;
+  wire    [     127:0] lt_victim_entry;
   wire                 lt_fill_req_valid;
   wire    [    LW-1:0] lt_fill_req_line;
-  wire    [      15:0] lt_fill_req_tile;
+  wire    [      14:0] lt_fill_req_pair;
   wire                 lt_fill_hold;
   wire                 lm_fill_valid;
   wire    [    LW-1:0] lm_fill_line;
-  wire    [      63:0] lm_fill_entry;
+  wire    [     127:0] lm_fill_entry;
   wire                 lm_fill_error;
 
   // combine buffer and memory client
@@ -303,20 +307,28 @@ module tn_list (
   wire head_end = ls_q_end[ls_q_rd];
   wire [LW-1:0] head_line = ls_q_line[ls_q_rd];
   wire [1:0] head_slot = ls_q_slot[ls_q_rd];
-  wire replay_append = !q_empty && lt_line_ready[head_line] && res_ok
+  // The binner's item has the line RAM port first and a replay takes it only
+  // when that item does not need it, so the decision stage never waits for
+  // the queue. The queue still drains in the clocks of REC, TRI_END and
+  // queued appends.
+  wire port_open = !lt_port_busy && (ls_flush_state != FL_SCAN);
+
+  // appends from the binner
+  wire hit_ready = lt_line_ready[lt_lookup_line] && !ls_line_busy[lt_lookup_line];
+  wire append_ok = in_append && append_fits;
+  wire append_direct = append_ok && lt_lookup_hit && hit_ready && port_open && res_ok;
+  wire append_queue = append_ok && lt_lookup_hit && !append_direct && q_room;
+  wire append_miss = append_ok && !lt_lookup_hit && port_open && res_ok && lt_victim_found
+                     && fill_slot && q_room;
+  wire append_take = append_direct || append_queue || append_miss;
+
+  // queue replay
+  wire replay_append = !q_empty && lt_line_ready[head_line] && res_ok && port_open
+                       && !append_direct && !append_miss
                        && !(head_end && lm_ds_pending[head_slot]);
   wire replay_end = replay_append && head_end;
   wire q_pop = replay_append;
-
-  // appends from the binner
-  wire port_free = !replay_append && (ls_flush_state != FL_SCAN);
-  wire hit_ready = lt_line_ready[lt_lookup_line] && !ls_line_busy[lt_lookup_line];
-  wire append_ok = in_append && append_fits;
-  wire append_direct = append_ok && lt_lookup_hit && hit_ready && port_free && res_ok;
-  wire append_queue = append_ok && lt_lookup_hit && !append_direct && q_room;
-  wire append_miss = append_ok && !lt_lookup_hit && port_free && res_ok && lt_victim_found
-                     && fill_slot && q_room;
-  wire append_take = append_direct || append_queue || append_miss;
+  wire port_free = port_open && !replay_append;
 
   wire slot_known = ls_slot_known[ls_d_slot];
   wire draw_alloc = append_take && !slot_known;
@@ -381,8 +393,9 @@ module tn_list (
 
   // end-of-pass scan
   wire flush_line_present = lt_line_present[ls_flush_line];
-  wire flush_op = (ls_flush_state == FL_SCAN) && flush_line_present && res_ok;
-  wire flush_step = (ls_flush_state == FL_SCAN) && (!flush_line_present || res_ok);
+  wire flush_port = res_ok && !lt_port_busy;
+  wire flush_op = (ls_flush_state == FL_SCAN) && flush_line_present && flush_port;
+  wire flush_step = (ls_flush_state == FL_SCAN) && (!flush_line_present || flush_port);
 
   // allocation
   wire [GW-1:0] top_less_one = ls_top - {{(GW - 1) {1'b0}}, 1'b1};
@@ -408,6 +421,7 @@ module tn_list (
     end else if (replay_append) begin
       ls_op_valid = 1'b1;
       ls_op_line  = head_line;
+      ls_op_tile  = {15'd0, ls_q_odd[ls_q_rd]};
       ls_op_rec   = ls_q_rec[ls_q_rd];
       ls_op_draw  = ls_slot_granule[head_slot];
     end else if (append_direct) begin
@@ -428,11 +442,14 @@ module tn_list (
   // from the slot table at replay, because its slot cannot be reloaded before
   // the triangle's TRI_END, which waits behind it.
   wire q_push = append_queue || append_miss;
+  wire [QW-1:0] q_wr_next = (ls_q_wr == QLAST) ? {QW{1'b0}} : ls_q_wr + {{(QW - 1) {1'b0}}, 1'b1};
+  wire [QW-1:0] q_wr_prev = (ls_q_wr == {QW{1'b0}}) ? QLAST : ls_q_wr - {{(QW - 1) {1'b0}}, 1'b1};
   wire [LW-1:0] q_push_line = append_miss ? lt_victim_line : lt_lookup_line;
 
   always @(posedge clk) begin
     if (q_push) begin
       ls_q_line[ls_q_wr] <= q_push_line;
+      ls_q_odd[ls_q_wr]  <= ls_d_tile[0];
       ls_q_rec[ls_q_wr]  <= ls_cur_rec;
       ls_q_slot[ls_q_wr] <= ls_d_slot;
     end
@@ -484,8 +501,8 @@ module tn_list (
       ls_cur_rec          <= {GW{1'b0}};
       ls_slot_known       <= 4'd0;
       ls_q_end            <= {QDEPTH{1'b0}};
-      ls_q_wr             <= 5'd0;
-      ls_q_rd             <= 5'd0;
+      ls_q_wr             <= {QW{1'b0}};
+      ls_q_rd             <= {QW{1'b0}};
       ls_q_level          <= 6'd0;
       ls_fills_out        <= 6'd0;
       ls_tri_queued       <= 1'b0;
@@ -513,8 +530,8 @@ module tn_list (
       ls_free         <= {1'b0, ls_pass_gran_q};
       ls_room         <= ls_limit_q;
       ls_slot_known   <= 4'd0;
-      ls_q_wr         <= 5'd0;
-      ls_q_rd         <= 5'd0;
+      ls_q_wr         <= {QW{1'b0}};
+      ls_q_rd         <= {QW{1'b0}};
       ls_q_level      <= 6'd0;
       ls_fills_out    <= 6'd0;
       ls_tri_queued   <= 1'b0;
@@ -560,10 +577,10 @@ module tn_list (
       // pending queue
       if (q_push) begin
         ls_q_end[ls_q_wr] <= 1'b0;
-        ls_q_wr <= ls_q_wr + 5'd1;
+        ls_q_wr <= q_wr_next;
       end
       if (end_mark) begin
-        ls_q_end[ls_q_wr-5'd1] <= 1'b1;
+        ls_q_end[q_wr_prev] <= 1'b1;
       end
       if (q_push) begin
         ls_tri_queued <= 1'b1;
@@ -571,7 +588,7 @@ module tn_list (
         ls_tri_queued <= 1'b0;
       end
       if (q_pop) begin
-        ls_q_rd <= ls_q_rd + 5'd1;
+        ls_q_rd <= (ls_q_rd == QLAST) ? {QW{1'b0}} : ls_q_rd + {{(QW - 1) {1'b0}}, 1'b1};
       end
       ls_q_level <= ls_q_level + {5'd0, q_push} - {5'd0, q_pop};
       for (i = 0; i < NLINE; i = i + 1) begin
@@ -708,14 +725,14 @@ module tn_list (
       .clk                (clk),
       .rst_n              (rst_n),
       .lt_clear_all       (pass_start),
-      .lt_lookup_next_tile(sk_data[IT_TILE+:16]),
+      .lt_lookup_next_pair(sk_data[IT_TILE+1+:15]),
       .lt_lookup_advance  (d_advance),
-      .lt_lookup_tile     (ls_d_tile),
+      .lt_lookup_pair     (ls_d_tile[15:1]),
       .lt_lookup_hit      (lt_lookup_hit),
       .lt_lookup_line     (lt_lookup_line),
-      .lt_probe_next_tile (pf_tile),
+      .lt_probe_next_pair (pf_tile[15:1]),
       .lt_probe_advance   (p_advance),
-      .lt_probe_tile      (ls_p2_tile),
+      .lt_probe_pair      (ls_p2_tile[15:1]),
       .lt_probe_hit       (lt_probe_hit),
       .lt_line_ready      (lt_line_ready),
       .lt_line_present    (lt_line_present),
@@ -731,6 +748,7 @@ module tn_list (
       .lt_op_rec          (ls_op_rec),
       .lt_op_draw         (ls_op_draw),
       .lt_apply_busy      (lt_apply_busy),
+      .lt_port_busy       (lt_port_busy),
       .lt_alloc_granule   (top_less_one),
       .lt_alloc           (lt_alloc),
       .lt_word_valid      (lt_word_valid),
@@ -738,11 +756,11 @@ module tn_list (
       .lt_word_index      (lt_word_index),
       .lt_word_data       (lt_word_data),
       .lt_victim_valid    (lt_victim_valid),
-      .lt_victim_tile     (lt_victim_tile),
+      .lt_victim_pair     (lt_victim_pair),
       .lt_victim_entry    (lt_victim_entry),
       .lt_fill_req_valid  (lt_fill_req_valid),
       .lt_fill_req_line   (lt_fill_req_line),
-      .lt_fill_req_tile   (lt_fill_req_tile),
+      .lt_fill_req_pair   (lt_fill_req_pair),
       .lt_fill_hold       (lt_fill_hold),
       .lt_fill_valid      (lm_fill_valid),
       .lt_fill_line       (lm_fill_line),
@@ -794,12 +812,12 @@ module tn_list (
       .ls_slot_sel      (ls_slot_sel),
       .su_slot_state    (su_slot_state),
       .lm_vic_valid     (lt_victim_valid),
-      .lm_vic_tile      (lt_victim_tile),
+      .lm_vic_pair      (lt_victim_pair),
       .lm_vic_entry     (lt_victim_entry),
       .lm_vic_room      (lm_vic_room),
       .lm_fill_req_valid(lt_fill_req_valid),
       .lm_fill_req_line (lt_fill_req_line),
-      .lm_fill_req_tile (lt_fill_req_tile),
+      .lm_fill_req_pair (lt_fill_req_pair),
       .lm_fill_hold     (lt_fill_hold),
       .lm_fill_valid    (lm_fill_valid),
       .lm_fill_line     (lm_fill_line),

@@ -33,11 +33,10 @@ module tn_list_combine (
     input  wire [  1:0] lc_done_entry
 );
 
-  localparam integer QDEPTH = 12;
+  localparam integer QDEPTH = 16;
   localparam integer NENT = 4;
   localparam integer GW = 24;
-  localparam [3:0] QLAST = 4'd11;
-  localparam [4:0] QROOM_LEVEL = 5'd6;
+  localparam [4:0] QROOM_LEVEL = 5'd7;
   localparam [3:0] LINK_WORD = 4'd15;
 
   // word queue
@@ -57,13 +56,12 @@ module tn_list_combine (
   reg [    15:0] lc_e_mask   [  0:NENT-1];
   reg [   511:0] lc_e_data   [  0:NENT-1];
 
+  // sixteen words, so the pointers wrap on their own
   function automatic [3:0] wrap_add;
     input [3:0] ptr;
     input [1:0] step;
-    reg [4:0] sum;
     begin
-      sum = {1'b0, ptr} + {3'b000, step};
-      wrap_add = (sum > {1'b0, QLAST}) ? sum[3:0] - 4'd12 : sum[3:0];
+      wrap_add = ptr + {2'b00, step};
     end
   endfunction
 
@@ -95,7 +93,9 @@ module tn_list_combine (
     end
   end
 
-  // Room for one operation in the apply stage and the next one behind it
+  // Room for the words of an eviction's second clock and of one more
+  // operation behind it, which can be an eviction too: three times three
+  // words.
   assign lc_room = (lc_q_level <= QROOM_LEVEL);
 
   // head word against the entries

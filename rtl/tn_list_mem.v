@@ -4,9 +4,10 @@
 // table-entry write-backs, draw-state records, primitive records and combined
 // chunk bursts) in the clock its address register frees, so addresses run
 // ahead of the data and the beats of back-to-back bursts leave without a gap.
-// A write-back keeps its tile in a tag list until the write response arrives,
-// and a fill whose tile is in that list waits at the head of the fill queue,
-// so a table read never races a write of the same entry.
+// Write-backs and fills move whole table beats, the entries of a tile pair. A
+// write-back keeps its pair in a tag list until the write response arrives,
+// and a fill whose pair is in that list waits at the head of the fill queue,
+// so a table read never races a write of the same beat.
 
 module tn_list_mem (
     input  wire         clk,
@@ -31,20 +32,20 @@ module tn_list_mem (
     input  wire [255:0] su_slot_state,
     // table-entry write-back
     input  wire         lm_vic_valid,
-    input  wire [ 15:0] lm_vic_tile,
+    input  wire [ 14:0] lm_vic_pair,
     // Entry bits 30:24 and 63:60 are always zero and are not stored.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ 63:0] lm_vic_entry,
+    input  wire [127:0] lm_vic_entry,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire         lm_vic_room,
     // fills
     input  wire         lm_fill_req_valid,
     input  wire [  5:0] lm_fill_req_line,
-    input  wire [ 15:0] lm_fill_req_tile,
+    input  wire [ 14:0] lm_fill_req_pair,
     input  wire         lm_fill_hold,
     output wire         lm_fill_valid,
     output wire [  5:0] lm_fill_line,
-    output wire [ 63:0] lm_fill_entry,
+    output wire [127:0] lm_fill_entry,
     output wire         lm_fill_error,
     // combined chunk bursts
     input  wire         lm_burst_valid,
@@ -94,9 +95,9 @@ module tn_list_mem (
   localparam integer VDEPTH = 32;
   localparam integer VDATA = 8;
   localparam [3:0] VDATA_ROOM = 4'd6;
-  localparam integer FILL_DEPTH = 32;
-  localparam integer TRACK_DEPTH = 64;
-  localparam [6:0] TRACK_LIMIT = 7'd63;
+  localparam integer FILL_DEPTH = 40;
+  localparam integer TRACK_DEPTH = 128;
+  localparam [7:0] TRACK_LIMIT = 8'd127;
   localparam [5:0] VROOM_LEVEL = 6'd30;
   localparam integer WD_DEPTH = 4;
   localparam [2:0] WD_FULL = 3'd4;
@@ -146,15 +147,15 @@ module tn_list_mem (
   reg [23:0] lm_ds_gran[0:3];
 
   // write-back tags, held until the response
-  reg [15:0] lm_v_tile[0:VDEPTH-1];
+  reg [14:0] lm_v_pair[0:VDEPTH-1];
   reg [VDEPTH-1:0] lm_v_used;
   reg [4:0] lm_v_head;
   reg [4:0] lm_v_tail;
   reg [5:0] lm_v_count;
 
   // write-back data, held until the beat has gone
-  reg [15:0] lm_vd_tile[0:VDATA-1];
-  reg [52:0] lm_vd_entry[0:VDATA-1];
+  reg [14:0] lm_vd_pair[0:VDATA-1];
+  reg [105:0] lm_vd_entry[0:VDATA-1];
   reg [2:0] lm_vd_head;
   reg [2:0] lm_vd_issue;
   reg [2:0] lm_vd_tail;
@@ -179,7 +180,7 @@ module tn_list_mem (
 
   // response tracking
   wire [1:0] lm_track_kind;
-  wire [6:0] lm_track_level;
+  wire [7:0] lm_track_level;
 
   // Bursts start only below the tracking depth and fills are limited to the
   // fill FIFO depth by the caller, so these FIFO outputs are not needed.
@@ -246,7 +247,7 @@ module tn_list_mem (
   wire lm_start_burst = lm_can_start && (lm_pick_clear || lm_pick_victim || lm_pick_state
                                          || lm_pick_combine || lm_pick_record);
 
-  wire [31:0] lm_victim_addr = lm_pb_base + {13'd0, lm_vd_tile[lm_vd_issue][15:1], 4'd0};
+  wire [31:0] lm_victim_addr = lm_pb_base + {13'd0, lm_vd_pair[lm_vd_issue], 4'd0};
   wire [31:0] lm_combine_addr = lm_pool_base + {2'd0, lm_burst_granule, lm_burst_first, 4'd0};
   wire [31:0] lm_state_addr = lm_pool_base + {2'd0, lm_ds_gran[lm_ds_pick], 6'd0};
 
@@ -348,17 +349,17 @@ module tn_list_mem (
   assign ls_w_last  = (lm_w_beat == lm_h_len);
 
   // write data by source
-  wire [1:0] lm_beat2 = lm_w_beat[1:0];
-  wire [63:0] lm_v_out = unpack_entry(lm_vd_entry[lm_h_item]);
-  wire lm_v_odd = lm_vd_tile[lm_h_item][0];
+  wire [  1:0] lm_beat2 = lm_w_beat[1:0];
+  wire [105:0] lm_v_item = lm_vd_entry[lm_h_item];
+  wire [127:0] lm_v_out = {unpack_entry(lm_v_item[105:53]), unpack_entry(lm_v_item[52:0])};
   wire [511:0] lm_rec_out = lm_rec_buf[lm_h_item[0]];
-  reg [127:0] lm_w_data;
-  reg [15:0] lm_w_strb;
+  reg  [127:0] lm_w_data;
+  reg  [ 15:0] lm_w_strb;
   always @(*) begin
     case (lm_h_src)
       SRC_VICTIM: begin
-        lm_w_data = {lm_v_out, lm_v_out};
-        lm_w_strb = lm_v_odd ? 16'hFF00 : 16'h00FF;
+        lm_w_data = lm_v_out;
+        lm_w_strb = 16'hFFFF;
       end
       SRC_COMBINE: begin
         lm_w_data = lm_read_data;
@@ -557,9 +558,16 @@ module tn_list_mem (
 
   always @(posedge clk) begin
     if (lm_vic_valid) begin
-      lm_v_tile[lm_v_tail]    <= lm_vic_tile;
-      lm_vd_tile[lm_vd_tail]  <= lm_vic_tile;
-      lm_vd_entry[lm_vd_tail] <= {lm_vic_entry[59:32], lm_vic_entry[31], lm_vic_entry[23:0]};
+      lm_v_pair[lm_v_tail] <= lm_vic_pair;
+      lm_vd_pair[lm_vd_tail] <= lm_vic_pair;
+      lm_vd_entry[lm_vd_tail] <= {
+        lm_vic_entry[123:96],
+        lm_vic_entry[95],
+        lm_vic_entry[87:64],
+        lm_vic_entry[59:32],
+        lm_vic_entry[31],
+        lm_vic_entry[23:0]
+      };
     end
   end
 
@@ -581,14 +589,14 @@ module tn_list_mem (
 
   assign ls_b_ready = 1'b1;
 
-  // fill requests, as tile and line
+  // fill requests, as pair and line
   wire lm_ar_fire = ls_ar_valid && ax_ls_ar_ready;
   wire lm_ar_load;
   wire lm_fr_valid;
-  wire [21:0] lm_fr_data;
+  wire [20:0] lm_fr_data;
 
   tn_fifo #(
-      .WIDTH  (22),
+      .WIDTH  (21),
       .DEPTH  (FILL_DEPTH),
       .OUT_REG(1)
   ) u_fill_req (
@@ -596,7 +604,7 @@ module tn_list_mem (
       .rst_n    (rst_n),
       .in_valid (lm_fill_req_valid),
       .in_ready (lm_fr_ready),
-      .in_data  ({lm_fill_req_tile, lm_fill_req_line}),
+      .in_data  ({lm_fill_req_pair, lm_fill_req_line}),
       .out_valid(lm_fr_valid),
       .out_ready(lm_ar_load),
       .out_data (lm_fr_data),
@@ -604,16 +612,16 @@ module tn_list_mem (
   );
 
   // A fill reads its table beat only once the clear of that beat has its response.
-  wire [15:0] lm_fill_beat = {1'b0, lm_fr_data[21:7]};
+  wire [15:0] lm_fill_beat = {1'b0, lm_fr_data[20:6]};
   wire lm_fill_cleared = (lm_fill_beat < lm_clear_acked);
   assign lm_fill_unsent = lm_fr_valid && (lm_fill_beat >= lm_clear_sent);
 
-  // A fill waits while a write-back of its tile awaits the response.
+  // A fill waits while a write-back of its pair awaits the response.
   reg [VDEPTH-1:0] lm_fill_meets;
   integer v;
   always @(*) begin
     for (v = 0; v < VDEPTH; v = v + 1) begin
-      lm_fill_meets[v] = lm_v_used[v] && (lm_v_tile[v] == lm_fr_data[21:6]);
+      lm_fill_meets[v] = lm_v_used[v] && (lm_v_pair[v] == lm_fr_data[20:6]);
     end
   end
   wire lm_fill_blocked = |lm_fill_meets;
@@ -621,7 +629,7 @@ module tn_list_mem (
   // read address register
   reg lm_ar_valid;
   reg [31:0] lm_ar_addr;
-  reg [6:0] lm_ar_tag;
+  reg [5:0] lm_ar_tag;
   assign lm_ar_load = lm_fr_valid && lm_fill_cleared && !lm_fill_blocked
                       && (!lm_ar_valid || lm_ar_fire);
 
@@ -637,8 +645,8 @@ module tn_list_mem (
 
   always @(posedge clk) begin
     if (lm_ar_load) begin
-      lm_ar_addr <= lm_pb_base + {13'd0, lm_fr_data[21:7], 4'd0};
-      lm_ar_tag  <= {lm_fr_data[5:0], lm_fr_data[6]};
+      lm_ar_addr <= lm_pb_base + {13'd0, lm_fr_data[20:6], 4'd0};
+      lm_ar_tag  <= lm_fr_data[5:0];
     end
   end
 
@@ -647,10 +655,10 @@ module tn_list_mem (
   assign ls_ar_len   = 8'd0;
 
   wire lm_rt_valid;
-  wire [6:0] lm_rt_data;
+  wire [5:0] lm_rt_data;
 
   tn_fifo #(
-      .WIDTH(7),
+      .WIDTH(6),
       .DEPTH(FILL_DEPTH)
   ) u_fill_track (
       .clk      (clk),
@@ -666,12 +674,12 @@ module tn_list_mem (
 
   assign ls_r_ready = !lm_fill_hold;
   assign lm_fill_valid = ax_ls_r_valid && !lm_fill_hold;
-  assign lm_fill_line = lm_rt_data[6:1];
-  assign lm_fill_entry = lm_rt_data[0] ? ax_ls_r_data[127:64] : ax_ls_r_data[63:0];
+  assign lm_fill_line = lm_rt_data;
+  assign lm_fill_entry = ax_ls_r_data;
   assign lm_fill_error = (ax_ls_r_resp != TN_RESP_OKAY);
 
   assign lm_idle = lm_clear_done && (lm_rec_admitted == 2'd0) && (lm_ds_req == 4'd0)
                    && (lm_v_count == 6'd0) && !lm_aw_valid && (lm_wd_level == 3'd0)
-                   && (lm_track_level == 7'd0) && !lm_fr_valid && !lm_ar_valid && !lm_rt_valid;
+                   && (lm_track_level == 8'd0) && !lm_fr_valid && !lm_ar_valid && !lm_rt_valid;
 
 endmodule

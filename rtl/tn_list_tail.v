@@ -1,66 +1,68 @@
-// List tail cache: 48 lines of per-tile list tails and the apply stage
+// List tail cache: 64 lines of list tails and the apply stage
 //
-// Tags and states sit in flops and the line contents in a register-file RAM.
-// Lines are looked up by tile index with a flop CAM over two clocks: the tags
-// are compared with the tile of the next item, and the registered match is
-// used one clock later, corrected for the tag a miss writes in between. Lines
-// change by one operation per clock: an append, a miss (evict the old tile and
-// start the new one's fill) or a flush. An append either extends the open run
+// A line holds the tails of an even tile and its odd neighbour, which share
+// one 16-byte beat of the tile table. Tags (the tile pair) and states sit in
+// flops and the line contents in a register-file RAM. Lines are looked up with
+// a flop CAM over two clocks: the tags are compared with the pair of the next
+// item, and the registered match is used one clock later, corrected for the
+// tag a miss writes in between. An append either extends its tile's open run
 // or closes it, writing the run's draw-state entry (when the state changed)
 // and run entry into the tail chunk, links a new chunk when needed and sends
-// up to three chunk words to the combine buffer.
+// up to three chunk words to the combine buffer. A miss or a flush closes the
+// runs of both tiles, one per clock, and writes the pair's beat back.
 
 module tn_list_tail (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        lt_clear_all,
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         lt_clear_all,
     // lookups
-    input  wire [15:0] lt_lookup_next_tile,
-    input  wire        lt_lookup_advance,
-    input  wire [15:0] lt_lookup_tile,
-    output wire        lt_lookup_hit,
-    output wire [ 5:0] lt_lookup_line,
-    input  wire [15:0] lt_probe_next_tile,
-    input  wire        lt_probe_advance,
-    input  wire [15:0] lt_probe_tile,
-    output wire        lt_probe_hit,
-    output wire [47:0] lt_line_ready,
-    output wire [47:0] lt_line_present,
+    input  wire [ 14:0] lt_lookup_next_pair,
+    input  wire         lt_lookup_advance,
+    input  wire [ 14:0] lt_lookup_pair,
+    output wire         lt_lookup_hit,
+    output wire [  5:0] lt_lookup_line,
+    input  wire [ 14:0] lt_probe_next_pair,
+    input  wire         lt_probe_advance,
+    input  wire [ 14:0] lt_probe_pair,
+    output wire         lt_probe_hit,
+    output wire [ 63:0] lt_line_ready,
+    output wire [ 63:0] lt_line_present,
     // victim choice
-    input  wire [47:0] lt_line_busy,
-    output wire        lt_victim_found,
-    output wire [ 5:0] lt_victim_line,
+    input  wire [ 63:0] lt_line_busy,
+    output wire         lt_victim_found,
+    output wire [  5:0] lt_victim_line,
     // operation into the apply stage
-    input  wire        lt_op_valid,
-    input  wire [ 1:0] lt_op_kind,
-    input  wire [ 5:0] lt_op_line,
-    input  wire [ 5:0] lt_evict_line,
-    input  wire        lt_miss_start,
-    input  wire [15:0] lt_op_tile,
-    input  wire [23:0] lt_op_rec,
-    input  wire [23:0] lt_op_draw,
-    output wire        lt_apply_busy,
+    input  wire         lt_op_valid,
+    input  wire [  1:0] lt_op_kind,
+    input  wire [  5:0] lt_op_line,
+    input  wire [  5:0] lt_evict_line,
+    input  wire         lt_miss_start,
+    input  wire [ 15:0] lt_op_tile,
+    input  wire [ 23:0] lt_op_rec,
+    input  wire [ 23:0] lt_op_draw,
+    output wire         lt_apply_busy,
+    output wire         lt_port_busy,
     // chunk allocation
-    input  wire [23:0] lt_alloc_granule,
-    output wire        lt_alloc,
+    input  wire [ 23:0] lt_alloc_granule,
+    output wire         lt_alloc,
     // chunk words
-    output wire [ 2:0] lt_word_valid,
-    output wire [71:0] lt_word_granule,
-    output wire [11:0] lt_word_index,
-    output wire [95:0] lt_word_data,
+    output wire [  2:0] lt_word_valid,
+    output wire [ 71:0] lt_word_granule,
+    output wire [ 11:0] lt_word_index,
+    output wire [ 95:0] lt_word_data,
     // table-entry write-back
-    output wire        lt_victim_valid,
-    output wire [15:0] lt_victim_tile,
-    output wire [63:0] lt_victim_entry,
+    output wire         lt_victim_valid,
+    output wire [ 14:0] lt_victim_pair,
+    output wire [127:0] lt_victim_entry,
     // fills
-    output wire        lt_fill_req_valid,
-    output wire [ 5:0] lt_fill_req_line,
-    output wire [15:0] lt_fill_req_tile,
-    output wire        lt_fill_hold,
-    input  wire        lt_fill_valid,
-    input  wire [ 5:0] lt_fill_line,
-    input  wire [63:0] lt_fill_entry,
-    input  wire        lt_fill_error
+    output wire         lt_fill_req_valid,
+    output wire [  5:0] lt_fill_req_line,
+    output wire [ 14:0] lt_fill_req_pair,
+    output wire         lt_fill_hold,
+    input  wire         lt_fill_valid,
+    input  wire [  5:0] lt_fill_line,
+    input  wire [127:0] lt_fill_entry,
+    input  wire         lt_fill_error
 );
 
   // The shared include holds every unit's constants, so most are unused here.
@@ -68,7 +70,7 @@ module tn_list_tail (
   `include "tn_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer NLINE = 48;
+  localparam integer NLINE = 64;
   localparam integer LW = 6;
   localparam integer GW = TN_GRANULE_W;
 
@@ -94,7 +96,8 @@ module tn_list_tail (
   localparam integer F_DRAW = F_KNOWN + 1;
   localparam integer F_DIRTY = F_DRAW + GW;
   localparam integer F_PEND = F_DIRTY + 1;
-  localparam integer LINE_W = F_PEND + 1;
+  localparam integer HALF_W = F_PEND + 1;
+  localparam integer LINE_W = 2 * HALF_W;
 
   localparam [3:0] CHUNK_LAST = 4'd14;
   localparam [3:0] LINK_WORD = 4'd15;
@@ -103,7 +106,7 @@ module tn_list_tail (
   // tags and states
   reg     [    LW-1:0] lt_victim_q;
   reg                  lt_victim_found_q;
-  reg     [      15:0] lt_tag            [0:NLINE-1];
+  reg     [      14:0] lt_tag            [0:NLINE-1];
   reg     [       1:0] lt_state          [0:NLINE-1];
   reg     [ NLINE-1:0] lt_ref;
 
@@ -117,10 +120,16 @@ module tn_list_tail (
   reg     [       1:0] lt_kind_a;
   reg     [    LW-1:0] lt_line_a;
   reg     [      15:0] lt_tile_a;
-  reg     [      15:0] lt_old_tile_a;
+  reg     [      14:0] lt_old_pair_a;
   reg                  lt_old_valid_a;
   reg     [    GW-1:0] lt_rec_a;
   reg     [    GW-1:0] lt_draw_a;
+
+  // second clock of an eviction, on the odd tile
+  reg                  lt_second_a;
+  reg     [LINE_W-1:0] lt_held_line;
+  reg     [      52:0] lt_even_entry_q;
+  reg                  lt_even_dirty_q;
 
   // lookups
   reg     [ NLINE-1:0] lt_lookup_match;
@@ -137,8 +146,8 @@ module tn_list_tail (
     for (i = 0; i < NLINE; i = i + 1) begin
       lt_present_vec[i]  = (lt_state[i] != LS_INVALID);
       lt_ready_vec[i]    = (lt_state[i] == LS_VALID);
-      lt_lookup_cmp[i]   = (lt_tag[i] == lt_lookup_next_tile);
-      lt_probe_cmp[i]    = (lt_tag[i] == lt_probe_next_tile);
+      lt_lookup_cmp[i]   = (lt_tag[i] == lt_lookup_next_pair);
+      lt_probe_cmp[i]    = (lt_tag[i] == lt_probe_next_pair);
       lt_lookup_match[i] = lt_present_vec[i] && lt_lookup_match_q[i];
       lt_probe_match[i]  = lt_present_vec[i] && lt_probe_match_q[i];
     end
@@ -146,12 +155,12 @@ module tn_list_tail (
 
   // A miss decided in the compare clock writes its tag too late for the
   // compare, so the registered match takes that line from the tag write.
-  wire [15:0] lt_lookup_keep_tile = lt_lookup_advance ? lt_lookup_next_tile : lt_lookup_tile;
+  wire [14:0] lt_lookup_keep_pair = lt_lookup_advance ? lt_lookup_next_pair : lt_lookup_pair;
   wire [NLINE-1:0] lt_lookup_src = lt_lookup_advance ? lt_lookup_cmp : lt_lookup_match_q;
-  wire lt_lookup_bypass = (lt_op_tile == lt_lookup_keep_tile);
-  wire [15:0] lt_probe_keep_tile = lt_probe_advance ? lt_probe_next_tile : lt_probe_tile;
+  wire lt_lookup_bypass = (lt_op_tile[15:1] == lt_lookup_keep_pair);
+  wire [14:0] lt_probe_keep_pair = lt_probe_advance ? lt_probe_next_pair : lt_probe_pair;
   wire [NLINE-1:0] lt_probe_src = lt_probe_advance ? lt_probe_cmp : lt_probe_match_q;
-  wire lt_probe_bypass = (lt_op_tile == lt_probe_keep_tile);
+  wire lt_probe_bypass = (lt_op_tile[15:1] == lt_probe_keep_pair);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -235,11 +244,11 @@ module tn_list_tail (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < NLINE; i = i + 1) begin
-        lt_tag[i] <= 16'd0;
+        lt_tag[i] <= 15'd0;
       end
     end else begin
       for (i = 0; i < NLINE; i = i + 1) begin
-        if (lt_tag_write[i]) lt_tag[i] <= lt_op_tile;
+        if (lt_tag_write[i]) lt_tag[i] <= lt_op_tile[15:1];
       end
     end
   end
@@ -273,36 +282,52 @@ module tn_list_tail (
     end
   end
 
-  // operation register
+  // Operation register. An eviction keeps it for a second clock, in which
+  // the caller issues no operation (lt_port_busy).
+  wire lt_evict_first = lt_valid_a && (lt_kind_a != OP_APPEND);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lt_valid_a <= 1'b0;
-      lt_kind_a  <= OP_APPEND;
-      lt_line_a  <= {LW{1'b0}};
+      lt_valid_a  <= 1'b0;
+      lt_second_a <= 1'b0;
+      lt_kind_a   <= OP_APPEND;
+      lt_line_a   <= {LW{1'b0}};
     end else begin
-      lt_valid_a <= lt_op_valid && !lt_clear_all;
-      lt_kind_a  <= lt_op_kind;
-      lt_line_a  <= lt_op_line;
+      lt_valid_a  <= lt_op_valid && !lt_clear_all;
+      lt_second_a <= lt_evict_first && !lt_clear_all;
+      if (!lt_evict_first) begin
+        lt_kind_a <= lt_op_kind;
+        lt_line_a <= lt_op_line;
+      end
     end
   end
 
   always @(posedge clk) begin
-    lt_tile_a      <= lt_op_tile;
-    // These are only read for a miss or a flush, so we index them by the
-    // early evict line to keep the 32-way mux off the lookup path.
-    lt_old_tile_a  <= lt_tag[lt_evict_line];
-    lt_old_valid_a <= (lt_state[lt_evict_line] == LS_VALID);
-    lt_rec_a       <= lt_op_rec;
-    lt_draw_a      <= lt_op_draw;
+    if (!lt_evict_first) begin
+      lt_tile_a      <= lt_op_tile;
+      // These are only read for a miss or a flush, so we index them by the
+      // early evict line to keep the 64-way mux off the lookup path.
+      lt_old_pair_a  <= lt_tag[lt_evict_line];
+      lt_old_valid_a <= (lt_state[lt_evict_line] == LS_VALID);
+      lt_rec_a       <= lt_op_rec;
+      lt_draw_a      <= lt_op_draw;
+    end
   end
 
-  assign lt_apply_busy = lt_valid_a;
+  assign lt_apply_busy = lt_valid_a || lt_second_a;
+  assign lt_port_busy  = lt_evict_first;
 
   // Current line. The RAM was read in the clock the operation was chosen, so
   // a write to the same line in that clock is taken from the write register.
   wire [LINE_W-1:0] lt_ram_data;
   wire lt_cur_bypass = lt_wr_valid_q && (lt_wr_line_q == lt_line_a);
-  wire [LINE_W-1:0] cur = lt_cur_bypass ? lt_wr_data_q : lt_ram_data;
+  wire [LINE_W-1:0] line_now = lt_second_a ? lt_held_line :
+                               lt_cur_bypass ? lt_wr_data_q : lt_ram_data;
+
+  // tile of the line that this clock works on
+  wire odd_half = lt_second_a || (lt_valid_a && (lt_kind_a == OP_APPEND) && lt_tile_a[0]);
+  wire [HALF_W-1:0] cur = odd_half ? line_now[HALF_W+:HALF_W] : line_now[0+:HALF_W];
+  wire [HALF_W-1:0] other = odd_half ? line_now[0+:HALF_W] : line_now[HALF_W+:HALF_W];
   wire cur_list = cur[F_LIST];
   wire [GW-1:0] cur_head = cur[F_HEAD+:GW];
   wire [GW-1:0] cur_tail = cur[F_TAIL+:GW];
@@ -317,7 +342,8 @@ module tn_list_tail (
 
   // append decision
   wire is_append = lt_valid_a && (lt_kind_a == OP_APPEND);
-  wire is_evict = lt_valid_a && (lt_kind_a != OP_APPEND) && lt_old_valid_a && cur_dirty;
+  wire evicting = lt_evict_first || lt_second_a;
+  wire is_evict = evicting && lt_old_valid_a && cur_dirty;
   wire same_state = cur_known && (cur_draw == lt_draw_a);
   wire [GW-1:0] run_next = cur_first + {{(GW - 7) {1'b0}}, cur_len};
   wire extend = is_append && cur_open && same_state && (lt_rec_a == run_next)
@@ -391,30 +417,41 @@ module tn_list_tail (
   assign lt_word_index   = word_index;
   assign lt_word_data    = word_data;
 
-  // table entry of the evicted tile
-  wire [63:0] evict_entry;
-  assign evict_entry[23:0]  = next_head;
-  assign evict_entry[30:24] = 7'd0;
-  assign evict_entry[31]    = cur_list || need_head;
-  assign evict_entry[55:32] = next_tail;
-  assign evict_entry[59:56] = next_count;
-  assign evict_entry[63:60] = 4'd0;
+  // Table entry of the tile whose run closes, without its always-zero bits.
+  // The even tile's waits a clock for the odd tile's, and the pair's beat is
+  // written back when either tile has changed.
+  wire [52:0] evict_entry = {next_count, next_tail, cur_list || need_head, next_head};
 
-  assign lt_victim_valid    = is_evict;
-  assign lt_victim_tile     = lt_old_tile_a;
-  assign lt_victim_entry    = evict_entry;
+  always @(posedge clk) begin
+    if (lt_evict_first) begin
+      lt_held_line    <= line_now;
+      lt_even_entry_q <= evict_entry;
+      lt_even_dirty_q <= cur_dirty;
+    end
+  end
+
+  function automatic [63:0] unpack_entry;
+    input [52:0] packed_entry;
+    begin
+      unpack_entry = {4'd0, packed_entry[52:25], packed_entry[24], 7'd0, packed_entry[23:0]};
+    end
+  endfunction
+
+  assign lt_victim_valid   = lt_second_a && lt_old_valid_a && (lt_even_dirty_q || cur_dirty);
+  assign lt_victim_pair    = lt_old_pair_a;
+  assign lt_victim_entry   = {unpack_entry(evict_entry), unpack_entry(lt_even_entry_q)};
 
   // fill for a miss
-  assign lt_fill_req_valid  = lt_valid_a && (lt_kind_a == OP_MISS);
-  assign lt_fill_req_line   = lt_line_a;
-  assign lt_fill_req_tile   = lt_tile_a;
+  assign lt_fill_req_valid = lt_valid_a && (lt_kind_a == OP_MISS);
+  assign lt_fill_req_line  = lt_line_a;
+  assign lt_fill_req_pair  = lt_tile_a[15:1];
 
-  // line built from a table entry
-  function automatic [LINE_W-1:0] from_entry;
+  // line half built from a table entry
+  function automatic [HALF_W-1:0] from_entry;
     input [63:0] entry;
     input error;
     begin
-      from_entry = {LINE_W{1'b0}};
+      from_entry = {HALF_W{1'b0}};
       from_entry[F_LIST] = entry[TN_LINK_VALID] && !error;
       from_entry[F_HEAD+:GW] = entry[23:0];
       from_entry[F_TAIL+:GW] = entry[55:32];
@@ -423,7 +460,7 @@ module tn_list_tail (
   endfunction
 
   // line updates
-  reg [LINE_W-1:0] updated;
+  reg [HALF_W-1:0] updated;
   always @(*) begin
     updated = cur;
     updated[F_HEAD+:GW] = next_head;
@@ -448,7 +485,11 @@ module tn_list_tail (
   assign lt_fill_hold = is_append;
   wire lt_wr_en = is_append || lt_fill_valid;
   wire [LW-1:0] lt_wr_line = is_append ? lt_line_a : lt_fill_line;
-  wire [LINE_W-1:0] lt_wr_data = is_append ? updated : from_entry(lt_fill_entry, lt_fill_error);
+  wire [LINE_W-1:0] updated_line = odd_half ? {updated, other} : {other, updated};
+  wire [LINE_W-1:0] filled_line = {
+    from_entry(lt_fill_entry[127:64], lt_fill_error), from_entry(lt_fill_entry[63:0], lt_fill_error)
+  };
+  wire [LINE_W-1:0] lt_wr_data = is_append ? updated_line : filled_line;
 
   tn_ram_1r1w #(
       .DEPTH (NLINE),

@@ -27,11 +27,11 @@ module tn_list_combine_sva (
 
   // word queue
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) lc_q_level <= 5'd12);
+  assert property (@(posedge clk) disable iff (!rst_n) lc_q_level <= 5'd16);
 
   a_queue_push :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lc_q_level + {3'd0, lc_push_count} - {4'd0, lc_pop} <= 5'd12);
+      lc_q_level + {3'd0, lc_push_count} - {4'd0, lc_pop} <= 5'd16);
 
   a_words_packed :
   assert property (@(posedge clk) disable iff (!rst_n)

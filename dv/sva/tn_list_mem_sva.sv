@@ -43,16 +43,16 @@ module tn_list_mem_sva (
     input wire [ 3:0] lm_ds_issued,
     input wire [ 5:0] lm_v_count,
     input wire [31:0] lm_v_used,
-    input wire [15:0] lm_v_tile        [0:31],
+    input wire [14:0] lm_v_pair        [0:31],
     input wire [ 3:0] lm_vd_count,
     input wire [ 3:0] lm_vd_unissued,
     input wire        lm_ar_load,
-    input wire [21:0] lm_fr_data,
+    input wire [20:0] lm_fr_data,
     input wire [ 1:0] lm_aw_kind,
     input wire [ 1:0] lm_track_kind,
     input wire        lm_track_ready,
     input wire        lm_track_valid,
-    input wire [ 6:0] lm_track_level
+    input wire [ 7:0] lm_track_level
 );
 
   wire aw_fire = ls_aw_valid && ax_ls_aw_ready;
@@ -108,7 +108,7 @@ module tn_list_mem_sva (
   assert property (@(posedge clk) disable iff (!rst_n) ax_ls_b_valid |-> lm_track_valid);
 
   a_track_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) lm_track_level <= 7'd64);
+  assert property (@(posedge clk) disable iff (!rst_n) lm_track_level <= 8'd128);
 
   // record buffers
   a_rec_level :
@@ -175,7 +175,7 @@ module tn_list_mem_sva (
   always @(*) begin
     fill_meets_write = 1'b0;
     for (int k = 0; k < 32; k++) begin
-      if (lm_v_used[k] && lm_v_tile[k] == lm_fr_data[21:6]) fill_meets_write = 1'b1;
+      if (lm_v_used[k] && lm_v_pair[k] == lm_fr_data[20:6]) fill_meets_write = 1'b1;
     end
   end
 
@@ -213,7 +213,7 @@ module tn_list_mem_sva (
   a_start_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       lm_start |-> lm_wd_level == 3'd0 && !ls_aw_valid && lm_v_count == 6'd0
-                 && lm_track_level == 7'd0);
+                 && lm_track_level == 8'd0);
 
   c_aw_during_w :
   cover property (@(posedge clk) disable iff (!rst_n) aw_fire && w_fire && !w_done);

@@ -63,6 +63,18 @@ module tn_list_sva (
     input wire [  5:0] lt_victim_line,
     input wire [  5:0] evict_line,
     input wire         lt_apply_busy,
+    input wire         lt_port_busy,
+    input wire         in_append,
+    input wire         in_rec,
+    input wire         in_end,
+    input wire         append_take,
+    input wire         lt_lookup_hit,
+    input wire         q_room,
+    input wire         lc_room,
+    input wire         lm_vic_room,
+    input wire         lt_victim_found,
+    input wire         fill_slot,
+    input wire         replay_append,
     input wire         lc_idle,
     input wire         lm_idle,
     input wire         lt_alloc,
@@ -124,7 +136,7 @@ module tn_list_sva (
   a_room_tracks_free :
   assert property (@(posedge clk) disable iff (!rst_n) ls_binning && !$past(
       ax_bin_start || ax_bin_resume
-  ) |-> ls_room == {1'b0, ls_free} - 26'd98);
+  ) |-> ls_room == {1'b0, ls_free} - 26'd178);
 
   // overflow stops at a REC, or at an APPEND of a triangle taken in tile order
   a_overflow_boundary :
@@ -148,7 +160,7 @@ module tn_list_sva (
 
   a_overflow_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) ls_overflow |-> $past(
-      lc_idle && lm_idle && !lt_apply_busy && ls_q_level == 5'd0
+      lc_idle && lm_idle && !lt_apply_busy && ls_q_level == 6'd0
   ));
 
   a_overflow_then_suspend :
@@ -180,21 +192,21 @@ module tn_list_sva (
 
   // pending queue and fills stay within their depth
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) ls_q_level <= 6'd32);
+  assert property (@(posedge clk) disable iff (!rst_n) ls_q_level <= 6'd40);
 
   a_queue_push :
-  assert property (@(posedge clk) disable iff (!rst_n) q_push && !q_pop |-> ls_q_level < 6'd32);
+  assert property (@(posedge clk) disable iff (!rst_n) q_push && !q_pop |-> ls_q_level < 6'd40);
 
   a_queue_pop :
   assert property (@(posedge clk) disable iff (!rst_n) q_pop |-> ls_q_level != 6'd0);
 
   a_fill_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) ls_fills_out <= 6'd32);
+  assert property (@(posedge clk) disable iff (!rst_n) ls_fills_out <= 6'd40);
 
   a_fill_start :
-  assert property (@(posedge clk) disable iff (!rst_n) miss_started |-> ls_fills_out < 6'd32);
+  assert property (@(posedge clk) disable iff (!rst_n) miss_started |-> ls_fills_out < 6'd40);
 
-  // one tile lives in one line at most
+  // one tile pair lives in one line at most
   a_unique_tile :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(u_tail.lt_lookup_match));
 
@@ -203,12 +215,12 @@ module tn_list_sva (
 
   // The registered matches equal a compare against today's tags, so the
   // tag-write bypass covers every miss made between compare and use.
-  logic [47:0] lookup_now;
-  logic [47:0] probe_now;
+  logic [63:0] lookup_now;
+  logic [63:0] probe_now;
   always @(*) begin
-    for (int k = 0; k < 48; k++) begin
-      lookup_now[k] = u_tail.lt_present_vec[k] && u_tail.lt_tag[k] == ls_d_tile;
-      probe_now[k]  = u_tail.lt_present_vec[k] && u_tail.lt_tag[k] == ls_p2_tile;
+    for (int k = 0; k < 64; k++) begin
+      lookup_now[k] = u_tail.lt_present_vec[k] && u_tail.lt_tag[k] == ls_d_tile[15:1];
+      probe_now[k]  = u_tail.lt_present_vec[k] && u_tail.lt_tag[k] == ls_p2_tile[15:1];
     end
   end
 
@@ -270,7 +282,7 @@ module tn_list_sva (
   cover property (@(posedge clk) disable iff (!rst_n) end_mark);
 
   c_queue_full :
-  cover property (@(posedge clk) disable iff (!rst_n) ls_q_level == 6'd32);
+  cover property (@(posedge clk) disable iff (!rst_n) ls_q_level == 6'd40);
 
   c_fill_waits_write :
   cover property (@(posedge clk) disable iff (!rst_n) u_mem.lm_fr_valid && u_mem.lm_fill_blocked);
@@ -329,6 +341,22 @@ module tn_list_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       miss_started == (ls_op_valid && ls_op_kind == OP_MISS));
 
+  // An eviction closes the even tile's run and then the odd tile's, and no
+  // operation enters the apply stage in its second clock.
+  a_evict_second_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) lt_port_busy |-> !ls_op_valid);
+
+  a_evict_two_clocks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_tail.lt_valid_a && u_tail.lt_kind_a != 2'd0 |=> u_tail.lt_second_a);
+
+  c_evict_both_dirty :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_tail.lt_victim_valid && u_tail.lt_even_dirty_q && u_tail.cur_dirty);
+
+  c_append_odd_tile :
+  cover property (@(posedge clk) disable iff (!rst_n) u_tail.is_append && u_tail.odd_half);
+
   a_flush_evict_line :
   assert property (@(posedge clk) disable iff (!rst_n)
       ls_op_valid && ls_op_kind == OP_FLUSH |-> evict_line == ls_op_line);
@@ -336,6 +364,49 @@ module tn_list_sva (
   // records grow up to the top region and never into it
   a_regions_apart :
   assert property (@(posedge clk) disable iff (!rst_n) ls_binning |-> ls_rec_count <= ls_top_granule);
+
+  // Clocks in which the decision register holds an item it cannot take, by
+  // the first cause found, printed for the binning-rate scenes.
+  longint d_empty, rec_wait, end_wait, q_full_hit, port_wait, combine_wait;
+  longint victim_room_wait, no_victim, fill_limit, q_full_miss, other_wait, replays;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d_empty <= 0;
+      rec_wait <= 0;
+      end_wait <= 0;
+      q_full_hit <= 0;
+      port_wait <= 0;
+      combine_wait <= 0;
+      victim_room_wait <= 0;
+      no_victim <= 0;
+      fill_limit <= 0;
+      q_full_miss <= 0;
+      other_wait <= 0;
+      replays <= 0;
+    end else if (ls_binning && !ls_stop && !ls_suspended) begin
+      if (replay_append) replays <= replays + 1;
+      if (!ls_d_valid) d_empty <= d_empty + 1;
+      else if (in_rec && !d_done) rec_wait <= rec_wait + 1;
+      else if (in_end && !d_done) end_wait <= end_wait + 1;
+      else if (in_append && !append_take) begin
+        if (lt_lookup_hit) q_full_hit <= q_full_hit + 1;
+        else if (lt_port_busy) port_wait <= port_wait + 1;
+        else if (!lc_room) combine_wait <= combine_wait + 1;
+        else if (!lm_vic_room) victim_room_wait <= victim_room_wait + 1;
+        else if (!lt_victim_found) no_victim <= no_victim + 1;
+        else if (!fill_slot) fill_limit <= fill_limit + 1;
+        else if (!q_room) q_full_miss <= q_full_miss + 1;
+        else other_wait <= other_wait + 1;
+      end
+    end
+  end
+
+  final begin
+    $display("tn_list stalls: empty %0d rec %0d end %0d queue_full_hit %0d port %0d combine_room %0d",
+             d_empty, rec_wait, end_wait, q_full_hit, port_wait, combine_wait);
+    $display("tn_list stalls: writeback_room %0d no_victim %0d fill_limit %0d queue_full_miss %0d other %0d replays %0d",
+             victim_room_wait, no_victim, fill_limit, q_full_miss, other_wait, replays);
+  end
 
 endmodule
 
