@@ -197,12 +197,14 @@ clock ahead, away from the line offered in that clock, and is checked once
 more when a miss takes it, so the choice over 64 lines is off the miss
 decision path.
 
-An eviction (a miss or a flush) holds the apply stage for two clocks. The
-first closes the even tile's open run, the second the odd tile's, so each
-clock sends at most three chunk words and takes at most one chunk, as an
-append does. No operation is chosen in the first of the two clocks
+An eviction (a miss or a flush) closes the even tile's open run in its first
+clock and, when the odd tile has changed since the fill, the odd tile's run
+in a second clock. Each clock thus sends at most three chunk words and takes
+at most one chunk, as an append does. A flop per line records whether the
+odd tile has changed, so the choice of operation knows one clock ahead that
+an eviction needs its second clock, and chooses nothing in that clock
 (``lt_port_busy``). The beat is written back with both entries when either
-tile has changed since its fill. The evicted pair stays in a list of 32 tags
+tile has changed since its fill, the unchanged one as it was filled. The evicted pair stays in a list of 32 tags
 until its write response arrives, and a fill of a pair in that list waits at
 the head of the fill queue. This is the wait rule of the tail-cache protocol
 model, since AXI does not order a read behind a write to the same address.

@@ -126,6 +126,8 @@ module tn_list_tail (
   reg     [    GW-1:0] lt_draw_a;
 
   // second clock of an eviction, on the odd tile
+  reg     [ NLINE-1:0] lt_odd_dirty;
+  reg                  lt_odd_dirty_a;
   reg                  lt_second_a;
   reg     [LINE_W-1:0] lt_held_line;
   reg     [      52:0] lt_even_entry_q;
@@ -282,9 +284,12 @@ module tn_list_tail (
     end
   end
 
-  // Operation register. An eviction keeps it for a second clock, in which
-  // the caller issues no operation (lt_port_busy).
+  // Operation register. An eviction whose odd tile has changed keeps it for a
+  // second clock, in which the caller issues no operation (lt_port_busy).
   wire lt_evict_first = lt_valid_a && (lt_kind_a != OP_APPEND);
+  wire lt_evict_hold = lt_evict_first && lt_odd_dirty_a;
+  wire odd_append = lt_valid_a && (lt_kind_a == OP_APPEND) && lt_tile_a[0];
+  wire lt_odd_dirty_now = lt_odd_dirty[lt_evict_line] || odd_append && (lt_line_a == lt_evict_line);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -294,8 +299,8 @@ module tn_list_tail (
       lt_line_a   <= {LW{1'b0}};
     end else begin
       lt_valid_a  <= lt_op_valid && !lt_clear_all;
-      lt_second_a <= lt_evict_first && !lt_clear_all;
-      if (!lt_evict_first) begin
+      lt_second_a <= lt_evict_hold && !lt_clear_all;
+      if (!lt_evict_hold) begin
         lt_kind_a <= lt_op_kind;
         lt_line_a <= lt_op_line;
       end
@@ -303,7 +308,7 @@ module tn_list_tail (
   end
 
   always @(posedge clk) begin
-    if (!lt_evict_first) begin
+    if (!lt_evict_hold) begin
       lt_tile_a      <= lt_op_tile;
       // These are only read for a miss or a flush, so we index them by the
       // early evict line to keep the 64-way mux off the lookup path.
@@ -311,11 +316,12 @@ module tn_list_tail (
       lt_old_valid_a <= (lt_state[lt_evict_line] == LS_VALID);
       lt_rec_a       <= lt_op_rec;
       lt_draw_a      <= lt_op_draw;
+      lt_odd_dirty_a <= lt_odd_dirty_now;
     end
   end
 
   assign lt_apply_busy = lt_valid_a || lt_second_a;
-  assign lt_port_busy  = lt_evict_first;
+  assign lt_port_busy  = lt_evict_hold;
 
   // Current line. The RAM was read in the clock the operation was chosen, so
   // a write to the same line in that clock is taken from the write register.
@@ -325,7 +331,7 @@ module tn_list_tail (
                                lt_cur_bypass ? lt_wr_data_q : lt_ram_data;
 
   // tile of the line that this clock works on
-  wire odd_half = lt_second_a || (lt_valid_a && (lt_kind_a == OP_APPEND) && lt_tile_a[0]);
+  wire odd_half = lt_second_a || odd_append;
   wire [HALF_W-1:0] cur = odd_half ? line_now[HALF_W+:HALF_W] : line_now[0+:HALF_W];
   wire [HALF_W-1:0] other = odd_half ? line_now[0+:HALF_W] : line_now[HALF_W+:HALF_W];
   wire cur_list = cur[F_LIST];
@@ -422,8 +428,26 @@ module tn_list_tail (
   // written back when either tile has changed.
   wire [52:0] evict_entry = {next_count, next_tail, cur_list || need_head, next_head};
 
+  // Odd tiles changed since their fill, in flops, so the operation choice
+  // knows whether an eviction needs its second clock. An append applied in
+  // the clock that an eviction of its line is chosen counts too.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lt_odd_dirty <= {NLINE{1'b0}};
+    end else if (lt_clear_all) begin
+      lt_odd_dirty <= {NLINE{1'b0}};
+    end else begin
+      if (lt_fill_valid) begin
+        lt_odd_dirty[lt_fill_line] <= 1'b0;
+      end
+      if (odd_append) begin
+        lt_odd_dirty[lt_line_a] <= 1'b1;
+      end
+    end
+  end
+
   always @(posedge clk) begin
-    if (lt_evict_first) begin
+    if (lt_evict_hold) begin
       lt_held_line    <= line_now;
       lt_even_entry_q <= evict_entry;
       lt_even_dirty_q <= cur_dirty;
@@ -437,14 +461,29 @@ module tn_list_tail (
     end
   endfunction
 
-  assign lt_victim_valid   = lt_second_a && lt_old_valid_a && (lt_even_dirty_q || cur_dirty);
-  assign lt_victim_pair    = lt_old_pair_a;
-  assign lt_victim_entry   = {unpack_entry(evict_entry), unpack_entry(lt_even_entry_q)};
+  // an unchanged odd tile goes back as it was filled
+  wire [52:0] other_entry = {
+    other[F_COUNT+:4], other[F_TAIL+:GW], other[F_LIST], other[F_HEAD+:GW]
+  };
+  wire victim_one = lt_evict_first && !lt_odd_dirty_a && cur_dirty;
+  wire victim_two = lt_second_a && (lt_even_dirty_q || cur_dirty);
+
+  assign lt_victim_valid = lt_old_valid_a && (victim_one || victim_two);
+  assign lt_victim_pair = lt_old_pair_a;
+  assign lt_victim_entry = lt_second_a ? {unpack_entry(
+      evict_entry
+  ), unpack_entry(
+      lt_even_entry_q
+  )} : {unpack_entry(
+      other_entry
+  ), unpack_entry(
+      evict_entry
+  )};
 
   // fill for a miss
   assign lt_fill_req_valid = lt_valid_a && (lt_kind_a == OP_MISS);
-  assign lt_fill_req_line  = lt_line_a;
-  assign lt_fill_req_pair  = lt_tile_a[15:1];
+  assign lt_fill_req_line = lt_line_a;
+  assign lt_fill_req_pair = lt_tile_a[15:1];
 
   // line half built from a table entry
   function automatic [HALF_W-1:0] from_entry;

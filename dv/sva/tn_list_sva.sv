@@ -75,6 +75,11 @@ module tn_list_sva (
     input wire         lt_victim_found,
     input wire         fill_slot,
     input wire         replay_append,
+    input wire         append_miss,
+    input wire         probe_miss,
+    input wire         pf_in_ready,
+    input wire         su_probe_valid,
+    input wire         ls_in_open,
     input wire         lc_idle,
     input wire         lm_idle,
     input wire         lt_alloc,
@@ -348,7 +353,18 @@ module tn_list_sva (
 
   a_evict_two_clocks :
   assert property (@(posedge clk) disable iff (!rst_n)
-      u_tail.lt_valid_a && u_tail.lt_kind_a != 2'd0 |=> u_tail.lt_second_a);
+      u_tail.lt_valid_a && u_tail.lt_kind_a != 2'd0 && u_tail.lt_odd_dirty_a |=> u_tail.lt_second_a);
+
+  // The odd tile's dirty flop agrees with the line, so an eviction that skips
+  // its second clock leaves no run of the odd tile open (bit 110 is the
+  // half's dirty bit).
+  a_odd_clean_skipped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_tail.lt_evict_first && u_tail.lt_old_valid_a |-> u_tail.lt_odd_dirty_a == u_tail.other[110]);
+
+  c_evict_one_clock :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_tail.lt_victim_valid && !u_tail.lt_second_a);
 
   c_evict_both_dirty :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -369,6 +385,7 @@ module tn_list_sva (
   // the first cause found, printed for the binning-rate scenes.
   longint d_empty, rec_wait, end_wait, q_full_hit, port_wait, combine_wait;
   longint victim_room_wait, no_victim, fill_limit, q_full_miss, other_wait, replays;
+  longint late_misses, probe_misses, probes_dropped, fill_head_blocked, queue_level_sum, binning_clocks;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       d_empty <= 0;
@@ -383,8 +400,20 @@ module tn_list_sva (
       q_full_miss <= 0;
       other_wait <= 0;
       replays <= 0;
+      late_misses <= 0;
+      probe_misses <= 0;
+      probes_dropped <= 0;
+      fill_head_blocked <= 0;
+      queue_level_sum <= 0;
+      binning_clocks <= 0;
     end else if (ls_binning && !ls_stop && !ls_suspended) begin
       if (replay_append) replays <= replays + 1;
+      if (append_miss) late_misses <= late_misses + 1;
+      if (probe_miss) probe_misses <= probe_misses + 1;
+      if (su_probe_valid && ls_in_open && !pf_in_ready) probes_dropped <= probes_dropped + 1;
+      if (u_mem.lm_fr_valid && u_mem.lm_fill_blocked) fill_head_blocked <= fill_head_blocked + 1;
+      queue_level_sum <= queue_level_sum + ls_q_level;
+      binning_clocks <= binning_clocks + 1;
       if (!ls_d_valid) d_empty <= d_empty + 1;
       else if (in_rec && !d_done) rec_wait <= rec_wait + 1;
       else if (in_end && !d_done) end_wait <= end_wait + 1;
@@ -406,6 +435,9 @@ module tn_list_sva (
              d_empty, rec_wait, end_wait, q_full_hit, port_wait, combine_wait);
     $display("tn_list stalls: writeback_room %0d no_victim %0d fill_limit %0d queue_full_miss %0d other %0d replays %0d",
              victim_room_wait, no_victim, fill_limit, q_full_miss, other_wait, replays);
+    $display("tn_list misses: in D %0d probed %0d probes dropped %0d fill head blocked %0d mean queue %0d (x100)",
+             late_misses, probe_misses, probes_dropped, fill_head_blocked,
+             binning_clocks ? 100 * queue_level_sum / binning_clocks : 0);
   end
 
 endmodule
