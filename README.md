@@ -40,10 +40,11 @@ testbench and checkers are SystemVerilog.
   and off-target cull; early tail-cache probes.
 - Exact triangle-tile overlap test with block stepping over large triangles.
 - Tile lists of run-length primitive entries and draw-state entries in 64-byte
-  chunks, a 48-line write-back tail cache held in a register file with a
-  two-clock lookup, up to 32 fills outstanding, a 32-entry pending-append
+  chunks, a 64-line write-back tail cache whose lines each hold a pair of
+  tiles (one beat of the tile table), held in a register file with a
+  two-clock lookup, up to 40 fills outstanding, a 40-entry pending-append
   queue, write combining, and a tile-table clear at the start of every pass.
-- Overflow declared in triangle order against a reserve of 96 granules,
+- Overflow declared in triangle order against a reserve of 176 granules,
   partial render with raw save of color and depth, pool reset and resume;
   triangles larger than the reserve are appended in tile order and split
   between tiles.
@@ -68,7 +69,8 @@ testbench and checkers are SystemVerilog.
   and operation, a depth handover by 8x8 block in the order that the new
   tile's quads need the blocks, with block reloads ahead of color traffic,
   4x box resolve, writeback with row swizzle, and depth store at frame end.
-- AXI4 master with per-client IDs, INCR bursts of up to 16 beats that never
+- AXI4 master with per-client IDs and up to 128 outstanding bursts per ID
+  each way, INCR bursts of up to 16 beats that never
   cross 4 KiB, APB registers, frame sequencer and level interrupts.
 - Software register header in `include/tn_regs.h`.
 
@@ -107,8 +109,8 @@ to its last quad of the frame; every such quad is retired.
 
 | target (requirements) | scene or target | measured | status |
 |---|---|---|---|
-| one triangle binned every 12 clocks, up to four tiles, 100-cycle memory | `bin_rate_mesh` (1920x1080 mesh and one-by-four-tile triangles) | 12.12 clocks per triangle | missed by 1% |
-| the same, small triangles at random places | `bin_rate_scattered` | 12.85 clocks per triangle | missed by 7% |
+| one triangle binned every 12 clocks, up to four tiles, 100-cycle memory | `bin_rate_mesh` (1920x1080 mesh and one-by-four-tile triangles) | 11.99 clocks per triangle | met |
+| the same, small triangles at random places | `bin_rate_scattered` | 12.33 clocks per triangle | missed by 3% |
 | at least 0.9 quads retired per clock, 8 to 16-pixel boxes, returns permuted across 64 tags, shader latency 20, memory latency 100 | `quad_rate` | 0.934 quads per clock | met |
 | (reported) smaller triangles | `quad_rate_small` | 0.412 quads per clock | |
 | (reported) rasterizer traversal alone on the `quad_rate` mix | `make test-unit`, tn_rast rate case | 0.918 quads per clock | |
@@ -150,11 +152,13 @@ The total was 58,855 um2 with a worst slack of -482 ps after buffering
   release back, because the rasterizer stays late for the rest of the tile
   and late quads release at about 0.8 per clock. Final renders meet the
   target (`tile_change`, 6 clocks).
-- The binning rate misses 12 clocks per triangle: 12.12 on the mesh and 12.85
-  on the scattered stream. On the scattered stream the decision stage stalls
-  on a full pending-append queue, on combine-buffer room behind the AXI
-  master's limit of 60 outstanding writes, on tail-cache port conflicts and
-  on the fill limit. In the setup alone, small triangles whose gradient
+- The binning rate misses 12 clocks per triangle on the scattered stream
+  (12.33; the mesh bins at 11.99). Nearly all of the excess is the list
+  unit's decision stage waiting on a full 40-entry pending-append queue
+  (987 clocks over 2,880 triangles, against about 950 clocks of excess),
+  because appends to missed tiles wait about as long as a fill takes less
+  the probe's lead. The list checker prints these stalls by cause. In the
+  setup alone, small triangles whose gradient
   quotients need 43 to 50 bits take up to 25 clocks in the divider, so random
   depth runs 0 to 3% over 12 clocks in the setup unit testbench.
 - The clock is met before placement only. Layout has not been run, and there
@@ -165,9 +169,12 @@ The total was 58,855 um2 with a worst slack of -482 ps after buffering
 - The formal proofs are bounded. The release bound (24 clocks under a fair
   return environment) is judged for quads accepted up to clock 12 of a
   36-clock run; unbounded runs did not finish. The list proofs stay within
-  the first pass (chunk uniqueness to 56 clocks, past one overflow and resume
-  but before any chunk of the second pass, and chunk ownership to 21
-  clocks); across a pool reset these rules are checked in simulation only.
+  the first pass and run on a pool of 182 granules, the reserve of 176 and
+  6 more. Chunk ownership passes to 21 clocks. Chunk uniqueness is set to 56
+  clocks (past one overflow and resume but before any chunk of the second
+  pass), but since the tail cache grew to 64 paired lines the solver reached
+  only 42 clocks in 15 minutes, so that task fails `make formal`'s limit and
+  is open. Across a pool reset these rules are checked in simulation only.
 - The release watchdog in simulation (`a_release_progress`, 8,192 clocks)
   is set from a measured worst case, not a proof. A run of empty tiles in a
   reloading 4x render under AXI backpressure keeps the oldest queue entry
