@@ -209,8 +209,9 @@ outcome.
        flight, probes queued instead of dropped. The 12-clock target now
        applies to the scattered stream too.
      - ``bin_rate_scattered``
-     - 18.6 clocks per triangle before, 12.85 now against 12; still open,
-       listed in the README
+     - 18.6 clocks per triangle before, 12.85 with 48 lines, 12.33 now with
+       64 paired lines, 40 pending appends and fills and 128 outstanding
+       bursts, against 12; still open, listed in the README
    * - 18
      - A sliver with a huge gradient: rounding the gradient to about 31
        significant bits moves a covered sample on its edge by tens of LSBs,

@@ -183,7 +183,9 @@ The read port takes one operation a clock, and the item in D has it first.
 A replay from the pending queue takes the port only in a clock where D does
 not use it, so D never waits for the queue. A hit append that finds the port
 taken goes to the queue instead of waiting, and only a miss waits for the
-port, for at most one clock (the second clock of an eviction).
+port, for at most one clock (the second clock of an eviction). A probe's
+miss comes last and yields to every replay that is ready, which keeps the
+probe's decision off the path of the replay choice.
 
 An append that opens a run keeps the run and, when the draw state changed,
 the draw-state entry in the line. Both entries are written when the run

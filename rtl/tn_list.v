@@ -323,12 +323,11 @@ module tn_list (
   wire append_take = append_direct || append_queue || append_miss;
 
   // queue replay
-  wire replay_append = !q_empty && lt_line_ready[head_line] && res_ok && port_open
-                       && !append_direct && !append_miss
-                       && !(head_end && lm_ds_pending[head_slot]);
+  wire replay_ready = !q_empty && lt_line_ready[head_line] && res_ok && port_open
+                      && !(head_end && lm_ds_pending[head_slot]);
+  wire replay_append = replay_ready && !append_direct && !append_miss;
   wire replay_end = replay_append && head_end;
   wire q_pop = replay_append;
-  wire port_free = port_open && !replay_append;
 
   wire slot_known = ls_slot_known[ls_d_slot];
   wire draw_alloc = append_take && !slot_known;
@@ -356,8 +355,10 @@ module tn_list (
 
   // early probes take a free port only
   wire probe_live = ls_p2_valid && ls_open;
-  wire probe_miss = probe_live && !lt_probe_hit && port_free && !append_direct && !append_miss
-                    && res_ok && lt_victim_found && fill_slot;
+  // A probe yields to every ready replay, even one that D holds off, so its
+  // miss does not wait on the replay choice behind D's.
+  wire probe_miss = probe_live && !lt_probe_hit && port_open && !replay_ready && !append_direct
+                    && !append_miss && res_ok && lt_victim_found && fill_slot;
 
   // A probe that finds no free port waits in p2, with its match kept current
   // like the D register's, and later probes wait in a short FIFO. Probes that
