@@ -161,6 +161,11 @@ The total was 58,855 um2 with a worst slack of -482 ps after buffering
   setup alone, small triangles whose gradient
   quotients need 43 to 50 bits take up to 25 clocks in the divider, so random
   depth runs 0 to 3% over 12 clocks in the setup unit testbench.
+- tn_list synthesized alone (`make synth SYNTH_TOP=tn_list`) misses
+  1.667 ns by 9.6 ps on the path from the tail-cache line states through the
+  lookup and the miss decision into the registered lookup match, which the
+  64 paired lines lengthened. Its cells take 10,519.0 um2 and its four
+  register-file macros 936.3 um2.
 - The clock is met before placement only. Layout has not been run, and there
   is no `make pnr` target yet, so routed timing, hold at the fast corner and
   the gate-level check of the netlist from unknown values are still open.
