@@ -272,7 +272,9 @@ the scenes showed on the RTL before the revision landed.
      - ``overflow_full_screen_mix`` (512x256, admission stops after the 14th
        full-screen triangle), lists over passes against the reference; the
        reserve check of every overflow
-     - passes on the old reserve, which is one overflow later than intended
+     - passes with the reserve of 176 (``dv/run_tests.py``); the chunk
+       ownership proof passes at 21 clocks, and the granule proof at the new
+       reserve reached 50 of its 56 clocks in 37 minutes and is open
    * - 21
      - With empty tiles skipped, the spare color buffer is loaded with the
        raster successor, which is never visited. The next visited tile's
