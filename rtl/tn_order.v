@@ -483,7 +483,6 @@ module tn_order (
   reg [TN_ZP_W-1:0] r2_zq_q;
 
   wire wf_space;
-  wire [2:0] wf_slot;
 
   wire [NPIX-1:0] r1_left = {|r1_live[15:12], |r1_live[11:8], |r1_live[7:4], |r1_live[3:0]};
 
@@ -570,7 +569,6 @@ module tn_order (
   // Late depth and the release back end
 
   wire        fill_valid;
-  wire [ 2:0] fill_slot;
   wire [95:0] fill_depth;
 
   tn_order_zcalc u_zcalc (
@@ -578,14 +576,12 @@ module tn_order (
       .rst_n        (rst_n),
       .cfg_depth_fmt(depth_fmt_q),
       .in_valid     (r2_emit && r2_word_item && r2_late_q),
-      .in_slot      (wf_slot),
       .in_zq        (r2_zq_q),
       .in_gx        (r2_gx),
       .in_gy        (r2_gy),
       .in_ox        (r2_ox),
       .in_oy        (r2_oy),
       .out_valid    (fill_valid),
-      .out_slot     (fill_slot),
       .out_depth    (fill_depth)
   );
 
@@ -602,7 +598,6 @@ module tn_order (
       .cfg_msaa       (msaa_q),
       .cfg_color_fmt  (color_fmt_q),
       .wf_space       (wf_space),
-      .wf_slot        (wf_slot),
       .emit_valid     (r2_emit),
       .emit_token     (r2_tile_q),
       .emit_empty     (!r2_tile_q && r2_empty_quad),
@@ -623,7 +618,6 @@ module tn_order (
       .state_drop     (state_drop),
       .state_drop_idx (state_drop_idx),
       .fill_valid     (fill_valid),
-      .fill_slot      (fill_slot),
       .fill_depth     (fill_depth),
       .od_zt_valid    (od_zt_valid),
       .tl_zo_ready    (tl_zo_ready),

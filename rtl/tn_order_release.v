@@ -1,8 +1,10 @@
 // Released words: late depth tests, color read-blend-write and the tile token
 //
-// Released words wait in a small in-order buffer. A test pointer walks it and
-// sends the late words and the handover of a late token to the depth port,
-// and the head leaves once its pass mask is back. The head then reads its
+// Released words wait in an in-order buffer deep enough to cover a late
+// word's depth round trip. A test pointer walks it and sends the late words,
+// with their depths from a small FIFO behind the depth calculation, and the
+// handover of a late token to the depth port. The head leaves once its pass
+// mask is back. The head then reads its
 // color word, blends it over three stages and writes it two clocks after the
 // read data returns, forwarding the last writes into younger reads of the
 // same word. A blending word waits while an older word to the same address is
@@ -18,7 +20,6 @@ module tn_order_release #(
     input  wire [       1:0] cfg_color_fmt,
     // words from the splitter
     output wire              wf_space,
-    output wire [       2:0] wf_slot,
     input  wire              emit_valid,
     input  wire              emit_token,
     input  wire              emit_empty,
@@ -39,9 +40,8 @@ module tn_order_release #(
     input  wire [       3:0] blend_en,
     output wire              state_drop,
     output wire [       1:0] state_drop_idx,
-    // lane depths of late words
+    // lane depths of late words, in emit order
     input  wire              fill_valid,
-    input  wire [       2:0] fill_slot,
     input  wire [      95:0] fill_depth,
     // depth port
     output wire              od_zt_valid,
@@ -92,12 +92,25 @@ module tn_order_release #(
   `include "tn_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer NSLOT = 8;
-  localparam integer SLOT_W = 3;
+  // Sixteen slots cover a late word from r2 to its depth answer (about ten
+  // clocks at the top level). Five depth entries cover the three-clock depth
+  // calculation and the clock to the port. Eight token entries let a run of
+  // empty tiles into the buffer, so the queue head does not wait behind the
+  // tile ends while tn_tile takes them one by one.
+  localparam integer NSLOT = 16;
+  localparam integer SLOT_W = 4;
+  localparam integer NDEPTH = 5;
+  localparam integer DEPTH_W = 3;
+  localparam integer NTOKEN = 8;
+  localparam integer TOKEN_W = 3;
   localparam integer PTR_W = SLOT_W + 1;
   localparam integer LEVEL_W = SLOT_W + 1;
   localparam [31:0] NSLOT_32 = NSLOT;
   localparam [LEVEL_W-1:0] FULL_LEVEL = NSLOT_32[LEVEL_W-1:0];
+  localparam [31:0] NDEPTH_32 = NDEPTH;
+  localparam [DEPTH_W-1:0] DEPTH_LAST = NDEPTH_32[DEPTH_W-1:0] - 1'b1;
+  localparam [DEPTH_W:0] DEPTH_FULL = NDEPTH_32[DEPTH_W:0];
+  localparam integer ZT_W = 4 * TN_Z_W;
   localparam integer BL_EN = 0;
   localparam integer BL_WMASK = 1;
   localparam integer BL_RGB_SRC = 5;
@@ -135,38 +148,70 @@ module tn_order_release #(
   endfunction
 
   // word buffer
-  reg  [   PTR_W-1:0] wr_ptr_q;
-  reg  [   PTR_W-1:0] test_ptr_q;
-  reg  [   PTR_W-1:0] rd_ptr_q;
-  reg  [ LEVEL_W-1:0] used_q;
+  reg  [  PTR_W-1:0] wr_ptr_q;
+  reg  [  PTR_W-1:0] test_ptr_q;
+  reg  [  PTR_W-1:0] rd_ptr_q;
+  reg  [LEVEL_W-1:0] used_q;
 
-  reg  [   NSLOT-1:0] slot_token_q;
-  reg  [   NSLOT-1:0] slot_empty_q;
-  reg  [   NSLOT-1:0] slot_late_q;
-  reg  [   NSLOT-1:0] slot_last_q;
-  reg  [   NSLOT-1:0] slot_filled_q;
-  reg  [   NSLOT-1:0] slot_passed_q;
-  reg  [         7:0] slot_word_q                        [0:NSLOT-1];
-  reg  [   NLANE-1:0] slot_lanes_q                       [0:NSLOT-1];
-  reg  [   NLANE-1:0] slot_paint_q                       [0:NSLOT-1];
-  reg  [   NLANE-1:0] slot_pass_q                        [0:NSLOT-1];
-  reg  [   NSLOT-1:0] slot_facing_q;
-  reg  [  QIDX_W-1:0] slot_seq_q                         [0:NSLOT-1];
-  reg  [         1:0] slot_state_q                       [0:NSLOT-1];
-  reg  [4*TN_Z_W-1:0] slot_depth_q                       [0:NSLOT-1];
+  reg  [  NSLOT-1:0] slot_token_q;
+  reg  [  NSLOT-1:0] slot_empty_q;
+  reg  [  NSLOT-1:0] slot_late_q;
+  reg  [  NSLOT-1:0] slot_last_q;
+  reg  [  NSLOT-1:0] slot_passed_q;
+  reg  [        7:0] slot_word_q                                                [ 0:NSLOT-1];
+  reg  [  NLANE-1:0] slot_lanes_q                                               [ 0:NSLOT-1];
+  reg  [  NLANE-1:0] slot_paint_q                                               [ 0:NSLOT-1];
+  reg  [  NLANE-1:0] slot_pass_q                                                [ 0:NSLOT-1];
+  reg  [  NSLOT-1:0] slot_facing_q;
+  reg  [ QIDX_W-1:0] slot_seq_q                                                 [ 0:NSLOT-1];
+  reg  [        1:0] slot_state_q                                               [ 0:NSLOT-1];
 
-  wire [  SLOT_W-1:0] wr_slot = wr_ptr_q[SLOT_W-1:0];
-  wire [  SLOT_W-1:0] test_slot = test_ptr_q[SLOT_W-1:0];
-  wire [  SLOT_W-1:0] head_slot = rd_ptr_q[SLOT_W-1:0];
+  wire [ SLOT_W-1:0] wr_slot = wr_ptr_q[SLOT_W-1:0];
+  wire [ SLOT_W-1:0] test_slot = test_ptr_q[SLOT_W-1:0];
+  wire [ SLOT_W-1:0] head_slot = rd_ptr_q[SLOT_W-1:0];
 
-  wire                head_pop;
+  wire               head_pop;
 
-  assign wf_space = (used_q != FULL_LEVEL);
-  assign wf_slot  = wr_slot;
+  // Lane depths arrive from the depth calculation in the order of the late
+  // words, which is the order the test pointer sends them. A late word is
+  // only let in while its depth has a place, counting those still in the
+  // calculation.
+  reg  [   ZT_W-1:0] depth_fifo_q                                               [0:NDEPTH-1];
+  reg  [DEPTH_W-1:0] depth_wr_q;
+  reg  [DEPTH_W-1:0] depth_rd_q;
+  reg  [  DEPTH_W:0] depth_level_q;
+  reg  [  DEPTH_W:0] depth_owed_q;
+
+  wire               depth_space = (depth_owed_q != DEPTH_FULL);
+  wire               depth_ready = (depth_level_q != {(DEPTH_W + 1) {1'b0}});
+  wire [   ZT_W-1:0] depth_head = depth_fifo_q[depth_rd_q];
+
+  // Tile ends keep their two descriptors here, because a slot has no room
+  // for them. The test pointer reads the next tile of a handover and the head
+  // the ended tile.
+  reg  [TN_TD_W-1:0] token_ended_q                                              [0:NTOKEN-1];
+  reg  [TN_TD_W-1:0] token_next_q                                               [0:NTOKEN-1];
+  reg  [  TOKEN_W:0] token_wr_q;
+  reg  [  TOKEN_W:0] token_test_q;
+  reg  [  TOKEN_W:0] token_rd_q;
+
+  wire [  TOKEN_W:0] token_used = token_wr_q - token_rd_q;
+  wire               token_space = !token_used[TOKEN_W];
+  wire [TN_TD_W-1:0] token_next = token_next_q[token_test_q[TOKEN_W-1:0]];
+  wire [TN_TD_W-1:0] token_ended = token_ended_q[token_rd_q[TOKEN_W-1:0]];
+
+  // The kind of the waiting word is known from r2 flops, so the space it
+  // needs is settled before emit_valid.
+  wire               emit_needs_depth = emit_late && !emit_empty && !emit_token;
+  wire               emit_test = emit_valid && emit_needs_depth;
+
+  assign wf_space = (used_q != FULL_LEVEL) && (!emit_needs_depth || depth_space)
+                  && (!emit_token || token_space);
 
   // late test and handover issue
-  wire test_pending = (test_ptr_q != wr_ptr_q) && slot_filled_q[test_slot];
   wire test_token = slot_token_q[test_slot];
+  wire test_word = slot_late_q[test_slot] && !slot_empty_q[test_slot] && !test_token;
+  wire test_pending = (test_ptr_q != wr_ptr_q) && (!test_word || depth_ready);
   wire test_needed = slot_late_q[test_slot] && (test_token || !slot_empty_q[test_slot]);
   wire test_advance = test_pending && (!test_needed || tl_zo_ready);
   wire test_sent = test_pending && test_needed && !test_token && tl_zo_ready;
@@ -180,18 +225,17 @@ module tn_order_release #(
 
   assign zs_idx = test_next_fresh ? emit_state : slot_state_q[test_next_slot];
 
-  // a token slot holds the ended tile in depth bits 19:0 and the next in 39:20
   assign od_zt_valid = test_pending && test_needed;
   assign od_zt_kind = test_token ? TN_ZT_TILE : TN_ZT_TEST;
   assign od_zt_word = slot_word_q[test_slot];
   assign od_zt_mask = test_token ? {NLANE{1'b0}} : slot_lanes_q[test_slot];
-  assign od_zt_depth = slot_depth_q[test_slot];
+  assign od_zt_depth = test_token ? {ZT_W{1'b0}} : depth_head;
   // A token's state index is held by no queued quad, so a state load can
   // rewrite that entry while the handover waits. Zero the field for a token
   // to keep the waiting request stable.
   assign od_zt_zs = test_token ? {TN_ZS_W{1'b0}} : zs;
   assign od_zt_facing = slot_facing_q[test_slot];
-  assign od_zt_tile = slot_depth_q[test_slot][TN_TD_W+:TN_TD_W];
+  assign od_zt_tile = test_token ? token_next : {TN_TD_W{1'b0}};
 
   // A late quad with nothing left to test leaves the scoreboard here. So does
   // the count that tn_rast keeps at position 0 for a pending handover, in the
@@ -242,7 +286,6 @@ module tn_order_release #(
       test_ptr_q    <= {PTR_W{1'b0}};
       rd_ptr_q      <= {PTR_W{1'b0}};
       used_q        <= {LEVEL_W{1'b0}};
-      slot_filled_q <= {NSLOT{1'b0}};
       slot_passed_q <= {NSLOT{1'b0}};
     end else begin
       if (emit_valid) begin
@@ -260,11 +303,7 @@ module tn_order_release #(
         used_q <= used_q - 1'b1;
       end
       if (emit_valid) begin
-        slot_filled_q[wr_slot] <= !(emit_late && !emit_empty && !emit_token);
         slot_passed_q[wr_slot] <= 1'b0;
-      end
-      if (fill_valid) begin
-        slot_filled_q[fill_slot] <= 1'b1;
       end
       if (tl_zo_valid) begin
         slot_passed_q[answer_slot] <= 1'b1;
@@ -286,14 +325,43 @@ module tn_order_release #(
       slot_seq_q[wr_slot]    <= emit_seq;
       slot_state_q[wr_slot]  <= emit_state;
     end
-    if (emit_valid && emit_token) begin
-      slot_depth_q[wr_slot] <= {{(4 * TN_Z_W - 2 * TN_TD_W) {1'b0}}, emit_tiles};
-    end
-    if (fill_valid) begin
-      slot_depth_q[fill_slot] <= fill_depth;
-    end
     if (tl_zo_valid) begin
       slot_pass_q[answer_slot] <= tl_zo_pass;
+    end
+  end
+
+  // depth FIFO
+  wire depth_pop = test_sent;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      depth_wr_q    <= {DEPTH_W{1'b0}};
+      depth_rd_q    <= {DEPTH_W{1'b0}};
+      depth_level_q <= {(DEPTH_W + 1) {1'b0}};
+      depth_owed_q  <= {(DEPTH_W + 1) {1'b0}};
+    end else begin
+      if (fill_valid) begin
+        depth_wr_q <= (depth_wr_q == DEPTH_LAST) ? {DEPTH_W{1'b0}} : depth_wr_q + 1'b1;
+      end
+      if (depth_pop) begin
+        depth_rd_q <= (depth_rd_q == DEPTH_LAST) ? {DEPTH_W{1'b0}} : depth_rd_q + 1'b1;
+      end
+      if (fill_valid && !depth_pop) begin
+        depth_level_q <= depth_level_q + 1'b1;
+      end else if (depth_pop && !fill_valid) begin
+        depth_level_q <= depth_level_q - 1'b1;
+      end
+      if (emit_test && !depth_pop) begin
+        depth_owed_q <= depth_owed_q + 1'b1;
+      end else if (depth_pop && !emit_test) begin
+        depth_owed_q <= depth_owed_q - 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fill_valid) begin
+      depth_fifo_q[depth_wr_q] <= fill_depth;
     end
   end
 
@@ -364,8 +432,34 @@ module tn_order_release #(
     end
   end
 
+  // token FIFO
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      token_wr_q   <= {(TOKEN_W + 1) {1'b0}};
+      token_test_q <= {(TOKEN_W + 1) {1'b0}};
+      token_rd_q   <= {(TOKEN_W + 1) {1'b0}};
+    end else begin
+      if (emit_valid && emit_token) begin
+        token_wr_q <= token_wr_q + 1'b1;
+      end
+      if (test_advance && test_token) begin
+        token_test_q <= token_test_q + 1'b1;
+      end
+      if (tok_taken) begin
+        token_rd_q <= token_rd_q + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (emit_valid && emit_token) begin
+      token_ended_q[token_wr_q[TOKEN_W-1:0]] <= emit_tiles[TN_TD_W-1:0];
+      token_next_q[token_wr_q[TOKEN_W-1:0]]  <= emit_tiles[TN_TD_W+:TN_TD_W];
+    end
+  end
+
   assign od_tok_valid = tok_valid_q;
-  assign od_tok_tile  = slot_depth_q[head_slot][TN_TD_W-1:0];
+  assign od_tok_tile  = token_ended;
 
   // valid bits
   always @(posedge clk or negedge rst_n) begin

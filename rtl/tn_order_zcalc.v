@@ -11,14 +11,12 @@ module tn_order_zcalc (
     input  wire        rst_n,
     input  wire        cfg_depth_fmt,
     input  wire        in_valid,
-    input  wire [ 2:0] in_slot,
     input  wire [42:0] in_zq,
     input  wire [42:0] in_gx,
     input  wire [42:0] in_gy,
     input  wire [ 2:0] in_ox,
     input  wire [ 2:0] in_oy,
     output wire        out_valid,
-    output wire [ 2:0] out_slot,
     output wire [95:0] out_depth
 );
 
@@ -48,7 +46,6 @@ module tn_order_zcalc (
 
   // stage 1 inputs
   reg             z1_valid_q;
-  reg [      2:0] z1_slot_q;
   reg [SUM_W-1:0] z1_zq_q;
   reg [SUM_W-1:0] z1_gx_q;
   reg [SUM_W-1:0] z1_gy_q;
@@ -65,12 +62,11 @@ module tn_order_zcalc (
 
   always @(posedge clk) begin
     if (in_valid) begin
-      z1_slot_q <= in_slot;
-      z1_zq_q   <= in_zq;
-      z1_gx_q   <= in_gx;
-      z1_gy_q   <= in_gy;
-      z1_ox_q   <= in_ox;
-      z1_oy_q   <= in_oy;
+      z1_zq_q <= in_zq;
+      z1_gx_q <= in_gx;
+      z1_gy_q <= in_gy;
+      z1_ox_q <= in_ox;
+      z1_oy_q <= in_oy;
     end
   end
 
@@ -96,7 +92,6 @@ module tn_order_zcalc (
   );
 
   reg z2_valid_q;
-  reg [2:0] z2_slot_q;
   reg [SUM_W-1:0] z2_sum_q;
   reg [SUM_W-1:0] z2_carry_q;
   reg [SUM_W-1:0] z2_step_x_q;
@@ -112,7 +107,6 @@ module tn_order_zcalc (
 
   always @(posedge clk) begin
     if (z1_valid_q) begin
-      z2_slot_q   <= z1_slot_q;
       z2_sum_q    <= level4[SUM_W-1:0];
       z2_carry_q  <= level4[2*SUM_W-1:SUM_W];
       z2_step_x_q <= z1_gx_q << 3;
@@ -122,7 +116,6 @@ module tn_order_zcalc (
 
   // lane steps of one pixel (8 eighths), then the low half of the add
   reg              z3_valid_q;
-  reg [       2:0] z3_slot_q;
   reg [ LOW_W-1:0] z3_low_q       [0:NLANE-1];
   reg [ NLANE-1:0] z3_low_carry_q;
   reg [HIGH_W-1:0] z3_high_sum_q  [0:NLANE-1];
@@ -133,12 +126,6 @@ module tn_order_zcalc (
       z3_valid_q <= 1'b0;
     end else begin
       z3_valid_q <= z2_valid_q;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (z2_valid_q) begin
-      z3_slot_q <= z2_slot_q;
     end
   end
 
@@ -173,6 +160,5 @@ module tn_order_zcalc (
   endgenerate
 
   assign out_valid = z3_valid_q;
-  assign out_slot  = z3_slot_q;
 
 endmodule

@@ -421,12 +421,12 @@ endmodule
 module tn_order_release_sva (
     input logic       clk,
     input logic       rst_n,
-    input logic [3:0] wr_ptr_q,
-    input logic [3:0] test_ptr_q,
-    input logic [3:0] rd_ptr_q,
-    input logic [3:0] used_q,
-    input logic [3:0] track_wr_q,
-    input logic [3:0] track_rd_q,
+    input logic [4:0] wr_ptr_q,
+    input logic [4:0] test_ptr_q,
+    input logic [4:0] rd_ptr_q,
+    input logic [4:0] used_q,
+    input logic [4:0] track_wr_q,
+    input logic [4:0] track_rd_q,
     input logic       tl_zo_valid,
     input logic       head_to_color,
     input logic       head_blends,
@@ -437,15 +437,32 @@ module tn_order_release_sva (
     input logic [7:0] c1_word_q,
     input logic       fill_valid,
     input logic       emit_valid,
-    input logic       wf_space
+    input logic       emit_test,
+    input logic       emit_token,
+    input logic       wf_space,
+    input logic       test_sent,
+    input logic       test_word,
+    input logic       test_pending,
+    input logic [3:0] depth_level_q,
+    input logic [3:0] depth_owed_q,
+    input logic [2:0] depth_wr_q,
+    input logic [2:0] depth_rd_q,
+    input logic [3:0] token_wr_q,
+    input logic [3:0] token_test_q,
+    input logic [3:0] token_rd_q,
+    input logic       tok_taken,
+    input logic       test_advance,
+    input logic       test_token
 );
 
-  wire [3:0] tested = test_ptr_q - rd_ptr_q;
-  wire [3:0] stored = wr_ptr_q - rd_ptr_q;
-  wire [3:0] waiting = track_wr_q - track_rd_q;
+  wire [4:0] tested = test_ptr_q - rd_ptr_q;
+  wire [4:0] stored = wr_ptr_q - rd_ptr_q;
+  wire [4:0] waiting = track_wr_q - track_rd_q;
+  wire [3:0] tokens = token_wr_q - token_rd_q;
+  wire [3:0] tokens_tested = token_test_q - token_rd_q;
 
   // word buffer pointers stay in order
-  assert property (@(posedge clk) disable iff (!rst_n) stored <= 4'd8 && tested <= stored)
+  assert property (@(posedge clk) disable iff (!rst_n) stored <= 5'd16 && tested <= stored)
   else $error("word buffer pointers out of order");
   assert property (@(posedge clk) disable iff (!rst_n) stored <= used_q)
   else $error("word buffer holds more than it reserved");
@@ -453,10 +470,53 @@ module tn_order_release_sva (
   else $error("word emitted without a reserved slot");
 
   // every depth answer has a request
-  assert property (@(posedge clk) disable iff (!rst_n) tl_zo_valid |-> waiting != 4'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) tl_zo_valid |-> waiting != 5'd0)
   else $error("depth answer with no request in flight");
   assert property (@(posedge clk) disable iff (!rst_n) waiting <= tested)
   else $error("more depth requests in flight than tested words");
+
+  // Depth FIFO: never over or under, each late word finds its own depth at
+  // the head. The words owed a depth are those emitted and not yet sent, and
+  // the FIFO holds the ones the calculation has finished.
+  logic [2:0] in_calc;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) in_calc <= '0;
+    else in_calc <= 3'(in_calc + 3'(emit_test) - 3'(fill_valid));
+  end
+
+  a_depth_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) depth_owed_q <= 4'd5 && depth_level_q <= depth_owed_q)
+  else $error("depth FIFO over its five entries");
+  a_depth_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) 4'(in_calc) + depth_level_q == depth_owed_q)
+  else $error("depth FIFO count lost a late word");
+  a_depth_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (int'(depth_wr_q) + 5 - int'(depth_rd_q)) % 5 == int'(depth_level_q) % 5)
+  else $error("depth FIFO pointers disagree with its level");
+  a_depth_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> depth_level_q != 4'd5 || test_sent)
+  else $error("depth written into a full FIFO");
+  a_depth_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) test_sent |-> depth_level_q != 4'd0)
+  else $error("depth test sent with no depth");
+  a_depth_late_only :
+  assert property (@(posedge clk) disable iff (!rst_n) test_pending && !test_word |-> !test_sent)
+  else $error("depth taken for a word without a late test");
+
+  // token FIFO
+  a_token_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) tokens <= 4'd8 && tokens_tested <= tokens)
+  else $error("token FIFO pointers out of order");
+  a_token_space :
+  assert property (@(posedge clk) disable iff (!rst_n) emit_valid && emit_token |-> tokens != 4'd8)
+  else $error("token written into a full FIFO");
+  a_token_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) tok_taken |-> tokens_tested != 4'd0)
+  else $error("token taken before the test pointer passed it");
+  a_token_test :
+  assert property (@(posedge clk) disable iff (!rst_n) test_advance && test_token |-> tokens_tested != tokens)
+  else $error("test pointer passed a token that is not in the FIFO");
 
   // a blending word never starts behind an older write to the same word
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -467,6 +527,9 @@ module tn_order_release_sva (
   cover property (@(posedge clk) disable iff (!rst_n) !head_to_color && head_blends
                   && c0_valid_q && c0_word_q == head_word);
   cover property (@(posedge clk) disable iff (!rst_n) fill_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) depth_owed_q == 4'd5);
+  cover property (@(posedge clk) disable iff (!rst_n) tokens == 4'd8);
+  cover property (@(posedge clk) disable iff (!rst_n) stored == 5'd16);
 
 endmodule
 
