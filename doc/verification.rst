@@ -628,7 +628,9 @@ tn_setup   every record field against ``gen_vectors.py`` (written from the
 tn_order   releases, blends and late depth against a reference in the
            testbench, all 64 returns permuted or reversed, same-word blends,
            late quads of early-depth draws with some or all pixels
-           discarded, and at least 0.99 quads released per clock
+           discarded, gradients carried by late quads under changing names,
+           and at least 0.9 quads released per clock with every quad early
+           (``rate_1x``) and with every quad late (``rate_late_1x``)
 tn_tile    depth-port forwarding, handover by block, save and reload in
            resumed renders, writeback and read errors
 tn_rast    quads, masks and depths against ``rast_ref.py`` at 1x and 4x,

@@ -108,10 +108,11 @@ module tn_order (
   localparam integer RQ_FACING = 2;
   localparam integer RQ_STATE = 3;
   localparam integer RQ_GRAD = 5;
-  localparam integer RQ_QX = 8;
-  localparam integer RQ_QY = 12;
-  localparam integer RQ_MASK = 16;
-  localparam integer RQ_ZQ = 32;
+  localparam integer RQ_QX = 9;
+  localparam integer RQ_QY = 13;
+  localparam integer RQ_MASK = 17;
+  localparam integer RQ_ZQ = 33;
+  localparam integer GRAD_ENTRY_W = 4;
   localparam integer RQ_W = RQ_ZQ + TN_ZP_W;
 
   // blend fields of a draw state
@@ -136,9 +137,10 @@ module tn_order (
 
   wire in_quad = (rs_od_kind == TN_RO_QUAD);
   wire in_state = (rs_od_kind == TN_RO_STATE);
-  wire in_grad = (rs_od_kind == TN_RO_GRAD);
   wire in_tile = (rs_od_kind == TN_RO_TILE);
 
+  wire grad_room;
+  wire [GRAD_ENTRY_W-1:0] hold_grad_idx;
   wire tag_avail_unused;
   wire tag_avail_next;
   wire [TN_TAG_W-1:0] take_tag;
@@ -147,7 +149,8 @@ module tn_order (
 
   // The ready to tn_rast comes from a flop. It is set when a quad could be
   // taken in the next clock, counting this clock's allocation, release, tag
-  // traffic and shader request, so every kind waits for the room a quad needs.
+  // traffic, shader request and gradient entry, so every kind waits for the
+  // room a quad needs.
   reg rs_ready_q;
 
   assign od_rs_ready = rs_ready_q;
@@ -171,7 +174,7 @@ module tn_order (
     end else begin
       alloc_ptr_q <= alloc_ptr_next;
       free_ptr_q  <= free_ptr_next;
-      rs_ready_q  <= !queue_full_next && tag_avail_next && req_space_next;
+      rs_ready_q  <= !queue_full_next && tag_avail_next && req_space_next && grad_room;
     end
   end
 
@@ -207,7 +210,7 @@ module tn_order (
     rs_od_mask,
     rs_od_y[4:1],
     rs_od_x[4:1],
-    rs_od_grad_idx,
+    hold_grad_idx,
     rs_od_state_idx,
     rs_od_facing,
     rs_od_late,
@@ -221,9 +224,9 @@ module tn_order (
   wire r1_quad;
   wire r1_late;
   wire [TN_STATE_IDX_W-1:0] r1_state_idx;
-  wire [TN_GRAD_IDX_W-1:0] r1_grad_idx;
+  wire [GRAD_ENTRY_W-1:0] r1_grad_idx;
   wire grad_drop;
-  reg [TN_GRAD_IDX_W-1:0] r2_grad_q;
+  reg [GRAD_ENTRY_W-1:0] r2_grad_q;
   wire [TN_GRAD_W-1:0] r2_gx;
   wire [TN_GRAD_W-1:0] r2_gy;
 
@@ -244,14 +247,15 @@ module tn_order (
       .state_load     (in_fire && in_state),
       .state_load_idx (rs_od_state_idx),
       .state_load_data(rs_od_state),
-      .grad_load      (in_fire && in_grad),
-      .grad_load_idx  (rs_od_grad_idx),
       .grad_load_x    (rs_od_gx),
       .grad_load_y    (rs_od_gy),
       .hold_quad      (alloc_quad),
       .hold_late      (rs_od_late),
       .hold_state_idx (rs_od_state_idx),
-      .hold_grad_idx  (rs_od_grad_idx),
+      .hold_grad_name (rs_od_grad_idx),
+      .hold_grad_idx  (hold_grad_idx),
+      .grad_read      (r1_advance),
+      .grad_read_idx  (r1_grad_idx),
       .grad_drop      (grad_drop),
       .grad_idx       (r2_grad_q),
       .grad_x         (r2_gx),
@@ -265,7 +269,8 @@ module tn_order (
       .blend_en       (blend_en),
       .state_early    (state_early),
       .state_free     (od_state_free),
-      .grad_free      (od_grad_free)
+      .grad_free      (od_grad_free),
+      .grad_room      (grad_room)
   );
 
   // ---------------------------------------------------------------------------
@@ -438,7 +443,7 @@ module tn_order (
   assign r1_quad      = !r1_tile;
   assign r1_late      = !r1_tile && rq_read[RQ_LATE];
   assign r1_state_idx = rq_read[RQ_STATE+:TN_STATE_IDX_W];
-  assign r1_grad_idx  = rq_read[RQ_GRAD+:TN_GRAD_IDX_W];
+  assign r1_grad_idx  = rq_read[RQ_GRAD+:GRAD_ENTRY_W];
 
   wire [TN_MASK_W-1:0] r1_mask = rq_read[RQ_MASK+:TN_MASK_W];
 

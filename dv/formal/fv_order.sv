@@ -14,7 +14,7 @@ module fv_order_check #(
     input logic [15:0] rs_od_mask,
     input logic        rs_od_late,
     input logic        r1_advance,
-    input logic [74:0] rq_read
+    input logic [75:0] rq_read
 );
 
   localparam int CW = 5;
@@ -35,9 +35,9 @@ module fv_order_check #(
 
   // The harness writes each entry's allocation number into zq (quads) or
   // the tile descriptor with bit 19 set (tile ends).
-  wire [CW-1:0] released_number = rq_read[32+:CW];
+  wire [CW-1:0] released_number = rq_read[33+:CW];
   wire          released_tile = rq_read[0];
-  wire          released_marked = rq_read[32+19];
+  wire          released_marked = rq_read[33+19];
 
   a_release_order :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -80,8 +80,8 @@ module fv_order_check #(
   a_watch_payload :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(watch_seen_q && !watch_done_q && watch_release) || watch_tile_q
-      || (rq_read[8+:4] == watch_qx_q && rq_read[12+:4] == watch_qy_q
-          && rq_read[16+:16] == watch_mask_q && rq_read[1] == watch_late_q));
+      || (rq_read[9+:4] == watch_qx_q && rq_read[13+:4] == watch_qy_q
+          && rq_read[17+:16] == watch_mask_q && rq_read[1] == watch_late_q));
 
   c_full :
   cover property (@(posedge clk) disable iff (!rst_n) alloc_count_q - release_count_q == CW'(NSEQ));

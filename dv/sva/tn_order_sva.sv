@@ -53,7 +53,7 @@ module tn_order_sva (
     input logic [  5:0] ret_tag_q,
     input logic [  3:0] ret_discard_q,
     input logic         r1_advance,
-    input logic [ 74:0] rq_read,
+    input logic [ 75:0] rq_read,
     input logic [  3:0] r1_discard,
     input logic [  7:0] free_ptr_q,
     input logic         rs_sb_inc,
@@ -292,9 +292,9 @@ module tn_order_sva (
       steer_match <= steer;
       late_there  <= late_pending[rs_sb_query_pos] != 0;
       if (shadow.size() != 0) begin
-        release_match <= rq_read[0] == shadow[0].tile && rq_read[8+:4] == shadow[0].qx
-            && rq_read[12+:4] == shadow[0].qy
-            && (shadow[0].tile || (rq_read[1] == shadow[0].late && rq_read[16+:16] == shadow[0].mask));
+        release_match <= rq_read[0] == shadow[0].tile && rq_read[9+:4] == shadow[0].qx
+            && rq_read[13+:4] == shadow[0].qy
+            && (shadow[0].tile || (rq_read[1] == shadow[0].late && rq_read[17+:16] == shadow[0].mask));
         release_returned <= shadow[0].tile || (shadow[0].returned && r1_discard == shadow[0].discard);
         head_in_time <= cycle - head_since < RELEASE_LIMIT;
       end else begin
@@ -564,31 +564,54 @@ bind tn_order_sb tn_order_sb_sva u_sb_sva (.*);
 // Draw-state and gradient tables: loads only into free entries, counts never
 // drop below zero
 module tn_order_tables_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       state_load,
-    input logic [1:0] state_load_idx,
-    input logic       grad_load,
-    input logic [2:0] grad_load_idx,
-    input logic       hold_quad,
-    input logic       hold_late,
-    input logic [1:0] hold_state_idx,
-    input logic [2:0] hold_grad_idx,
-    input logic       state_drop,
-    input logic [1:0] state_drop_idx,
-    input logic       grad_drop,
-    input logic [2:0] grad_idx,
-    input logic [3:0] state_free,
-    input logic [7:0] grad_free
+    input logic        clk,
+    input logic        rst_n,
+    input logic        state_load,
+    input logic [ 1:0] state_load_idx,
+    input logic        hold_quad,
+    input logic        hold_late,
+    input logic [ 1:0] hold_state_idx,
+    input logic [ 2:0] hold_grad_name,
+    input logic [ 3:0] hold_grad_idx,
+    input logic        grad_new,
+    input logic [ 3:0] grad_pick,
+    input logic [15:0] grad_idle,
+    input logic [15:0] grad_unheld,
+    input logic        grad_cur_valid_q,
+    input logic [ 2:0] grad_name_q,
+    input logic [ 3:0] grad_cur_q,
+    input logic        grad_room,
+    input logic        state_drop,
+    input logic [ 1:0] state_drop_idx,
+    input logic        grad_drop,
+    input logic [ 3:0] grad_idx,
+    input logic [ 3:0] state_free,
+    input logic [ 7:0] grad_free
 );
 
   a_state_load_free :
   assert property (@(posedge clk) disable iff (!rst_n) state_load |-> state_free[state_load_idx])
   else $error("draw state %0d loaded while a quad still uses it", state_load_idx);
 
-  a_grad_load_free :
-  assert property (@(posedge clk) disable iff (!rst_n) grad_load |-> grad_free[grad_load_idx])
-  else $error("gradient %0d loaded while a quad still uses it", grad_load_idx);
+  // a new name takes an entry that no queued quad holds and that is not the
+  // current one, and the ready promised there would be one
+  a_grad_load_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) grad_new |-> grad_idle[grad_pick])
+  else $error("gradient entry %0d loaded while held or current", grad_pick);
+  a_grad_room :
+  assert property (@(posedge clk) disable iff (!rst_n) grad_room |=> grad_idle != 16'd0)
+  else $error("gradient room promised with no idle entry");
+
+  // the current entry follows the current name
+  a_grad_same_name :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   hold_quad && hold_late && grad_cur_valid_q && hold_grad_name == grad_name_q
+                   |-> !grad_new && hold_grad_idx == grad_cur_q)
+  else $error("late quad of the current name given another entry");
+  a_grad_name_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   grad_cur_valid_q |-> !grad_free[grad_name_q] && $countones(grad_free) == 7)
+  else $error("gradient names offered other than every one but the current");
 
   a_state_drop_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -598,12 +621,15 @@ module tn_order_tables_sva (
 
   a_grad_drop_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   grad_drop |-> !grad_free[grad_idx]
+                   grad_drop |-> !grad_unheld[grad_idx]
                                  || (hold_quad && hold_late && hold_grad_idx == grad_idx))
   else $error("gradient %0d let go more often than held", grad_idx);
 
   cover property (@(posedge clk) disable iff (!rst_n) state_drop && state_load);
   cover property (@(posedge clk) disable iff (!rst_n) state_free == 4'd0);
+  cover property (@(posedge clk) disable iff (!rst_n) !grad_room);
+  cover property (@(posedge clk) disable iff (!rst_n) grad_new && grad_cur_valid_q
+                  && grad_unheld[grad_cur_q]);
 
 endmodule
 
@@ -631,7 +657,10 @@ endmodule
 module tn_order_state_life_sva (
     input logic       clk,
     input logic       rst_n,
-    input logic [3:0] od_state_free
+    input logic [3:0] od_state_free,
+    input logic       r1_advance,
+    input logic       r1_late,
+    input logic [3:0] r1_grad_idx
 );
 
   wire [1:0] test_state = u_release.slot_state_q[u_release.test_slot];
@@ -641,6 +670,11 @@ module tn_order_state_life_sva (
                    u_release.od_zt_valid && u_release.od_zt_kind == 1'b0
                    |-> !od_state_free[test_state])
   else $error("late depth test reads a free draw state");
+
+  a_grad_held_at_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   r1_advance && r1_late |-> !u_tables.grad_unheld[r1_grad_idx])
+  else $error("late quad reads a gradient entry that no quad holds");
 
   a_state_held_at_blend :
   assert property (@(posedge clk) disable iff (!rst_n)

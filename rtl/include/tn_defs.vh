@@ -192,7 +192,7 @@ localparam integer TN_NSLOT        = 4;     // draw-state slots in tn_setup
 localparam integer TN_SLOT_W       = 2;
 localparam integer TN_NSTATE       = 4;     // draw-state table in tn_order
 localparam integer TN_STATE_IDX_W  = 2;
-localparam integer TN_NGRAD        = 8;     // gradient table in tn_order
+localparam integer TN_NGRAD        = 8;     // gradient names from tn_rast
 localparam integer TN_GRAD_IDX_W   = 3;
 
 // Quad and shader interface

@@ -33,6 +33,8 @@ module tb_order;
     int    hand_pct;
     int    early_pct;
     int    discard_all_pct;
+    int    grad_min;
+    int    grad_span;
   } scenario_t;
 
   // ---------------------------------------------------------------------------
@@ -309,7 +311,7 @@ module tb_order;
       logic [15:0] live;
       bit keep_discard;
 
-      // new draw state or gradient entry now and then
+      // new draw state or gradient name now and then
       if (until_state == 0) begin
         item_t st;
         state_cur = (state_cur + 1) % 4;
@@ -323,21 +325,16 @@ module tb_order;
       end
       until_state--;
       is_late = ($urandom % 100) < sc.late_pct;
+      // A late primitive's gradients ride on its quads under a name that
+      // differs from the previous late primitive's, as tn_rast picks them.
       if (is_late && until_grad == 0) begin
-        item_t gr;
         logic [63:0] g;
-        grad_cur = (grad_cur + 1) % 8;
-        gr = '{default: '0};
-        gr.kind = 2'd2;
-        gr.grad_idx = 3'(grad_cur);
+        grad_cur = (grad_cur + 1 + $urandom % 7) % 8;
         g = {$urandom, $urandom};
-        gr.gx = 43'($signed(g[31:0]) >>> ($urandom % 12));
-        gr.gy = 43'($signed(g[63:32]) >>> ($urandom % 12));
-        if (($urandom % 16) == 0) gr.gx = {5'd0, {38{1'b1}}};
-        gx_table[grad_cur] = gr.gx;
-        gy_table[grad_cur] = gr.gy;
-        items.push_back(gr);
-        until_grad = 1 + $urandom % 6;
+        gx_table[grad_cur] = 43'($signed(g[31:0]) >>> ($urandom % 12));
+        gy_table[grad_cur] = 43'($signed(g[63:32]) >>> ($urandom % 12));
+        if (($urandom % 16) == 0) gx_table[grad_cur] = {5'd0, {38{1'b1}}};
+        until_grad = sc.grad_min + $urandom % sc.grad_span;
       end
       if (is_late) until_grad--;
 
@@ -464,6 +461,7 @@ module tb_order;
 
   int drive_ptr;
   bit drive_pause;
+  logic [2:0] drive_name;
   int sb_expected[256];
   int sb_tested_sent[256];
   int sb_inc_tests;
@@ -485,7 +483,9 @@ module tb_order;
           it = items[drive_ptr];
           allowed = 1'b1;
           if (it.kind == 2'd1) allowed = od_state_free[it.state_idx];
-          if (it.kind == 2'd2) allowed = od_grad_free[it.grad_idx];
+          if (it.kind == 2'd0 && it.late && it.grad_idx != drive_name) begin
+            allowed = od_grad_free[it.grad_idx];
+          end
           if (allowed) begin
             rs_od_valid     <= 1'b1;
             rs_od_kind      <= it.kind;
@@ -502,6 +502,7 @@ module tb_order;
             rs_od_gx        <= it.gx;
             rs_od_gy        <= it.gy;
             rs_od_tile      <= it.tile;
+            if (it.kind == 2'd0 && it.late) drive_name = it.grad_idx;
             if ((it.kind == 2'd0 || it.kind == 2'd3) && it.late) begin
               rs_sb_inc     <= 1'b1;
               rs_sb_inc_pos <= it.pos;
@@ -815,6 +816,7 @@ module tb_order;
     for (int w = 0; w < 256; w++) color_buffer[w] = initial_word(0, w);
     drive_ptr   = 0;
     drive_pause = 1'b0;
+    drive_name  = 3'd0;
     foreach (sb_expected[i]) sb_expected[i] = 0;
     foreach (sb_tested_sent[i]) sb_tested_sent[i] = 0;
     strays_sent = 0;
@@ -962,7 +964,40 @@ module tb_order;
         0.9,
         0,
         -1,
-        0
+        0,
+        1,
+        6
+    };
+    run_scenario(s);
+    // every quad late, primitives of 4 to 12 quads
+    s = '{
+        "rate_late_1x",
+        6000,
+        0,
+        0,
+        0,
+        100,
+        30,
+        10,
+        1,
+        39,
+        0,
+        0,
+        0,
+        100,
+        100,
+        100,
+        0,
+        16,
+        2000,
+        400,
+        0,
+        0.9,
+        0,
+        -1,
+        0,
+        4,
+        9
     };
     run_scenario(s);
     s = '{
@@ -990,7 +1025,9 @@ module tb_order;
         0.0,
         40,
         -1,
-        0
+        0,
+        1,
+        6
     };
     run_scenario(s);
     s = '{
@@ -1018,7 +1055,9 @@ module tb_order;
         0.0,
         30,
         -1,
-        0
+        0,
+        1,
+        6
     };
     run_scenario(s);
     if (full_drains < 8) begin
@@ -1051,7 +1090,9 @@ module tb_order;
         0.0,
         30,
         -1,
-        0
+        0,
+        1,
+        6
     };
     run_scenario(s);
     s = '{
@@ -1079,7 +1120,9 @@ module tb_order;
         0.0,
         50,
         -1,
-        0
+        0,
+        1,
+        6
     };
     run_scenario(s);
     s = '{
@@ -1107,7 +1150,9 @@ module tb_order;
         0.0,
         50,
         -1,
-        0
+        0,
+        1,
+        6
     };
     run_scenario(s);
     s = '{
@@ -1135,7 +1180,9 @@ module tb_order;
         0.0,
         40,
         -1,
-        0
+        0,
+        1,
+        6
     };
     run_scenario(s);
     s = '{
@@ -1163,7 +1210,9 @@ module tb_order;
         0.0,
         100,
         -1,
-        0
+        0,
+        1,
+        6
     };
     run_scenario(s);
     s = '{
@@ -1191,7 +1240,9 @@ module tb_order;
         0.0,
         50,
         -1,
-        0
+        0,
+        1,
+        6
     };
     run_scenario(s);
 
@@ -1223,7 +1274,9 @@ module tb_order;
           0.0,
           0,
           50,
-          30
+          30,
+          1,
+          6
       };
       run_scenario(s);
       $display("CASES %s: %0d wholly and %0d partly discarded early-draw quads, %0d others",
