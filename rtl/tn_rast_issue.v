@@ -3,7 +3,7 @@
 // The decision stage takes one quad (one sample index at 4x) per clock, marks
 // it early or late, sends early tests to the depth port and parks everything
 // in an in-order wait buffer. The output stage pairs early quads with their
-// pass masks, puts GRAD items ahead of a primitive's first late quad and
+// pass masks, gives a primitive's first late quad a free gradient entry and
 // forwards TILE items. Draw states go out to tn_order as they arrive from the
 // walker, and only their index and depth slice stay here.
 
@@ -400,9 +400,10 @@ module tn_rast_issue (
   wire state_go;
   wire head_free = out_free && !state_go;
   wire quad_final = wh_quad && wh_last && wh_mask != 16'd0;
-  wire send_grad = wh_ready && quad_final && wh_late && !ot_grad_sent_q && head_free &&
-      grad_pick_set != 8'd0;
-  wire send_quad = wh_ready && quad_final && (!wh_late || ot_grad_sent_q) && head_free;
+  // The first late quad of a primitive carries its gradients, which tn_order
+  // loads into the free entry that the quad names.
+  wire grad_new = wh_late && !ot_grad_sent_q;
+  wire send_quad = wh_ready && quad_final && (!grad_new || grad_pick_set != 8'd0) && head_free;
   wire send_tile = wh_ready && wh_kind == IK_TEND && head_free;
   wire pass_quad = wh_ready && wh_quad && !quad_final;
   wire pass_other = wh_ready && (wh_kind == IK_STATE || wh_kind == IK_PEND);
@@ -431,7 +432,7 @@ module tn_rast_issue (
       if (state_pick_set[k]) state_pick = k[1:0];
     end
   end
-  wire head_sends = send_grad || send_quad || send_tile;
+  wire head_sends = send_quad || send_tile;
   assign state_go = st_state_req && out_free && state_pick_set != 4'd0 &&
       rg_used_q != RING_DEPTH[1:0];
   assign is_state_take = state_go;
@@ -479,15 +480,14 @@ module tn_rast_issue (
         ot_state_q     <= ot_has_state_q ? !ot_state_q : ot_state_q;
         ot_has_state_q <= 1'b1;
       end
-      if (wt_pop && wh_end) ot_grad_sent_q <= 1'b0;
-
-      if (send_grad) begin
-        rs_od_valid <= 1'b1;
-        rs_od_kind <= TN_RO_GRAD;
+      if (send_quad && grad_new) begin
         ot_grad_sent_q <= 1'b1;
         ot_grad_idx_q <= grad_pick;
         ot_grad_idx_valid_q <= 1'b1;
-      end else if (send_quad) begin
+      end
+      if (wt_pop && wh_end) ot_grad_sent_q <= 1'b0;
+
+      if (send_quad) begin
         rs_od_valid <= 1'b1;
         rs_od_kind  <= TN_RO_QUAD;
       end else if (send_tile) begin
@@ -516,7 +516,7 @@ module tn_rast_issue (
       rs_od_facing <= slot_facing[wh_slot];
       rs_od_late <= wh_late;
       rs_od_state_idx <= rg_idx_q[ot_state_q];
-      rs_od_grad_idx <= send_grad ? grad_pick : ot_grad_idx_q;
+      rs_od_grad_idx <= grad_new ? grad_pick : ot_grad_idx_q;
       rs_od_zq <= wt_zq_q[wt_head];
       rs_od_gx <= slot_gx[TN_GRAD_W*wh_slot+:TN_GRAD_W];
       rs_od_gy <= slot_gy[TN_GRAD_W*wh_slot+:TN_GRAD_W];

@@ -50,7 +50,7 @@ module tn_rast_sva (
 
   localparam [1:0] RO_QUAD = 2'd0;
   localparam [1:0] RO_STATE = 2'd1;
-  localparam [1:0] RO_GRAD = 2'd2;
+  localparam [1:0] RO_UNUSED = 2'd2;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -73,9 +73,14 @@ module tn_rast_sva (
   a_od_state_hold :
   assert property (rs_od_valid && !od_rs_ready && rs_od_kind == RO_STATE |=> $stable(rs_od_state));
   a_od_grad_hold :
-  assert property (rs_od_valid && !od_rs_ready && rs_od_kind == RO_GRAD |=> $stable(
+  assert property (rs_od_valid && !od_rs_ready && rs_od_kind == RO_QUAD && rs_od_late |=> $stable(
       {rs_od_gx, rs_od_gy}
   ));
+
+  // gradients travel with the first late quad of a primitive, so kind 2 is
+  // never sent
+  a_od_kind :
+  assert property (rs_od_valid |-> rs_od_kind != RO_UNUSED);
 
   // quads are aligned and never empty
   a_quad_mask :
@@ -164,7 +169,7 @@ module tn_rast_sva (
   a_state_order :
   assert property (u_issue.is_state_take |-> !u_issue.head_sends);
   a_grad_free :
-  assert property (u_issue.send_grad |-> od_grad_free[u_issue.grad_pick]);
+  assert property (u_issue.send_quad && u_issue.grad_new |-> od_grad_free[u_issue.grad_pick]);
 
   // Empty quads. Candidates found empty by the exact test are dropped before
   // the depth stage, so none takes a clock there or reaches tn_order.
