@@ -150,14 +150,46 @@ overflow at a triangle boundary (see Reserve and overflow), sets
 ``INT_STATUS.OVERFLOW``, counts the render in ``CNT_PARTIAL`` and renders
 every tile from the lists so far with a raw save of color and depth to the
 save area (a partial render). It then clears the tile table, frees the pool
-and resumes binning with the triangle at which it stopped. Every render after
-the first of a frame reloads each tile from the save area first. Only the
-final render writes the framebuffer, and with ZSTORE the depth. The
-framebuffer contents equal those of a frame rendered in one pass.
-``STATUS.RENDERING`` is set during partial renders as well.
+and resumes binning with the triangle at which it stopped. Only the final render
+writes the framebuffer, and with ZSTORE the depth. The framebuffer contents
+equal those of a frame rendered in one pass. ``STATUS.RENDERING`` is set
+during partial renders as well.
+
+Every render reads the whole tile table of its pass, but it need not visit
+every tile. A visited tile is reloaded when the render reloads, rendered from
+its list, and then saved or written back. A skipped tile gets no chunk or
+record read, no reload and no save. Visits are in raster order, and the
+renders of a frame visit tiles as follows:
+
+=======================  ==========================  ======  ===========
+render                   tiles visited               reload  end of tile
+=======================  ==========================  ======  ===========
+only render of a frame   every tile                  no      writeback
+first partial render     every tile                  no      save
+later partial render     tile (0, 0), the last tile  yes     save
+                         and every tile whose list
+                         is not empty
+final render after a     every tile                  yes     writeback
+                         partial render
+=======================  ==========================  ======  ===========
+
+A tile's list is empty in a pass when its tile-table entry has the valid bit
+clear or was read with an error response. Skipping such a tile is safe
+because its save area already holds its contents: the first partial render
+saved every tile, and every later save of it was made by a visit. Tile (0, 0)
+and the last tile in raster order are visited even when empty, so a later
+partial render whose triangles reach no tile still visits those two and ends
+as usual.
+
+For example, take a 1x frame of 4 by 2 tiles (indices 0 to 7) that is
+rendered in three passes, where the second pass has triangles only in tiles 1
+and 2. The first partial render saves tiles 0 to 7. The second reloads and
+saves tiles 0, 1, 2 and 7, in that order, and touches no save area of tiles 3
+to 6. The final render reloads tiles 0 to 7 and writes each to the
+framebuffer.
 
 The frame-start check requires ``PB_SIZE`` to hold the tile table, the
-reserve of 96 granules and 6 more granules. A frame that fails the check sets
+reserve of 176 granules and 6 more granules. A frame that fails the check sets
 ``ERROR.POOL_SMALL`` and ends at once with frame-done, without accepting a
 packet or writing memory.
 
@@ -381,12 +413,14 @@ The list unit keeps the free count ``F`` of the pass, the ``G`` granules less
 the records and the granules taken from the top. A triangle whose bounding box
 holds ``n`` tiles has the worst case ``W = n + 2`` (a record, a chunk per tile
 and a draw-state record). The block admits it at its ``REC`` item only when
-``F >= 96 + W``. The reserve of 96 granules covers the work admitted before
-and still in flight, which can take at most 81 granules: a chunk for each of
-the 32 queued appends and the one being applied, and a chunk to close the
-open run of each of the 48 tail-cache lines. The rest covers the admission
-flags, which are registered and so one clock behind ``F``. The pool therefore
-never runs dry, and an overflow is never caused by an allocation.
+``F >= 176 + W``. The reserve of 176 granules covers the work admitted before
+and still in flight, which can take at most 169 granules: a chunk for each of
+the 40 queued appends and the one being applied, and a chunk to close the
+open run of each tile held in the tail cache. The cache has 64 lines of two
+tiles each, so up to 128 runs are open. The rest covers the admission flags,
+which are registered and so one clock behind ``F``, while up to 3 granules a
+clock are taken. The pool therefore never runs dry, and an overflow is never
+caused by an allocation.
 
 When a triangle is not admitted, none of its items is taken. The work in
 flight completes, every list is written back, every write response arrives,
@@ -394,14 +428,15 @@ and the partial render runs. The next pass starts with a cleared tile table
 and an empty pool, and the first triangle of every draw-state slot writes that
 state's record again. Binning then takes the triangle that waited.
 
-A triangle is large when ``W > G - 96``, so that it would not fit even an empty
-pool. It is admitted when ``F >= 99`` (a record, a draw state and one chunk),
-and each of its ``APPEND`` items is then taken only while ``F >= 98``. An
-overflow can thus stop it between two tiles. The next pass writes its record
-again (``CNT_BINNED`` counts it once more) and appends it to the remaining
-tiles in raster order. For example, a screen-wide triangle on a 128-tile target
-with ``G = 100`` is spread over four or five passes, and each tile gets it in
-exactly one of them.
+A triangle is large when ``W > G - 176``, so that it would not fit even an
+empty pool. It is admitted when ``F >= 179`` (a record, a draw state and one
+chunk), and each of its ``APPEND`` items is then taken only while
+``F >= 178``. An overflow can thus stop it between two tiles. The next pass
+writes its record again (``CNT_BINNED`` counts it once more) and appends it to
+the remaining tiles in raster order. For example, a screen-wide triangle on a
+128-tile target with ``G = 200`` reaches at most 21 tiles in a pass, so it is
+spread over at least seven passes, and each tile gets it in exactly one of
+them.
 
 For every tile, the lists of all passes of a frame joined in pass order equal
 the list of a frame binned in one pass, with records compared by content.
@@ -412,6 +447,18 @@ Save area
 Partial renders save each tile raw, color then depth, at ``SAVE_BASE +
 8192*tile_index``: 4 KiB of color words then 4 KiB of depth words, in the
 tile buffer's word order (see Tile buffer).
+
+The save area of a tile is written in every partial render that visits the
+tile and read in every reloading render that visits it (see Frame sequence).
+The first partial render of a frame writes the save area of every tile and
+reads none. A later partial render reads and then writes the save area of
+each tile it visits, exactly 8 KiB each way, and neither reads nor writes the
+save area of a tile it skips. The final render after a partial render reads
+the save area of every tile. With ZSTORE it then writes the depth half of
+every tile's save area, whether or not the frame had a partial render. The
+order of save-area accesses between different tiles is free. Within one tile,
+every word is read by the reload before it is written by the save of the
+same render.
 
 Tile buffer
 -----------
@@ -473,7 +520,8 @@ ERROR bit   name    cause and effect
 0           AXI_    an error response on a read. A tile-table or chunk read
             READ    ends that list at that point; a record read drops that
                     primitive; a reload read leaves those words at the clear
-                    value; a tail-cache fill treats the tile's list as empty.
+                    value; a tail-cache fill treats the lists of both tiles in
+                    that beat as empty.
 1           AXI_    an error response on a write. The data may be lost; the
             WRITE   frame goes on.
 2           PACKET  unknown packet type, or a triangle before any draw state;

@@ -30,7 +30,7 @@ module tn_order_release #(
     input  wire [       3:0] emit_paint,
     input  wire              emit_facing,
     input  wire [QIDX_W-1:0] emit_seq,
-    input  wire [      39:0] emit_tiles,
+    input  wire [      55:0] emit_tiles,
     input  wire [       1:0] emit_state,
     // draw-state table, held until the quad's last word has read it
     output wire [       1:0] zs_idx,
@@ -52,7 +52,7 @@ module tn_order_release #(
     output wire [      95:0] od_zt_depth,
     output wire [      85:0] od_zt_zs,
     output wire              od_zt_facing,
-    output wire [      19:0] od_zt_tile,
+    output wire [      35:0] od_zt_tile,
     input  wire              tl_zo_valid,
     input  wire [       3:0] tl_zo_pass,
     // color port
@@ -148,62 +148,62 @@ module tn_order_release #(
   endfunction
 
   // word buffer
-  reg  [  PTR_W-1:0] wr_ptr_q;
-  reg  [  PTR_W-1:0] test_ptr_q;
-  reg  [  PTR_W-1:0] rd_ptr_q;
-  reg  [LEVEL_W-1:0] used_q;
+  reg  [        PTR_W-1:0] wr_ptr_q;
+  reg  [        PTR_W-1:0] test_ptr_q;
+  reg  [        PTR_W-1:0] rd_ptr_q;
+  reg  [      LEVEL_W-1:0] used_q;
 
-  reg  [  NSLOT-1:0] slot_token_q;
-  reg  [  NSLOT-1:0] slot_empty_q;
-  reg  [  NSLOT-1:0] slot_late_q;
-  reg  [  NSLOT-1:0] slot_last_q;
-  reg  [  NSLOT-1:0] slot_passed_q;
-  reg  [        7:0] slot_word_q                                                [ 0:NSLOT-1];
-  reg  [  NLANE-1:0] slot_lanes_q                                               [ 0:NSLOT-1];
-  reg  [  NLANE-1:0] slot_paint_q                                               [ 0:NSLOT-1];
-  reg  [  NLANE-1:0] slot_pass_q                                                [ 0:NSLOT-1];
-  reg  [  NSLOT-1:0] slot_facing_q;
-  reg  [ QIDX_W-1:0] slot_seq_q                                                 [ 0:NSLOT-1];
-  reg  [        1:0] slot_state_q                                               [ 0:NSLOT-1];
+  reg  [        NSLOT-1:0] slot_token_q;
+  reg  [        NSLOT-1:0] slot_empty_q;
+  reg  [        NSLOT-1:0] slot_late_q;
+  reg  [        NSLOT-1:0] slot_last_q;
+  reg  [        NSLOT-1:0] slot_passed_q;
+  reg  [              7:0] slot_word_q                                                [ 0:NSLOT-1];
+  reg  [        NLANE-1:0] slot_lanes_q                                               [ 0:NSLOT-1];
+  reg  [        NLANE-1:0] slot_paint_q                                               [ 0:NSLOT-1];
+  reg  [        NLANE-1:0] slot_pass_q                                                [ 0:NSLOT-1];
+  reg  [        NSLOT-1:0] slot_facing_q;
+  reg  [       QIDX_W-1:0] slot_seq_q                                                 [ 0:NSLOT-1];
+  reg  [              1:0] slot_state_q                                               [ 0:NSLOT-1];
 
-  wire [ SLOT_W-1:0] wr_slot = wr_ptr_q[SLOT_W-1:0];
-  wire [ SLOT_W-1:0] test_slot = test_ptr_q[SLOT_W-1:0];
-  wire [ SLOT_W-1:0] head_slot = rd_ptr_q[SLOT_W-1:0];
+  wire [       SLOT_W-1:0] wr_slot = wr_ptr_q[SLOT_W-1:0];
+  wire [       SLOT_W-1:0] test_slot = test_ptr_q[SLOT_W-1:0];
+  wire [       SLOT_W-1:0] head_slot = rd_ptr_q[SLOT_W-1:0];
 
-  wire               head_pop;
+  wire                     head_pop;
 
   // Lane depths arrive from the depth calculation in the order of the late
   // words, which is the order the test pointer sends them. A late word is
   // only let in while its depth has a place, counting those still in the
   // calculation.
-  reg  [   ZT_W-1:0] depth_fifo_q                                               [0:NDEPTH-1];
-  reg  [DEPTH_W-1:0] depth_wr_q;
-  reg  [DEPTH_W-1:0] depth_rd_q;
-  reg  [  DEPTH_W:0] depth_level_q;
-  reg  [  DEPTH_W:0] depth_owed_q;
+  reg  [         ZT_W-1:0] depth_fifo_q                                               [0:NDEPTH-1];
+  reg  [      DEPTH_W-1:0] depth_wr_q;
+  reg  [      DEPTH_W-1:0] depth_rd_q;
+  reg  [        DEPTH_W:0] depth_level_q;
+  reg  [        DEPTH_W:0] depth_owed_q;
 
-  wire               depth_space = (depth_owed_q != DEPTH_FULL);
-  wire               depth_ready = (depth_level_q != {(DEPTH_W + 1) {1'b0}});
-  wire [   ZT_W-1:0] depth_head = depth_fifo_q[depth_rd_q];
+  wire                     depth_space = (depth_owed_q != DEPTH_FULL);
+  wire                     depth_ready = (depth_level_q != {(DEPTH_W + 1) {1'b0}});
+  wire [         ZT_W-1:0] depth_head = depth_fifo_q[depth_rd_q];
 
   // Tile ends keep their two descriptors here, because a slot has no room
   // for them. The test pointer reads the next tile of a handover and the head
   // the ended tile.
-  reg  [TN_TD_W-1:0] token_ended_q                                              [0:NTOKEN-1];
-  reg  [TN_TD_W-1:0] token_next_q                                               [0:NTOKEN-1];
-  reg  [  TOKEN_W:0] token_wr_q;
-  reg  [  TOKEN_W:0] token_test_q;
-  reg  [  TOKEN_W:0] token_rd_q;
+  reg  [TN_TD_TOKEN_W-1:0] token_ended_q                                              [0:NTOKEN-1];
+  reg  [      TN_TD_W-1:0] token_next_q                                               [0:NTOKEN-1];
+  reg  [        TOKEN_W:0] token_wr_q;
+  reg  [        TOKEN_W:0] token_test_q;
+  reg  [        TOKEN_W:0] token_rd_q;
 
-  wire [  TOKEN_W:0] token_used = token_wr_q - token_rd_q;
-  wire               token_space = !token_used[TOKEN_W];
-  wire [TN_TD_W-1:0] token_next = token_next_q[token_test_q[TOKEN_W-1:0]];
-  wire [TN_TD_W-1:0] token_ended = token_ended_q[token_rd_q[TOKEN_W-1:0]];
+  wire [        TOKEN_W:0] token_used = token_wr_q - token_rd_q;
+  wire                     token_space = !token_used[TOKEN_W];
+  wire [      TN_TD_W-1:0] token_next = token_next_q[token_test_q[TOKEN_W-1:0]];
+  wire [TN_TD_TOKEN_W-1:0] token_ended = token_ended_q[token_rd_q[TOKEN_W-1:0]];
 
   // The kind of the waiting word is known from r2 flops, so the space it
   // needs is settled before emit_valid.
-  wire               emit_needs_depth = emit_late && !emit_empty && !emit_token;
-  wire               emit_test = emit_valid && emit_needs_depth;
+  wire                     emit_needs_depth = emit_late && !emit_empty && !emit_token;
+  wire                     emit_test = emit_valid && emit_needs_depth;
 
   assign wf_space = (used_q != FULL_LEVEL) && (!emit_needs_depth || depth_space)
                   && (!emit_token || token_space);
@@ -453,8 +453,8 @@ module tn_order_release #(
 
   always @(posedge clk) begin
     if (emit_valid && emit_token) begin
-      token_ended_q[token_wr_q[TOKEN_W-1:0]] <= emit_tiles[TN_TD_W-1:0];
-      token_next_q[token_wr_q[TOKEN_W-1:0]]  <= emit_tiles[TN_TD_W+:TN_TD_W];
+      token_ended_q[token_wr_q[TOKEN_W-1:0]] <= emit_tiles[TN_TD_TOKEN_W-1:0];
+      token_next_q[token_wr_q[TOKEN_W-1:0]]  <= emit_tiles[TN_TD_TOKEN_W+:TN_TD_W];
     end
   end
 

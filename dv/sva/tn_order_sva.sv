@@ -23,7 +23,7 @@ module tn_order_sva (
     input logic         od_zt_valid,
     input logic         tl_zo_ready,
     input logic         od_zt_kind,
-    input logic [ 19:0] od_zt_tile,
+    input logic [ 35:0] od_zt_tile,
     input logic [  7:0] od_zt_word,
     input logic [  3:0] od_zt_mask,
     input logic [ 95:0] od_zt_depth,
@@ -240,6 +240,7 @@ module tn_order_sva (
   logic    release_returned;
   logic    head_in_time;
   longint  head_since;
+  longint  head_wait_max = 0;
   logic    late_there;
 
   // Up to four tile tokens can sit ahead of the oldest entry, and in a
@@ -297,6 +298,7 @@ module tn_order_sva (
             && (shadow[0].tile || (rq_read[1] == shadow[0].late && rq_read[17+:16] == shadow[0].mask));
         release_returned <= shadow[0].tile || (shadow[0].returned && r1_discard == shadow[0].discard);
         head_in_time <= cycle - head_since < RELEASE_LIMIT;
+        if (cycle - head_since > head_wait_max) head_wait_max <= cycle - head_since;
       end else begin
         release_match    <= !r1_advance;
         release_returned <= 1'b1;
@@ -375,6 +377,9 @@ module tn_order_sva (
   assert property (@(posedge clk) disable iff (!rst_n) head_in_time)
   else $error("oldest queue entry not released within %0d clocks", RELEASE_LIMIT);
 
+  // longest wait of the oldest entry, for setting the bound above
+  final $display("perf release_wait_max %0d", head_wait_max);
+
   // the scoreboard covers every late quad from its decision to its last depth answer
   a_sb_covers_late :
   assert property (@(posedge clk) disable iff (!rst_n) late_there |-> od_sb_busy)
@@ -382,7 +387,7 @@ module tn_order_sva (
 
 
   // pending handovers leave in item order, each with the next tile it was given
-  logic [19:0] hands_owed[$];
+  logic [35:0] hands_owed[$];
   wire hand_in = rs_od_valid && od_rs_ready && rs_od_kind == 2'd3 && rs_od_late;
   wire hand_out = od_zt_valid && tl_zo_ready && od_zt_kind;
 
@@ -395,7 +400,7 @@ module tn_order_sva (
         else if (hands_owed.pop_front() != od_zt_tile)
           $error("depth handover names the wrong tile");
       end
-      if (hand_in) hands_owed.push_back(rs_od_handle[19:0]);
+      if (hand_in) hands_owed.push_back({rs_od_mask, rs_od_handle[19:0]});
     end
   end
 
