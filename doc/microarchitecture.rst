@@ -351,18 +351,18 @@ their result is empty, the flag moves to the newest queue entry of the same
 primitive if that entry is not leaving in the same clock, and otherwise it
 goes on as an item of its own that only frees the slot.
 
-tn_rast to tn_order (``rs_od_*``) carries four kinds:
+tn_rast to tn_order (``rs_od_*``) carries three kinds (``rs_od_kind`` 2 is
+not used):
 
 - ``QUAD``: position, sample mask, handle, facing, late flag, draw-state index
-  and, for late quads, the gradient index and ``rs_od_zq``, the plane value
-  ``P`` at the quad's top-left pixel corner (X = 256x, Y = 256y). The depth of
-  sample ``s`` of pixel ``p`` is then recomputed from ``zq``, ``Gx`` and
-  ``Gy`` with adders only.
+  and, for late quads, the gradient name, the gradients ``rs_od_gx`` and
+  ``rs_od_gy``, and ``rs_od_zq``, the plane value ``P`` at the quad's
+  top-left pixel corner (X = 256x, Y = 256y). The depth of sample ``s`` of
+  pixel ``p`` is then recomputed from ``zq``, ``Gx`` and ``Gy`` with adders
+  only.
 - ``STATE``: loads ``rs_od_state`` into entry ``rs_od_state_idx`` of the
   order unit's draw-state table, ahead of the first quad that uses it. Bits
   255:152 are zero.
-- ``GRAD``: loads ``rs_od_gx`` and ``rs_od_gy`` into gradient entry
-  ``rs_od_grad_idx`` ahead of the first late quad of a primitive.
 - ``TILE``: the end of the tile whose quads came before it, with its
   descriptor in ``rs_od_tile`` and ``rs_od_x`` and ``rs_od_y`` at zero. It
   becomes an entry that is ready at allocation. tn_rast sends it when it
@@ -372,21 +372,33 @@ tn_rast to tn_order (``rs_od_*``) carries four kinds:
   The ``TILE`` of a ``LAST`` tile is sent at its ``TILE_END`` and is never
   late.
 
-``od_state_free[i]`` and ``od_grad_free[i]`` are high when no queue entry
-refers to table entry ``i``. tn_rast sends a ``STATE`` as soon as the walker
-delivers it, ahead of any item waiting at its output, possibly while older
-quads are still on their way to tn_order.
-It therefore picks an entry that is free in tn_order and named by no draw
-state still in flight inside tn_rast. A ``GRAD`` entry is picked at the
-output stage, other than the one in use, so every older quad has already been
-accepted.
+``od_state_free[i]`` is high when no queue entry refers to table entry
+``i``. tn_rast sends a ``STATE`` as soon as the walker delivers it, ahead of
+any item waiting at its output, possibly while older quads are still on their
+way to tn_order. It therefore picks an entry that is free in tn_order and
+named by no draw state still in flight inside tn_rast.
+
+Gradients cost no clock of their own. tn_rast gives every late primitive a
+gradient name (``rs_od_grad_idx``, 0 to 7) that differs from the previous late
+primitive's, picked at its first late quad among the names that
+``od_grad_free`` offers, and every late quad of the primitive carries the name
+and the gradients. ``od_grad_free`` has every bit high except the name of the
+last late primitive that tn_order has taken. When a late quad's name differs
+from that one, tn_order takes an idle entry of its own 16-entry gradient table
+for it and loads the quad's gradients there. Every later quad of the name gets
+the same entry. An entry is idle when no queued quad holds it and it does not
+belong to the current name. For example, a late primitive named 3 whose first
+quad finds entries 0 to 4 held gets entry 5, and its remaining quads hold
+entry 5 as well. A quad that arrives after all earlier quads of its name have
+left still finds the name current, so it never reloads an entry.
 
 ``od_rs_ready`` is a flop. tn_order sets it when a quad could be taken in the
 next clock, that is when a queue entry, a tag and a place in its two-entry
 shader request buffer will be free after this clock's allocation, release,
-return and request. Every kind waits for that room, although only ``QUAD``
-and ``TILE`` use it, so that the ready never depends on ``rs_od_kind``.
-``STATE`` and ``GRAD`` write their table entry in the clock they are taken.
+return and request, and at least two gradient entries are idle (a new name
+can take one in this clock). Every kind waits for that room, although only
+``QUAD`` and ``TILE`` use it, so that the ready never depends on
+``rs_od_kind``. A ``STATE`` writes its table entry in the clock it is taken.
 
 Scoreboard
 ^^^^^^^^^^
@@ -510,9 +522,9 @@ table below follows it.
 stage    work
 =======  ===============================================================
 r0       read the request RAM and the discard bits at the head index
-r1       live samples from the mask and the discard bits
+r1       live samples from the mask and the discard bits, gradient read
 r2       one word per sample index with live samples, into the word buffer,
-         late words read their gradients and start the depth calculation
+         late words start the depth calculation
 test     late words get their lane depths and go to the depth port in
          buffer order, a late ``TILE`` sends its handover
 c0       the buffer head reads its tile word once its pass mask is back
@@ -529,11 +541,27 @@ no earlier than four clocks after the entry was freed. The 128 entries
 therefore count a quad from its allocation until its last word leaves the
 word buffer.
 
-The word buffer has eight slots. A late word holds its slot from r2 until its
-depth answer, about ten clocks, so late words alone run at up to 0.8 words per
-clock, while an early word holds its slot for about three. A blending word
-waits at c0 while an older write to the same word is still in c0 or c1, which
-gives the two-clock gap of consecutive blends on one word.
+The word buffer has 16 slots. A late word holds its slot from r2 until its
+depth answer returns, about ten clocks at the top level, and an early word
+holds one for about three, so late words enter at one per clock like early
+ones. A slot keeps only what the test and the head need: the word address,
+the lane, paint and pass masks, the queue index, the draw-state index and a
+few flags. The lane depths leave the depth calculation three clocks after r2,
+in the order of the late words, and wait in a five-entry FIFO until the test
+pointer sends them. A late word enters the buffer only while its depth has a
+place there, counting the depths still in the calculation, and five places
+cover the clocks from r2 to the depth port. A tile end keeps its two tile
+descriptors in an eight-entry FIFO, where the test pointer reads the next tile
+of a handover and the head reads the ended tile for the token. It enters the
+buffer only while that FIFO has a place. Eight places let a run of empty tiles
+into the buffer, so the queue head does not wait behind tile ends that
+tn_tile takes one by one. In ``make test`` the ``quad_rate`` scene sends 0.934
+quads per clock and ``quad_rate_late``, the same scene with early depth off,
+sends 0.922. The difference is the clocks in which tn_order holds its ready
+low for want of two idle gradient entries.
+
+A blending word waits at c0 while an older write to the same word is still in
+c0 or c1, which gives the two-clock gap of consecutive blends on one word.
 
 A late quad of a draw that allows early depth keeps its discarded pixels in
 the live mask, so they are tested and keep their depth and stencil updates.
@@ -544,6 +572,11 @@ every lane passes it writes color to lanes 0 and 2 only. A wholly discarded
 quad of that draw still tests and writes nothing. In a draw without early
 depth, discarded pixels are removed before the test, and a quad left empty
 releases its scoreboard count without a test.
+
+The gradient table sits in a 1R1W RAM. It is read at r1 with the entry from
+the request RAM, and the data stays on the RAM output while r2 splits the quad
+into words. A load only goes to an idle entry and a read only to a held one,
+so the two never meet on one entry.
 
 The draw-state table is read one clock ahead of its use and registered. The
 depth-and-stencil fields are read for the slot that the test pointer moves
