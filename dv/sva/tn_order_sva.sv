@@ -144,8 +144,8 @@ module tn_order_sva (
 
   // no return overwrites a color that c0 or c1 has still to read
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ret_hit |-> !(u_release.c0_valid_q && u_release.c0_seq_q == ret_seq)
-                            && !(u_release.c1_valid_q && u_release.c1_seq_q == ret_seq))
+                   ret_hit |-> !(u_release.od_valid_c0 && u_release.od_seq_c0 == ret_seq)
+                            && !(u_release.od_valid_c1 && u_release.od_seq_c1 == ret_seq))
   else $error("return written over a color still to be blended");
 
   assert property (@(posedge clk) disable iff (!rst_n) r0_fire |-> occupancy != 0 && ready_q[head_ptr_q[6:0]])
@@ -426,50 +426,50 @@ endmodule
 module tn_order_release_sva (
     input logic       clk,
     input logic       rst_n,
-    input logic [4:0] wr_ptr_q,
-    input logic [4:0] test_ptr_q,
-    input logic [4:0] rd_ptr_q,
-    input logic [4:0] used_q,
-    input logic [4:0] track_wr_q,
-    input logic [4:0] track_rd_q,
+    input logic [4:0] od_wb_write_q,
+    input logic [4:0] od_wb_test_q,
+    input logic [4:0] od_wb_read_q,
+    input logic [4:0] od_wb_used_q,
+    input logic [4:0] od_track_write_q,
+    input logic [4:0] od_track_read_q,
     input logic       tl_zo_valid,
-    input logic       head_to_color,
-    input logic       head_blends,
-    input logic [7:0] head_word,
-    input logic       c0_valid_q,
-    input logic [7:0] c0_word_q,
-    input logic       c1_valid_q,
-    input logic [7:0] c1_word_q,
+    input logic       od_to_color_head,
+    input logic       od_blends_head,
+    input logic [7:0] od_word_head,
+    input logic       od_valid_c0,
+    input logic [7:0] od_word_c0,
+    input logic       od_valid_c1,
+    input logic [7:0] od_word_c1,
     input logic       fill_valid,
     input logic       emit_valid,
-    input logic       emit_test,
+    input logic       od_test_r2,
     input logic       emit_token,
     input logic       wf_space,
-    input logic       test_sent,
-    input logic       test_word,
-    input logic       test_pending,
-    input logic [3:0] depth_level_q,
-    input logic [3:0] depth_owed_q,
-    input logic [2:0] depth_wr_q,
-    input logic [2:0] depth_rd_q,
-    input logic [3:0] token_wr_q,
-    input logic [3:0] token_test_q,
-    input logic [3:0] token_rd_q,
-    input logic       tok_taken,
-    input logic       test_advance,
-    input logic       test_token
+    input logic       od_sent_test,
+    input logic       od_late_word_test,
+    input logic       od_pending_test,
+    input logic [3:0] od_zf_level_q,
+    input logic [3:0] od_zf_owed_q,
+    input logic [2:0] od_zf_write_q,
+    input logic [2:0] od_zf_read_q,
+    input logic [3:0] od_tf_write_q,
+    input logic [3:0] od_tf_test_q,
+    input logic [3:0] od_tf_read_q,
+    input logic       od_tok_taken,
+    input logic       od_advance_test,
+    input logic       od_token_test
 );
 
-  wire [4:0] tested = test_ptr_q - rd_ptr_q;
-  wire [4:0] stored = wr_ptr_q - rd_ptr_q;
-  wire [4:0] waiting = track_wr_q - track_rd_q;
-  wire [3:0] tokens = token_wr_q - token_rd_q;
-  wire [3:0] tokens_tested = token_test_q - token_rd_q;
+  wire [4:0] tested = od_wb_test_q - od_wb_read_q;
+  wire [4:0] stored = od_wb_write_q - od_wb_read_q;
+  wire [4:0] waiting = od_track_write_q - od_track_read_q;
+  wire [3:0] tokens = od_tf_write_q - od_tf_read_q;
+  wire [3:0] tokens_tested = od_tf_test_q - od_tf_read_q;
 
   // word buffer pointers stay in order
   assert property (@(posedge clk) disable iff (!rst_n) stored <= 5'd16 && tested <= stored)
   else $error("word buffer pointers out of order");
-  assert property (@(posedge clk) disable iff (!rst_n) stored <= used_q)
+  assert property (@(posedge clk) disable iff (!rst_n) stored <= od_wb_used_q)
   else $error("word buffer holds more than it reserved");
   assert property (@(posedge clk) disable iff (!rst_n) emit_valid |-> wf_space)
   else $error("word emitted without a reserved slot");
@@ -486,27 +486,27 @@ module tn_order_release_sva (
   logic [2:0] in_calc;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) in_calc <= '0;
-    else in_calc <= 3'(in_calc + 3'(emit_test) - 3'(fill_valid));
+    else in_calc <= 3'(in_calc + 3'(od_test_r2) - 3'(fill_valid));
   end
 
   a_depth_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) depth_owed_q <= 4'd5 && depth_level_q <= depth_owed_q)
+  assert property (@(posedge clk) disable iff (!rst_n) od_zf_owed_q <= 4'd5 && od_zf_level_q <= od_zf_owed_q)
   else $error("depth FIFO over its five entries");
   a_depth_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) 4'(in_calc) + depth_level_q == depth_owed_q)
+  assert property (@(posedge clk) disable iff (!rst_n) 4'(in_calc) + od_zf_level_q == od_zf_owed_q)
   else $error("depth FIFO count lost a late word");
   a_depth_pointers :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (int'(depth_wr_q) + 5 - int'(depth_rd_q)) % 5 == int'(depth_level_q) % 5)
+                   (int'(od_zf_write_q) + 5 - int'(od_zf_read_q)) % 5 == int'(od_zf_level_q) % 5)
   else $error("depth FIFO pointers disagree with its level");
   a_depth_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> depth_level_q != 4'd5 || test_sent)
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> od_zf_level_q != 4'd5 || od_sent_test)
   else $error("depth written into a full FIFO");
   a_depth_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) test_sent |-> depth_level_q != 4'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) od_sent_test |-> od_zf_level_q != 4'd0)
   else $error("depth test sent with no depth");
   a_depth_late_only :
-  assert property (@(posedge clk) disable iff (!rst_n) test_pending && !test_word |-> !test_sent)
+  assert property (@(posedge clk) disable iff (!rst_n) od_pending_test && !od_late_word_test |-> !od_sent_test)
   else $error("depth taken for a word without a late test");
 
   // token FIFO
@@ -517,22 +517,22 @@ module tn_order_release_sva (
   assert property (@(posedge clk) disable iff (!rst_n) emit_valid && emit_token |-> tokens != 4'd8)
   else $error("token written into a full FIFO");
   a_token_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) tok_taken |-> tokens_tested != 4'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) od_tok_taken |-> tokens_tested != 4'd0)
   else $error("token taken before the test pointer passed it");
   a_token_test :
-  assert property (@(posedge clk) disable iff (!rst_n) test_advance && test_token |-> tokens_tested != tokens)
+  assert property (@(posedge clk) disable iff (!rst_n) od_advance_test && od_token_test |-> tokens_tested != tokens)
   else $error("test pointer passed a token that is not in the FIFO");
 
   // a blending word never starts behind an older write to the same word
   assert property (@(posedge clk) disable iff (!rst_n)
-                   head_to_color && head_blends |-> !(c0_valid_q && c0_word_q == head_word)
-                                                  && !(c1_valid_q && c1_word_q == head_word))
+                   od_to_color_head && od_blends_head |-> !(od_valid_c0 && od_word_c0 == od_word_head)
+                                                  && !(od_valid_c1 && od_word_c1 == od_word_head))
   else $error("blend read overtakes an older write");
 
-  cover property (@(posedge clk) disable iff (!rst_n) !head_to_color && head_blends
-                  && c0_valid_q && c0_word_q == head_word);
+  cover property (@(posedge clk) disable iff (!rst_n) !od_to_color_head && od_blends_head
+                  && od_valid_c0 && od_word_c0 == od_word_head);
   cover property (@(posedge clk) disable iff (!rst_n) fill_valid);
-  cover property (@(posedge clk) disable iff (!rst_n) depth_owed_q == 4'd5);
+  cover property (@(posedge clk) disable iff (!rst_n) od_zf_owed_q == 4'd5);
   cover property (@(posedge clk) disable iff (!rst_n) tokens == 4'd8);
   cover property (@(posedge clk) disable iff (!rst_n) stored == 5'd16);
 
@@ -668,7 +668,7 @@ module tn_order_state_life_sva (
     input logic [3:0] r1_grad_idx
 );
 
-  wire [1:0] test_state = u_release.slot_state_q[u_release.test_slot];
+  wire [1:0] test_state = u_release.od_wb_state_q[u_release.od_slot_test];
 
   a_state_held_at_test :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -683,7 +683,7 @@ module tn_order_state_life_sva (
 
   a_state_held_at_blend :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   u_release.c1_valid_q |-> !od_state_free[u_release.blend_idx])
+                   u_release.od_valid_c1 |-> !od_state_free[u_release.blend_idx])
   else $error("blend reads a free draw state");
 
   // registered table reads hand over the entry of the word that uses them
@@ -695,7 +695,7 @@ module tn_order_state_life_sva (
 
   a_blend_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   u_release.c2_valid_q |-> u_release.blend == u_tables.blend_table_q[$past(
+                   u_release.od_valid_c2 |-> u_release.blend == u_tables.blend_table_q[$past(
                        u_release.blend_idx
                    )])
   else $error("blend reads another entry's fields");
@@ -703,7 +703,7 @@ module tn_order_state_life_sva (
   // the state of a word written into the slot the test pointer moves to
   c_zs_bypass :
   cover property (@(posedge clk) disable iff (!rst_n)
-                  u_release.test_next_fresh && u_release.emit_late && !u_release.emit_empty);
+                  u_release.od_next_fresh_test && u_release.emit_late && !u_release.emit_empty);
 
 endmodule
 

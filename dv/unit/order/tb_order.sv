@@ -918,7 +918,7 @@ module tb_order;
   int zs_bypass_seen;
 
   always @(posedge clk) begin
-    if (rst_n && dut.u_release.test_next_fresh && dut.u_release.emit_late
+    if (rst_n && dut.u_release.od_next_fresh_test && dut.u_release.emit_late
         && !dut.u_release.emit_empty) begin
       zs_bypass_seen++;
     end
