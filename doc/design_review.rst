@@ -211,8 +211,9 @@ outcome.
        flight, probes queued instead of dropped. The 12-clock target now
        applies to the scattered stream too.
      - ``bin_rate_scattered``
-     - 18.6 clocks per triangle before, 12.85 now against 12; still open,
-       listed in the README
+     - 18.6 clocks per triangle before, 12.85 with 48 lines, 12.33 now with
+       64 paired lines, 40 pending appends and fills and 128 outstanding
+       bursts, against 12; still open, listed in the README
    * - 18
      - A sliver with a huge gradient: rounding the gradient to about 31
        significant bits moves a covered sample on its edge by tens of LSBs,
@@ -275,8 +276,9 @@ unit added on top of it where that is said.
      - ``overflow_full_screen_mix`` (512x256, admission stops after the 14th
        full-screen triangle), lists over passes against the reference; the
        reserve check of every overflow
-     - passes with the reserve of 96, where admission stops one full-screen
-       triangle later, and with the reserve of 176
+     - passes with the reserve of 176 (``dv/run_tests.py``); the chunk
+       ownership proof passes at 21 clocks, and the granule proof at the new
+       reserve reached 50 of its 56 clocks in 37 minutes and is open
    * - 21
      - With empty tiles skipped, the spare color buffer is loaded with the
        raster successor, which is never visited. The next visited tile's

@@ -53,8 +53,10 @@ arbitrates the address channels round robin, tags each burst with the client's
 ID and returns read data and write responses to the client in that client's
 order. A client may present write data before its address is accepted; tn_axi
 only passes the beats of a burst whose address it has granted, in grant order,
-so write data is never interleaved. Clients keep ``r_ready`` and ``b_ready``
-high unless they say otherwise below.
+so write data is never interleaved. Each ID may have up to 128 read bursts
+and 128 write bursts outstanding, which covers one burst a clock at
+100 cycles of memory latency. Clients keep ``r_ready`` and ``b_ready`` high
+unless they say otherwise below.
 
 Binning path
 ------------
@@ -174,17 +176,24 @@ are empty. Taking it lets tn_bin drop the record that it holds for a resume,
 and an overflow at one of the triangle's ``APPEND`` items still waiting in
 tn_list would then write the next triangle's record instead.
 
-The tail-cache lookup takes two clocks. The skid head's tile is compared with
-the 48 tags, and the match vector is registered as the item moves into D.
+A tail-cache line holds the tails of two tiles, an even tile and its odd
+neighbour in index order, whose table entries make up one 16-byte beat of the
+tile table. A small triangle over a 2x2 group of tiles thus needs two lines
+when the group starts at an even index and three or four otherwise. When the
+tile count is odd, the last line uses only its even half, and the odd half
+reads and writes the table's padding.
+
+The tail-cache lookup takes two clocks. The skid head's tile pair is compared
+with the 64 tags, and the match vector is registered as the item moves into D.
 One clock later D chooses a direct append, a queued append, a miss or a
 stall from that match and the current line states. A miss decided in the
 compare clock writes a tag that the compare did not see, so the registered
 match drops every line whose tag is written in that clock and sets it where
-the written tile is the item's own. The same correction runs every clock
+the written pair is the item's own. The same correction runs every clock
 while an item waits in D. For example, a probe for tile 7 misses and takes
-line 3 while ``APPEND`` 7 is being compared. In the next clock the append
-finds line 3 in its match and queues behind the fill instead of taking a
-second line. Probes wait in a four-entry FIFO, are compared at its head and
+line 3 for tiles 6 and 7 while ``APPEND`` 6 is being compared. In the next
+clock the append finds line 3 in its match and queues behind the fill instead
+of taking a second line. Probes wait in a four-entry FIFO, are compared at its head and
 decided in their own register (p2), which holds a probe that finds no free
 port and keeps its match current in the same way. A probe that finds the
 FIFO full is dropped. The bound checker compares both registered matches
@@ -194,18 +203,27 @@ with a fresh compare against the tags in every clock (``a_lookup_current``,
 
 An append to a line that is filling, or that already has queued appends,
 waits in the pending queue, and so does every append that misses. The queue
-holds appends only. A ``TRI_END`` marks its triangle's last queued append,
+holds appends only, each with its line and the half of the line it goes to. A ``TRI_END`` marks its triangle's last queued append,
 and that append's replay releases the draw-state slot. A queued append takes
 its draw-state granule from the slot table at replay, which is safe because
 the slot cannot be reloaded before the release.
 
-Tags, states and the lookup sit in flops. The line contents (run, chunk
-position and draw state, 112 bits) sit in a 48-word register-file RAM behind
-``tn_ram_1r1w``, read in the clock an operation is chosen and written by the
-apply stage one clock later. A read of a line written in the same clock
-takes the written value from a bypass register. The RAM has one write port,
-so ``ls_r_ready`` is low in a clock where an append writes its line and a
-fill's read data waits one clock.
+Tags, states and the lookup sit in flops. The line contents (for each tile
+the run, chunk position and draw state, 112 bits, so 224 bits a line) sit in
+a 64-word register-file RAM behind ``tn_ram_1r1w``, read in the clock an
+operation is chosen and written by the apply stage one clock later. A read
+of a line written in the same clock takes the written value from a bypass
+register. The RAM has one write port, so ``ls_r_ready`` is low in a clock
+where an append writes its line and a fill's read data waits one clock. That
+holds only the read channel, never the decision register.
+
+The read port takes one operation a clock, and the item in D has it first.
+A replay from the pending queue takes the port only in a clock where D does
+not use it, so D never waits for the queue. A hit append that finds the port
+taken goes to the queue instead of waiting, and only a miss waits for the
+port, for at most one clock (the second clock of an eviction). A probe's
+miss comes last and yields to every replay that is ready, which keeps the
+probe's decision off the path of the replay choice.
 
 An append that opens a run keeps the run and, when the draw state changed,
 the draw-state entry in the line. Both entries are written when the run
@@ -213,36 +231,54 @@ closes (at the next append that does not extend it, or when the line is
 evicted), so most closes leave as one burst of two words.
 
 A miss takes a line that is neither filling nor has queued appends, writes
-the evicted tile's table entry back and reads the new tile's entry. Empty
-lines go first, then lines not used since the last sweep. The victim is
-chosen one clock ahead, away from the line offered in that clock, and is
-checked once more when a miss takes it, so the choice over 48 lines is off
-the miss decision path. The
-evicted tile stays in a list of 32 tags until its write response arrives,
-and a fill whose tile is in that list waits at the head of the fill queue.
-This is the wait rule of the tail-cache protocol model, since AXI does not
-order a read behind a write to the same address.
+the evicted pair's beat back and reads the new pair's beat. Empty lines go
+first, then lines not used since the last sweep. The victim is chosen one
+clock ahead, away from the line offered in that clock, and is checked once
+more when a miss takes it, so the choice over 64 lines is off the miss
+decision path.
+
+An eviction (a miss or a flush) closes the even tile's open run in its first
+clock and, when the odd tile has changed since the fill, the odd tile's run
+in a second clock. Each clock thus sends at most three chunk words and takes
+at most one chunk, as an append does. A flop per line records whether the
+odd tile has changed, so the choice of operation knows one clock ahead that
+an eviction needs its second clock, and chooses nothing in that clock
+(``lt_port_busy``). The beat is written back with both entries when either
+tile has changed since its fill, the unchanged one as it was filled. The evicted pair stays in a list of 32 tags
+until its write response arrives, and a fill of a pair in that list waits at
+the head of the fill queue. This is the wait rule of the tail-cache protocol
+model, since AXI does not order a read behind a write to the same address.
+It applies to both tiles of the beat: a miss on the even tile must wait for
+a write-back that only the odd tile's appends made. A fill with an error
+response gives both tiles an empty list.
+
+The combine buffer's word queue holds 16 words. An operation is chosen only
+while it holds at most 7, because up to nine words can still arrive behind
+that check: the second clock of an eviction already chosen and both clocks
+of the next one.
 
 =====================  =======  ======================================
 storage                entries  held until
 =====================  =======  ======================================
 skid buffer            2        moved into D
 probe FIFO and p2      4 + 1    decided or dropped
-tail-cache lines       48       evicted
-pending appends        32       replayed into a ready line
-fills                  32       read data returns
+tail-cache lines       64       evicted (two tiles each)
+pending appends        40       replayed into a ready line
+fills                  40       read data returns
 write-back tags        32       write response
 write-back data        8        last beat written
+write bursts           128      write response
 record buffers         2        last beat written
+combine words          16       moved into an entry
 combine entries        4        last beat written
 =====================  =======  ======================================
 
 The work in flight that the reserve of the Interface specification covers
-is at most 81 granules: a chunk for each of the 32 pending appends and the
-one being applied, and one to close the open run of each of the 48 lines.
-The admission flags are one clock old and the pool shrinks by at most three
-granules a clock, so 84 granules must fit the reserve of 96. A deeper queue
-or more lines must come with a larger reserve.
+is at most 169 granules: a chunk for each of the 40 pending appends and the
+one being applied, and one to close each open run, of which a line holds
+two. The admission flags are one clock old and the pool shrinks by at most
+three granules a clock, so 172 granules must fit the reserve of 176. A
+deeper queue or more lines must come with a larger reserve.
 
 Render path
 -----------
@@ -389,18 +425,18 @@ their result is empty, the flag moves to the newest queue entry of the same
 primitive if that entry is not leaving in the same clock, and otherwise it
 goes on as an item of its own that only frees the slot.
 
-tn_rast to tn_order (``rs_od_*``) carries four kinds:
+tn_rast to tn_order (``rs_od_*``) carries three kinds (``rs_od_kind`` 2 is
+not used):
 
 - ``QUAD``: position, sample mask, handle, facing, late flag, draw-state index
-  and, for late quads, the gradient index and ``rs_od_zq``, the plane value
-  ``P`` at the quad's top-left pixel corner (X = 256x, Y = 256y). The depth of
-  sample ``s`` of pixel ``p`` is then recomputed from ``zq``, ``Gx`` and
-  ``Gy`` with adders only.
+  and, for late quads, the gradient name, the gradients ``rs_od_gx`` and
+  ``rs_od_gy``, and ``rs_od_zq``, the plane value ``P`` at the quad's
+  top-left pixel corner (X = 256x, Y = 256y). The depth of sample ``s`` of
+  pixel ``p`` is then recomputed from ``zq``, ``Gx`` and ``Gy`` with adders
+  only.
 - ``STATE``: loads ``rs_od_state`` into entry ``rs_od_state_idx`` of the
   order unit's draw-state table, ahead of the first quad that uses it. Bits
   255:152 are zero.
-- ``GRAD``: loads ``rs_od_gx`` and ``rs_od_gy`` into gradient entry
-  ``rs_od_grad_idx`` ahead of the first late quad of a primitive.
 - ``TILE``: the end of the tile whose quads came before it, with its
   descriptor in ``rs_od_tile`` and ``rs_od_x`` and ``rs_od_y`` at zero. It
   becomes an entry that is ready at allocation. tn_rast sends it when it
@@ -410,21 +446,33 @@ tn_rast to tn_order (``rs_od_*``) carries four kinds:
   The ``TILE`` of a ``LAST`` tile is sent at its ``TILE_END`` and is never
   late.
 
-``od_state_free[i]`` and ``od_grad_free[i]`` are high when no queue entry
-refers to table entry ``i``. tn_rast sends a ``STATE`` as soon as the walker
-delivers it, ahead of any item waiting at its output, possibly while older
-quads are still on their way to tn_order.
-It therefore picks an entry that is free in tn_order and named by no draw
-state still in flight inside tn_rast. A ``GRAD`` entry is picked at the
-output stage, other than the one in use, so every older quad has already been
-accepted.
+``od_state_free[i]`` is high when no queue entry refers to table entry
+``i``. tn_rast sends a ``STATE`` as soon as the walker delivers it, ahead of
+any item waiting at its output, possibly while older quads are still on their
+way to tn_order. It therefore picks an entry that is free in tn_order and
+named by no draw state still in flight inside tn_rast.
+
+Gradients cost no clock of their own. tn_rast gives every late primitive a
+gradient name (``rs_od_grad_idx``, 0 to 7) that differs from the previous late
+primitive's, picked at its first late quad among the names that
+``od_grad_free`` offers, and every late quad of the primitive carries the name
+and the gradients. ``od_grad_free`` has every bit high except the name of the
+last late primitive that tn_order has taken. When a late quad's name differs
+from that one, tn_order takes an idle entry of its own 16-entry gradient table
+for it and loads the quad's gradients there. Every later quad of the name gets
+the same entry. An entry is idle when no queued quad holds it and it does not
+belong to the current name. For example, a late primitive named 3 whose first
+quad finds entries 0 to 4 held gets entry 5, and its remaining quads hold
+entry 5 as well. A quad that arrives after all earlier quads of its name have
+left still finds the name current, so it never reloads an entry.
 
 ``od_rs_ready`` is a flop. tn_order sets it when a quad could be taken in the
 next clock, that is when a queue entry, a tag and a place in its two-entry
 shader request buffer will be free after this clock's allocation, release,
-return and request. Every kind waits for that room, although only ``QUAD``
-and ``TILE`` use it, so that the ready never depends on ``rs_od_kind``.
-``STATE`` and ``GRAD`` write their table entry in the clock they are taken.
+return and request, and at least two gradient entries are idle (a new name
+can take one in this clock). Every kind waits for that room, although only
+``QUAD`` and ``TILE`` use it, so that the ready never depends on
+``rs_od_kind``. A ``STATE`` writes its table entry in the clock it is taken.
 
 Scoreboard
 ^^^^^^^^^^
@@ -548,9 +596,9 @@ table below follows it.
 stage    work
 =======  ===============================================================
 r0       read the request RAM and the discard bits at the head index
-r1       live samples from the mask and the discard bits
+r1       live samples from the mask and the discard bits, gradient read
 r2       one word per sample index with live samples, into the word buffer,
-         late words read their gradients and start the depth calculation
+         late words start the depth calculation
 test     late words get their lane depths and go to the depth port in
          buffer order, a late ``TILE`` sends its handover
 c0       the buffer head reads its tile word once its pass mask is back
@@ -567,11 +615,27 @@ no earlier than four clocks after the entry was freed. The 128 entries
 therefore count a quad from its allocation until its last word leaves the
 word buffer.
 
-The word buffer has eight slots. A late word holds its slot from r2 until its
-depth answer, about ten clocks, so late words alone run at up to 0.8 words per
-clock, while an early word holds its slot for about three. A blending word
-waits at c0 while an older write to the same word is still in c0 or c1, which
-gives the two-clock gap of consecutive blends on one word.
+The word buffer has 16 slots. A late word holds its slot from r2 until its
+depth answer returns, about ten clocks at the top level, and an early word
+holds one for about three, so late words enter at one per clock like early
+ones. A slot keeps only what the test and the head need: the word address,
+the lane, paint and pass masks, the queue index, the draw-state index and a
+few flags. The lane depths leave the depth calculation three clocks after r2,
+in the order of the late words, and wait in a five-entry FIFO until the test
+pointer sends them. A late word enters the buffer only while its depth has a
+place there, counting the depths still in the calculation, and five places
+cover the clocks from r2 to the depth port. A tile end keeps its two tile
+descriptors in an eight-entry FIFO, where the test pointer reads the next tile
+of a handover and the head reads the ended tile for the token. It enters the
+buffer only while that FIFO has a place. Eight places let a run of empty tiles
+into the buffer, so the queue head does not wait behind tile ends that
+tn_tile takes one by one. In ``make test`` the ``quad_rate`` scene sends 0.934
+quads per clock and ``quad_rate_late``, the same scene with early depth off,
+sends 0.922. The difference is the clocks in which tn_order holds its ready
+low for want of two idle gradient entries.
+
+A blending word waits at c0 while an older write to the same word is still in
+c0 or c1, which gives the two-clock gap of consecutive blends on one word.
 
 A late quad of a draw that allows early depth keeps its discarded pixels in
 the live mask, so they are tested and keep their depth and stencil updates.
@@ -582,6 +646,11 @@ every lane passes it writes color to lanes 0 and 2 only. A wholly discarded
 quad of that draw still tests and writes nothing. In a draw without early
 depth, discarded pixels are removed before the test, and a quad left empty
 releases its scoreboard count without a test.
+
+The gradient table sits in a 1R1W RAM. It is read at r1 with the entry from
+the request RAM, and the data stays on the RAM output while r2 splits the quad
+into words. A load only goes to an idle entry and a read only to a held one,
+so the two never meet on one entry.
 
 The draw-state table is read one clock ahead of its use and registered. The
 depth-and-stencil fields are read for the slot that the test pointer moves
@@ -699,3 +768,56 @@ enable and held while the enable is low, and a read of a word written in the
 same clock returns the old data). Reset enters through
 ``tn_reset_sync``. RAM contents are not reset; every control bit that says
 whether RAM data is valid is.
+
+Storage over 1 Kbit
+^^^^^^^^^^^^^^^^^^^
+
+The table lists every array of 1 Kbit or more, sized from the RTL
+parameters. A macro row is built by ``tn_ram_1r1w`` from the platform's
+register files in columns of 64 bits and rows of 128 words (64 where the
+depth is not a multiple of 128), so its macro count follows from its shape.
+
+========  ==========================================  ===============  =====  ===================
+unit      array                                       words x bits     Kbit   kind
+========  ==========================================  ===============  =====  ===================
+tn_setup  draw-state slots (``slot_mem``)             4 x 256          1.0    flops
+tn_list   tail-cache lines (``u_tail.u_lines``)       48 x 112         5.3    2 macros, 64x64
+tn_list   combine-buffer entries (``lc_e_data``)      4 x 512          2.0    flops
+tn_list   record double buffer (``lm_rec_buf``)       2 x 512          1.0    flops
+tn_list   pending appends (``ls_q_*``)                32 x 32          1.0    flops
+tn_walk   record ring, one per lane (``u_records``)   4 x 64 x 128     32.0   8 macros, 64x64
+tn_order  quad requests (``u_request_ram``)           128 x 75         9.4    2 macros, 128x64
+tn_order  shader returns (``u_return_ram``)           128 x 160        20.0   3 macros, 128x64
+tn_order  scoreboard counters (``u_sb``)              256 x 8          2.0    flops
+tn_tile   depth banks (``u_depth``)                   2 x 128 x 128    32.0   4 macros, 128x64
+tn_tile   color buffers (``u_color``)                 4 x 128 x 128    64.0   8 macros, 128x64
+========  ==========================================  ===============  =====  ===================
+
+tn_bin, tn_rast and tn_axi hold no array that large. The reciprocal seed
+table of tn_setup (128 x 17) is a constant and becomes logic.
+
+A register file costs about 0.06 um2 a bit in the 64x64 macro (234 um2) and
+0.03 in the 128x64 one (281 um2), against about 0.4 for a flop with its
+write enable and read multiplexer. The macros only come 64 or 128 words
+deep, though, and four of the arrays kept in flops are 2 to 256 words deep.
+
+- The draw-state slots are read without a clock of latency, because tn_list
+  picks a slot and uses its state in the same clock. Behind the wrapper the
+  four words of 256 bits would also take four 64x64 macros (940 um2) for
+  1 Kbit.
+- The combine buffer is written one 32-bit word at a time and read in
+  128-bit beats. Its four entries of 512 bits would take eight 64x64 macros
+  (1,870 um2).
+- The record double buffer has two entries, one filling while the other is
+  read without latency by the list writer. It would take eight macros too.
+- The scoreboard takes one increment and two decrements a clock, each a
+  read-modify-write of a different counter, answers tn_rast's query for one
+  position without latency, and ORs all 256 pending flags into ``any``. A
+  RAM with one read and one write port can do none of this at rate.
+
+The pending-append queue is the exception. It is a plain FIFO with one
+write and one read a clock, 32 entries of 32 bits held in three parallel
+arrays, and it fits one 64x64 macro (234 um2) in place of about 1,000 flops.
+Its head is read without latency today, so behind ``tn_ram_1r1w`` it needs
+a one-entry output register that is refilled as the head leaves. It should
+move, and a queue of 40 or more entries still fits the same macro.
