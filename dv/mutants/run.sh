@@ -4,8 +4,7 @@
 #        run.sh baseline BUILD_DIR
 # Scenes given after the build folder replace the row's test and run in turn
 # until one fails, which names the scene that kills the row. The baseline runs
-# every test of the table on the unmutated tree and keeps, per scene, the
-# longest frame in clocks, from which the mutant runs take their watchdog.
+# the table's scenes unmutated and keeps the longest frame of each in clocks.
 set -uo pipefail
 id=$1
 build=$2
@@ -47,24 +46,23 @@ timed_out() {
   grep -qs "timed out after" "$work"/build/runs/*/sim.log
 }
 
-# baseline: every test of the table on the unmutated tree
+# Baseline: every scene of the table on the unmutated tree. The unit
+# testbenches need no watchdog and pass in make test.
 if [ "$id" = baseline ]; then
   copy_tree
-  tests=$(tail -n +2 "$table" | cut -f9 | sort -u)
+  scenes=$(tail -n +2 "$table" | cut -f9 | grep -v '^unit_' | sort -u)
   : >"$build/baseline.txt"
-  echo "$tests" | grep -q '^unit_' -v && { build_top || { echo "baseline: no-build"; exit 4; }; }
-  for test in $tests; do
-    case $test in
-      unit_*) build_unit "$test" && run_unit "$test" && echo "$test 0" >>"$build/baseline.txt" ;;
-      *)
-        if run_scene "$test" && ! timed_out; then
-          clocks=$(awk '$1 == "cycles_frame" && $2 > n { n = $2 } END { print n + 0 }' \
-            "$work/build/runs/$test/result.txt")
-          echo "$test $clocks" >>"$build/baseline.txt"
-        fi
-        ;;
-    esac
-    grep -q "^$test " "$build/baseline.txt" || echo "baseline: $test fails unmutated"
+  build_top || { echo "baseline: no-build"; exit 4; }
+  (cd "$work" && python3 dv/run_tests.py "$work/build" --jobs 2 --no-build --scenes $scenes) \
+    >>"$work/test.log" 2>&1
+  for scene in $scenes; do
+    if grep -q "^PASS  $scene\$" "$work/test.log"; then
+      clocks=$(awk '$1 == "cycles_frame" && $2 > n { n = $2 } END { print n + 0 }' \
+        "$work/build/runs/$scene/result.txt")
+      echo "$scene $clocks" >>"$build/baseline.txt"
+    else
+      echo "baseline: $scene fails unmutated"
+    fi
   done
   exit 0
 fi
@@ -96,10 +94,10 @@ lines[number - 1] = text
 open(path, "w").write("\n".join(lines))
 PY
 
-# A test counts only when it passed unmutated. Its watchdog is four times the
+# A scene counts only when it passed unmutated. Its watchdog is four times the
 # longest baseline frame, so that a hang ends in seconds, not at the default.
 watchdog=()
-if [ "$test" != search ] && [ -f "$build/baseline.txt" ]; then
+if [ "$test" != search ] && [ "${test#unit_}" = "$test" ] && [ -f "$build/baseline.txt" ]; then
   clocks=$(awk -v t="$test" '$1 == t { print $2 }' "$build/baseline.txt")
   [ -n "$clocks" ] || { echo "$id: $test fails unmutated"; exit 7; }
   [ "$clocks" -gt 0 ] && watchdog=(+max_cycles=$((4 * clocks + 20000)))
