@@ -39,6 +39,7 @@ module tn_order (
     input  wire [  7:0] rs_sb_query_pos,
     output wire         od_sb_busy,
     output wire         od_sb_any,
+    input  wire         tl_hand_done,
     // shader requests and returns
     output wire         sh_req_valid,
     input  wire         sh_req_ready,
@@ -669,6 +670,7 @@ module tn_order (
       .dec_test_pos(sb_dec_test_pos),
       .dec_drop    (sb_dec_drop),
       .dec_drop_pos(sb_dec_drop_pos),
+      .dec_hand    (tl_hand_done),
       .query_pos   (rs_sb_query_pos),
       .busy        (od_sb_busy),
       .any         (od_sb_any)

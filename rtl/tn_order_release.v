@@ -170,7 +170,6 @@ module tn_order_release #(
   wire test_needed = slot_late_q[test_slot] && (test_token || !slot_empty_q[test_slot]);
   wire test_advance = test_pending && (!test_needed || tl_zo_ready);
   wire test_sent = test_pending && test_needed && !test_token && tl_zo_ready;
-  wire hand_sent = test_pending && test_needed && test_token && tl_zo_ready;
 
   // The draw-state table is read a clock ahead for the slot that the test
   // pointer moves to. A word written into that slot in this clock is not in
@@ -193,15 +192,13 @@ module tn_order_release #(
   assign od_zt_facing = slot_facing_q[test_slot];
   assign od_zt_tile = slot_depth_q[test_slot][TN_TD_W+:TN_TD_W];
 
-  // A late quad with nothing left to test leaves the scoreboard here. So does
-  // the count that tn_rast keeps at position 0 for a pending handover, in the
-  // clock tn_tile takes the handover, because every later depth request then
-  // sees the new owner.
+  // A late quad with nothing left to test leaves the scoreboard here. The
+  // count of a pending handover leaves when tn_tile makes it.
   wire drop_quad = test_pending && slot_late_q[test_slot] && slot_empty_q[test_slot]
                  && slot_last_q[test_slot];
 
-  assign sb_dec_drop = drop_quad || hand_sent;
-  assign sb_dec_drop_pos = hand_sent ? 8'd0 : position(cfg_msaa, slot_word_q[test_slot]);
+  assign sb_dec_drop = drop_quad;
+  assign sb_dec_drop_pos = position(cfg_msaa, slot_word_q[test_slot]);
 
   // tests in flight, answered in order without ready
   reg  [SLOT_W-1:0] track_slot_q                                       [0:NSLOT-1];

@@ -11,6 +11,7 @@ module tn_order_sb #(
     input  wire [7:0] dec_test_pos,
     input  wire       dec_drop,
     input  wire [7:0] dec_drop_pos,
+    input  wire       dec_hand,
     input  wire [7:0] query_pos,
     output wire       busy,
     output wire       any
@@ -67,22 +68,28 @@ module tn_order_sb #(
       wire               down_test = test_hi_q[pos/HALF] && test_lo_q[pos%HALF];
       wire               down_drop = drop_hi_q[pos/HALF] && drop_lo_q[pos%HALF];
 
+      wire               down_hand;
+
       // Position 0 counts at once, so a handover count is in place by the time
-      // tn_rast's late TILE item is queued, even in the same clock.
+      // tn_rast's late TILE item is queued, even in the same clock. It loses
+      // the count in the clock the buffer passes to the new tile.
       if (pos == 0) begin : g_now
         assign up = inc && (inc_pos == 8'd0);
+        assign down_hand = dec_hand;
       end else begin : g_late
         assign up = inc_hi_q[pos/HALF] && inc_lo_q[pos%HALF];
+        assign down_hand = 1'b0;
       end
 
       wire [COUNT_W-1:0] step = {{(COUNT_W - 1) {1'b0}}, up}
                               - {{(COUNT_W - 1) {1'b0}}, down_test}
-                              - {{(COUNT_W - 1) {1'b0}}, down_drop};
+                              - {{(COUNT_W - 1) {1'b0}}, down_drop}
+                              - {{(COUNT_W - 1) {1'b0}}, down_hand};
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           count_q <= {COUNT_W{1'b0}};
-        end else if (up || down_test || down_drop) begin
+        end else if (up || down_test || down_drop || down_hand) begin
           count_q <= count_q + step;
         end
       end

@@ -53,7 +53,15 @@ module tn_rast (
     output wire        rs_zt_facing,
     output wire [19:0] rs_zt_tile,
     input  wire        tl_zr_valid,
-    input  wire [ 3:0] tl_zr_pass
+    input  wire [ 3:0] tl_zr_pass,
+
+    output wire        rs_zn_valid,
+    input  wire        tl_zn_ready,
+    output wire [ 3:0] rs_zn_block,
+    output wire [15:0] rs_zn_tile,
+    input  wire        tl_own_valid,
+    input  wire [15:0] tl_own_tile,
+    input  wire [15:0] tl_own_ready
 );
 
   // start to block walk
@@ -325,7 +333,14 @@ module tn_rast (
       .rs_zt_facing       (rs_zt_facing),
       .rs_zt_tile         (rs_zt_tile),
       .tl_zr_valid        (tl_zr_valid),
-      .tl_zr_pass         (tl_zr_pass)
+      .tl_zr_pass         (tl_zr_pass),
+      .rs_zn_valid        (rs_zn_valid),
+      .tl_zn_ready        (tl_zn_ready),
+      .rs_zn_block        (rs_zn_block),
+      .rs_zn_tile         (rs_zn_tile),
+      .tl_own_valid       (tl_own_valid),
+      .tl_own_tile        (tl_own_tile),
+      .tl_own_ready       (tl_own_ready)
   );
 
 endmodule

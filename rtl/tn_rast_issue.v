@@ -2,7 +2,9 @@
 //
 // The decision stage takes one quad (one sample index at 4x) per clock, marks
 // it early or late, sends early tests to the depth port and parks everything
-// in an in-order wait buffer. The output stage pairs early quads with their
+// in an in-order wait buffer. A quad runs early only on blocks that tn_tile
+// reports ready for its tile, and the pending blocks of late quads are named
+// to tn_tile so that they are saved and refilled first. The output stage pairs early quads with their
 // pass masks, puts GRAD items ahead of a primitive's first late quad and
 // forwards TILE items. Draw states go out to tn_order as they arrive from the
 // walker, and only their index and depth slice stay here.
@@ -73,7 +75,15 @@ module tn_rast_issue (
     output reg         rs_zt_facing,
     output reg  [19:0] rs_zt_tile,
     input  wire        tl_zr_valid,
-    input  wire [ 3:0] tl_zr_pass
+    input  wire [ 3:0] tl_zr_pass,
+
+    output reg         rs_zn_valid,
+    input  wire        tl_zn_ready,
+    output reg  [ 3:0] rs_zn_block,
+    output reg  [15:0] rs_zn_tile,
+    input  wire        tl_own_valid,
+    input  wire [15:0] tl_own_tile,
+    input  wire [15:0] tl_own_ready
 );
 
   // The shared include holds every unit's constants, most of them unused here.
@@ -228,11 +238,38 @@ module tn_rast_issue (
   wire [7:0] hd_word = msaa_q ? {la_sample_q[0], la_qy_q[0][2:0], la_qx_q[0][2:0]} : hd_pos;
   wire [19:0] hd_desc = la_zq_q[0][TN_TD_W-1:0];
 
+  // Depth owner and ready blocks, a clock old. A block turns pending only
+  // with a new owner, which comes after every quad of the old one, so the
+  // copy can only hold a quad back. The match is cleared when a tile begins
+  // because it was compared with the tile before.
+  reg own_match_q;
+  reg [15:0] own_ready_q;
+  wire dc_tile;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_match_q <= 1'b0;
+      own_ready_q <= 16'd0;
+    end else begin
+      own_match_q <= !dc_tile && tl_own_valid && (tl_own_tile == dc_tile_q[TN_TD_TX+:16]);
+      own_ready_q <= tl_own_ready;
+    end
+  end
+
+  // A 1x quad lies in block {qy[3:2], qx[3:2]}. At 4x sample index s of a
+  // quad lies in block {s, qy[2], qx[2]}, so a quad needs four blocks.
+  wire [1:0] hd_bxy4 = {la_qy_q[0][2], la_qx_q[0][2]};
+  wire [3:0] hd_block = msaa_q ? {la_sample_q[0], hd_bxy4} : {la_qy_q[0][3:2], la_qx_q[0][3:2]};
+  wire hd_ready4 = own_ready_q[{2'd0, hd_bxy4}] && own_ready_q[{2'd1, hd_bxy4}] &&
+      own_ready_q[{2'd2, hd_bxy4}] && own_ready_q[{2'd3, hd_bxy4}];
+  wire hd_blocks_ready = own_match_q && (msaa_q ? hd_ready4 : own_ready_q[hd_block]);
+  wire hd_block_pending = !(own_match_q && own_ready_q[hd_block]);
+
   // A late decision of the previous clock may not be visible in the
   // scoreboard yet, so it is bypassed here.
   wire hd_sb_busy = od_sb_busy || (dc_late_hit_q && dc_late_pos_q == hd_pos);
   wire sb_any = od_sb_any || dc_late_hit_q;
-  wire new_early = dc_early_ok && !hd_sb_busy && !dc_hand_q;
+  wire new_early = dc_early_ok && !hd_sb_busy && hd_blocks_ready;
   wire hd_early = hd_first ? new_early : dc_early_q;
 
   // Every quad and sample index arriving here has a covered sample.
@@ -247,18 +284,19 @@ module tn_rast_issue (
   wire tb_hand = sb_any && dc_tend_valid_q;
   wire tend_hold = !la_zq_q[0][TN_TD_LAST];
 
-  // The first tile of a reloading render gets its color loaded straight into
-  // the current buffer, so its quads wait for the handover even without a
-  // depth test. Every render starts at tile (0, 0).
-  wire first_reload_wait = rs_zt_valid && (rs_zt_kind == ZT_TILE) && rs_zt_tile[TN_TD_RELOAD]
-      && (rs_zt_tile[TN_TD_TX+:16] == 16'd0);
+  // A quad that does not test here waits while a TILE request is still in
+  // our port register. Once the port has taken the handover, every depth
+  // request that tn_order makes for a late quad comes after it. The first
+  // tile of a reloading render also needs this, because its color is loaded
+  // straight into the current buffer before the handover is taken.
+  wire tile_waiting = rs_zt_valid && (rs_zt_kind == ZT_TILE);
 
   reg dc_go;
   always @(*) begin
     dc_go = 1'b0;
     if (hd_valid) begin
       case (hd_kind)
-        IK_QUAD:   dc_go = !wt_full && (hd_test ? zt_free : !first_reload_wait);
+        IK_QUAD:   dc_go = !wt_full && (hd_test ? zt_free : !tile_waiting);
         IK_TBEGIN: dc_go = (tb_now && zt_free || tb_hand) && !(dc_tend_valid_q && wt_full);
         IK_TEND:   dc_go = tend_hold || !wt_full;
         default:   dc_go = !wt_full;
@@ -266,8 +304,8 @@ module tn_rast_issue (
     end
   end
 
-  assign la_pop = dc_go;
-  wire dc_tile = dc_go && hd_kind == IK_TBEGIN;
+  assign la_pop  = dc_go;
+  assign dc_tile = dc_go && hd_kind == IK_TBEGIN;
   wire dc_tile_now = dc_tile && tb_now;
   wire dc_test;
   wire dc_hand_end = dc_hand_q && !sb_any && zt_free && !dc_tile && !dc_test;
@@ -280,6 +318,36 @@ module tn_rast_issue (
   // its own TILE request, so an empty scoreboard means the buffer has moved
   // and a later TILE from tn_order can never move it back.
   wire quad_inc = dc_go && hd_quad && la_last_q[0] && !hd_early;
+
+  // Name each pending block that a late quad of this tile needs, once per
+  // tile. A name that finds the port busy is dropped and made again by the
+  // next quad on that block.
+  reg [15:0] dc_named_q;
+  wire zn_free = !rs_zn_valid || tl_zn_ready;
+  wire dc_name = dc_go && hd_quad && !hd_early && hd_block_pending && !dc_named_q[hd_block] &&
+      zn_free;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rs_zn_valid <= 1'b0;
+      dc_named_q  <= 16'd0;
+    end else begin
+      if (rs_zn_valid && tl_zn_ready) rs_zn_valid <= 1'b0;
+      if (dc_name) rs_zn_valid <= 1'b1;
+      if (dc_tile) begin
+        dc_named_q <= 16'd0;
+      end else if (dc_name) begin
+        dc_named_q[hd_block] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dc_name) begin
+      rs_zn_block <= hd_block;
+      rs_zn_tile  <= dc_tile_q[TN_TD_TX+:16];
+    end
+  end
   wire hand_inc = dc_tile && !tb_now;
   assign rs_sb_query_pos = hd_pos;
   assign rs_sb_inc = quad_inc || hand_inc;

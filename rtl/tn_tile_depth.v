@@ -5,8 +5,10 @@
 // forwarding so any request sees every older request's update. Each port has
 // a one-entry holding register, so both readies come straight from flops.
 // When depth ownership passes to a new tile, tn_tile_pending keeps each 8x8
-// block pending until it has been saved and refilled, and a test of a pending
-// word waits in stage 1.
+// block pending until it has been saved and refilled. The owner and its mask
+// of ready blocks are published together for tn_rast's early decision. A
+// release test on a pending block waits in its holding register and lets
+// rasterizer tests pass, and a test of a pending word in stage 1 waits there.
 
 module tn_tile_depth (
     input  wire         clk,
@@ -23,6 +25,14 @@ module tn_tile_depth (
     output wire [ 19:0] own_desc,
     output wire         commit_new,
     output wire [ 19:0] commit_desc,
+    output wire         tl_own_valid,
+    output wire [ 15:0] tl_own_tile,
+    output wire [ 15:0] tl_own_ready,
+    output wire         tl_hand_done,
+    input  wire         rs_zn_valid,
+    output wire         tl_zn_ready,
+    input  wire [  3:0] rs_zn_block,
+    input  wire [ 15:0] rs_zn_tile,
     input  wire         last_save,
     output wire         save_busy,
     output wire         fill_busy,
@@ -70,6 +80,7 @@ module tn_tile_depth (
 
   // request layout and compact draw-state fields
   localparam integer NWORD = 256;
+  localparam integer NBLOCK = 16;
   localparam integer BANK_AW = TN_WADDR_W - 1;
   localparam integer BANK_WORDS = NWORD / 2;
   localparam integer CTL_W = 6;  // depth enable, write, function, stencil enable
@@ -124,10 +135,23 @@ module tn_tile_depth (
   reg [TN_WADDR_W-1:0] zt_word_s5;
   reg [TN_WORD_W-1:0] zt_new_s5;
 
-  // ownership
+  // ownership and the owner's ready blocks
   reg own_valid_q;
   reg [TN_TD_W-1:0] own_desc_q;
+  reg [NBLOCK-1:0] own_ready_q;
   reg [1:0] land_count_q[0:1];
+
+  // block of a word: 1x {by, r, bx, c}, 4x {s, by, r, bx, c}
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A block number leaves out the offset bits of the word.
+  function [3:0] block_of;
+    input mode;
+    input [TN_WADDR_W-1:0] word;
+    begin
+      block_of = mode ? {word[7:6], word[5], word[2]} : {word[7:6], word[3:2]};
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // compact request; a TILE request carries its descriptor in the depth field
   function [REQ_W-1:0] pack_request;
@@ -218,6 +242,7 @@ module tn_tile_depth (
   // A test waits in stage 1 while its block is pending, and names that
   // block as the next to save and fetch.
   wire check_pending;
+  wire [NBLOCK-1:0] block_pending;
   wire pending_s1 = test_s1 && check_pending;
   wire hold_s1 = hazard_s1 || pending_s1;
 
@@ -260,9 +285,22 @@ module tn_tile_depth (
   wire tie_rast = (rs_zt_kind == TN_ZT_TILE);
   wire rast_first = rast_held_q ? (!order_held_q || rast_older_q) :
       (!order_held_q && (!order_in || tie_rast));
+
+  // A release test on a pending block waits outside the pipeline, and a
+  // rasterizer test of another word may pass it. The scoreboard keeps every
+  // early test off the positions of pending late quads, so the two never
+  // meet on one word in the block.
+  wire [TN_WADDR_W-1:0] order_word = order_req[REQ_W-1-:TN_WADDR_W];
+  wire [TN_WADDR_W-1:0] rast_word = rast_req[REQ_W-1-:TN_WADDR_W];
+  wire order_wait = order_cand && (order_kind == TN_ZT_TEST) && block_pending[block_of(
+      cfg_msaa, order_word
+  )];
+  wire rast_pass = order_wait && (rast_kind == TN_ZT_TEST) && (rast_word != order_word);
+
   wire enter_open = !hold_s1 && !tile_busy && !land_stop && !tile_commit;
-  wire take_order = enter_open && order_cand && !(rast_cand && rast_first) && order_gate;
-  wire take_rast = enter_open && rast_cand && (rast_first || !order_cand) && rast_gate;
+  wire take_order = enter_open && order_cand && !order_wait && !(rast_cand && rast_first) &&
+      order_gate;
+  wire take_rast = enter_open && rast_cand && (rast_first || !order_cand || rast_pass) && rast_gate;
   wire order_hold_in = order_in && !take_order;
   wire rast_hold_in = rast_in && !take_rast;
 
@@ -303,23 +341,40 @@ module tn_tile_depth (
     end
   end
 
-  // ownership
+  // Ownership. The owner and its ready mask change together, and a block
+  // turns ready a clock after its pending bits clear. A block only turns
+  // pending again with a new owner, or at the last tile's depth store after
+  // its token, so a copy of this register is never too optimistic.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       own_valid_q <= 1'b0;
       own_desc_q  <= {TN_TD_W{1'b0}};
+      own_ready_q <= {NBLOCK{1'b0}};
     end else if (ax_render_start) begin
       own_valid_q <= 1'b0;
+      own_ready_q <= {NBLOCK{1'b0}};
     end else if (commit_go) begin
       own_valid_q <= 1'b1;
       own_desc_q  <= zt_tile_s4;
+      own_ready_q <= {NBLOCK{!commit_save && !zt_tile_s4[TN_TD_RELOAD]}};
+    end else if (last_save) begin
+      own_ready_q <= {NBLOCK{1'b0}};
+    end else begin
+      own_ready_q <= ~block_pending;
     end
   end
 
-  assign own_valid   = own_valid_q;
-  assign own_desc    = own_desc_q;
-  assign commit_new  = commit_go;
-  assign commit_desc = zt_tile_s4;
+  assign own_valid    = own_valid_q;
+  assign own_desc     = own_desc_q;
+  assign commit_new   = commit_go;
+  assign commit_desc  = zt_tile_s4;
+  assign tl_own_valid = own_valid_q;
+  assign tl_own_tile  = own_desc_q[TN_TD_TX+:16];
+  assign tl_own_ready = own_ready_q;
+
+  // A handover from release leaves the scoreboard as it takes effect, a
+  // repeated one included.
+  assign tl_hand_done = tile_commit && zt_order_s4;
 
   // save and refill order
   wire rd_en_s1 = test_s1 && !hold_s1;
@@ -337,17 +392,20 @@ module tn_tile_depth (
   wire [1:0] sv_level = sv_count_q + {1'b0, sv_rd_s1} - {1'b0, sv_take};
   wire sv_room = sv_level < SAVE_FIFO[1:0];
 
-  // a test waiting in a holding register, the rasterizer's first
-  wire rast_test_held = rast_held_q && (rast_held_kind_q == TN_ZT_TEST);
-  wire hint_valid = rast_test_held || (order_held_q && (order_held_kind_q == TN_ZT_TEST));
-  wire [TN_WADDR_W-1:0] hint_word = rast_test_held ? rast_held_req_q[REQ_W-1-:TN_WADDR_W] :
-      order_held_req_q[REQ_W-1-:TN_WADDR_W];
+  // a test waiting in a holding register, release first
+  wire order_test_held = order_held_q && (order_held_kind_q == TN_ZT_TEST);
+  wire hint_valid = order_test_held || (rast_held_q && (rast_held_kind_q == TN_ZT_TEST));
+  wire [TN_WADDR_W-1:0] hint_word = order_test_held ? order_held_req_q[REQ_W-1-:TN_WADDR_W] :
+      rast_held_req_q[REQ_W-1-:TN_WADDR_W];
 
   tn_tile_pending u_pending (
       .clk           (clk),
       .rst_n         (rst_n),
       .msaa          (cfg_msaa),
       .commit        (commit_go),
+      .flush         (ax_render_start),
+      .own_valid     (own_valid_q),
+      .own_tile      (own_desc_q[TN_TD_TX+:16]),
       .commit_save   (commit_save),
       .commit_reload (zt_tile_s4[TN_TD_RELOAD]),
       .last_save     (last_save),
@@ -356,6 +414,10 @@ module tn_tile_depth (
       .demand_valid  (pending_s1),
       .hint_valid    (hint_valid),
       .hint_word     (hint_word),
+      .name_valid    (rs_zn_valid),
+      .name_ready    (tl_zn_ready),
+      .name_block    (rs_zn_block),
+      .name_tile     (rs_zn_tile),
       .bank_busy     ({rd_en_s1 && rd_bank_s1, rd_en_s1 && !rd_bank_s1}),
       .save_room     (sv_room),
       .save_read     (sv_rd),
@@ -369,6 +431,7 @@ module tn_tile_depth (
       .land_write    (land_write),
       .land_word_even(land_word[0]),
       .land_word_odd (land_word[1]),
+      .block_pending (block_pending),
       .save_busy     (save_busy_int),
       .fill_busy     (fill_busy_int)
   );

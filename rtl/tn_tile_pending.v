@@ -3,40 +3,52 @@
 // At a handover every 8x8-pixel block (16 words) of the depth buffer is
 // pending until the old tile's words have been read out for the save and,
 // in a reloading render, the new tile's words have landed. Blocks are saved
-// one at a time and fetched as soon as their save is done, and a test that
-// waits on a pending block moves that block ahead of the others.
+// one at a time and fetched as soon as their save reads are done. A test
+// waiting on a pending block goes first, then the blocks that tn_rast names
+// for the owner in the order named, then the rest in index order.
 
 module tn_tile_pending (
-    input  wire       clk,
-    input  wire       rst_n,
-    input  wire       msaa,
-    input  wire       commit,
-    input  wire       commit_save,
-    input  wire       commit_reload,
-    input  wire       last_save,
-    input  wire [7:0] check_word,
-    output wire       check_pending,
-    input  wire       demand_valid,
-    input  wire       hint_valid,
-    input  wire [7:0] hint_word,
-    input  wire [1:0] bank_busy,
-    input  wire       save_room,
-    output wire       save_read,
-    output wire [7:0] save_word,
-    output wire       sa_valid,
-    input  wire       sa_ready,
-    output wire [3:0] sa_block,
-    output wire       fz_valid,
-    input  wire       fz_ready,
-    output wire [3:0] fz_block,
-    input  wire [1:0] land_write,
-    input  wire [7:0] land_word_even,
-    input  wire [7:0] land_word_odd,
-    output wire       save_busy,
-    output wire       fill_busy
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        msaa,
+    input  wire        commit,
+    input  wire        flush,
+    input  wire        own_valid,
+    input  wire [15:0] own_tile,
+    input  wire        commit_save,
+    input  wire        commit_reload,
+    input  wire        last_save,
+    input  wire [ 7:0] check_word,
+    output wire        check_pending,
+    input  wire        demand_valid,
+    input  wire        hint_valid,
+    input  wire [ 7:0] hint_word,
+    input  wire        name_valid,
+    output wire        name_ready,
+    input  wire [ 3:0] name_block,
+    input  wire [15:0] name_tile,
+    input  wire [ 1:0] bank_busy,
+    input  wire        save_room,
+    output wire        save_read,
+    output wire [ 7:0] save_word,
+    output wire        sa_valid,
+    input  wire        sa_ready,
+    output wire [ 3:0] sa_block,
+    output wire        fz_valid,
+    input  wire        fz_ready,
+    output wire [ 3:0] fz_block,
+    input  wire [ 1:0] land_write,
+    input  wire [ 7:0] land_word_even,
+    input  wire [ 7:0] land_word_odd,
+    output wire [15:0] block_pending,
+    output wire        save_busy,
+    output wire        fill_busy
 );
 
   localparam integer NBLOCK = 16;
+  localparam integer TILE_W = 16;
+  localparam integer NAME_DEPTH = 8;
+  localparam integer NAME_AW = 3;
 
   // block of a word and word of a block offset: 1x {by, r, bx, c},
   // 4x {s, by, r, bx, c}
@@ -108,6 +120,61 @@ module tn_tile_pending (
     end
   end
 
+  // Names from tn_rast, in the order named. A name for a tile that does not
+  // own the buffer yet waits at the head for its handover. One for the tile
+  // that owned it before is dropped, since that tile's blocks are all done.
+  reg [NAME_AW:0] name_count_q;
+  reg [NAME_AW-1:0] name_wr_q;
+  reg [NAME_AW-1:0] name_rd_q;
+  reg [3:0] name_block_q[0:NAME_DEPTH-1];
+  reg [TILE_W-1:0] name_tile_q[0:NAME_DEPTH-1];
+  reg prev_valid_q;
+  reg [TILE_W-1:0] prev_tile_q;
+
+  wire name_any = (name_count_q != {(NAME_AW + 1) {1'b0}});
+  wire [3:0] head_block = name_block_q[name_rd_q];
+  wire [TILE_W-1:0] head_tile = name_tile_q[name_rd_q];
+  wire head_own = name_any && own_valid && (head_tile == own_tile);
+  wire head_old = name_any && prev_valid_q && (head_tile == prev_tile_q);
+
+  assign name_ready = (name_count_q != NAME_DEPTH[NAME_AW:0]);
+  wire name_push = name_valid && name_ready;
+  wire name_pop;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      name_count_q <= {(NAME_AW + 1) {1'b0}};
+      name_wr_q    <= {NAME_AW{1'b0}};
+      name_rd_q    <= {NAME_AW{1'b0}};
+      prev_valid_q <= 1'b0;
+      prev_tile_q  <= {TILE_W{1'b0}};
+    end else if (flush) begin
+      name_count_q <= {(NAME_AW + 1) {1'b0}};
+      name_wr_q    <= {NAME_AW{1'b0}};
+      name_rd_q    <= {NAME_AW{1'b0}};
+      prev_valid_q <= 1'b0;
+    end else begin
+      name_count_q <= name_count_q + {{NAME_AW{1'b0}}, name_push} - {{NAME_AW{1'b0}}, name_pop};
+      if (name_push) begin
+        name_wr_q <= name_wr_q + 1'b1;
+      end
+      if (name_pop) begin
+        name_rd_q <= name_rd_q + 1'b1;
+      end
+      if (commit) begin
+        prev_valid_q <= own_valid;
+        prev_tile_q  <= own_tile;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (name_push) begin
+      name_block_q[name_wr_q] <= name_block;
+      name_tile_q[name_wr_q]  <= name_tile;
+    end
+  end
+
   // Save reads, one word per clock on a bank the pipeline leaves free. The
   // next block is chosen in the clock of the last read, so blocks follow
   // each other without a gap.
@@ -119,7 +186,10 @@ module tn_tile_pending (
   wire save_free = !save_on_q || save_end;
 
   assign sa_valid = save_free && (save_left != {NBLOCK{1'b0}});
-  assign sa_block = (demand_valid_q && save_left[demand_q]) ? demand_q : lowest(save_left);
+  assign sa_block = (demand_valid_q && save_left[demand_q]) ? demand_q :
+      (head_own && save_left[head_block]) ? head_block : lowest(
+      save_left
+  );
   wire save_start = sa_valid && sa_ready;
 
   always @(posedge clk or negedge rst_n) begin
@@ -140,10 +210,18 @@ module tn_tile_pending (
     end
   end
 
-  // fetch requests, a demanded block first
+  // fetch requests, in the same order
   assign fz_valid = (fetch_left_q != {NBLOCK{1'b0}});
-  assign fz_block = (demand_valid_q && fetch_left_q[demand_q]) ? demand_q : lowest(fetch_left_q);
+  assign fz_block = (demand_valid_q && fetch_left_q[demand_q]) ? demand_q :
+      (head_own && fetch_left_q[head_block]) ? head_block : lowest(
+      fetch_left_q
+  );
   wire fetch_take = fz_valid && fz_ready;
+
+  // A name leaves once its block has nothing left to choose. A commit in
+  // this clock can still make the head's block pending, so it waits.
+  assign name_pop = !commit && ((head_own && !save_left[head_block] && !fetch_left_q[head_block]) ||
+      (head_old && !head_own));
 
   // pending bits
   wire [3:0] land_block_even = block_of(msaa, land_word_even);
@@ -189,6 +267,7 @@ module tn_tile_pending (
     end
   end
 
+  assign block_pending = save_pend_q | fill_even_q | fill_odd_q;
   assign save_busy = (save_pend_q != {NBLOCK{1'b0}});
   assign fill_busy = (fill_even_q != {NBLOCK{1'b0}}) || (fill_odd_q != {NBLOCK{1'b0}});
 

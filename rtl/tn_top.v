@@ -184,6 +184,16 @@ module tn_top (
   wire         tl_zr_valid;
   wire [  3:0] tl_zr_pass;
 
+  // depth owner, its ready blocks and the blocks tn_rast needs first
+  wire         rs_zn_valid;
+  wire         tl_zn_ready;
+  wire [  3:0] rs_zn_block;
+  wire [ 15:0] rs_zn_tile;
+  wire         tl_own_valid;
+  wire [ 15:0] tl_own_tile;
+  wire [ 15:0] tl_own_ready;
+  wire         tl_hand_done;
+
   // depth port, release side
   wire         od_zt_valid;
   wire         tl_zo_ready;
@@ -481,7 +491,14 @@ module tn_top (
       .rs_zt_facing   (rs_zt_facing),
       .rs_zt_tile     (rs_zt_tile),
       .tl_zr_valid    (tl_zr_valid),
-      .tl_zr_pass     (tl_zr_pass)
+      .tl_zr_pass     (tl_zr_pass),
+      .rs_zn_valid    (rs_zn_valid),
+      .tl_zn_ready    (tl_zn_ready),
+      .rs_zn_block    (rs_zn_block),
+      .rs_zn_tile     (rs_zn_tile),
+      .tl_own_valid   (tl_own_valid),
+      .tl_own_tile    (tl_own_tile),
+      .tl_own_ready   (tl_own_ready)
   );
 
   tn_order u_order (
@@ -513,6 +530,7 @@ module tn_top (
       .rs_sb_query_pos(rs_sb_query_pos),
       .od_sb_busy     (od_sb_busy),
       .od_sb_any      (od_sb_any),
+      .tl_hand_done   (tl_hand_done),
       .sh_req_valid   (sh_req_valid),
       .sh_req_ready   (sh_req_ready),
       .sh_req_tag     (sh_req_tag),
@@ -583,6 +601,14 @@ module tn_top (
       .rs_zt_tile     (rs_zt_tile),
       .tl_zr_valid    (tl_zr_valid),
       .tl_zr_pass     (tl_zr_pass),
+      .rs_zn_valid    (rs_zn_valid),
+      .tl_zn_ready    (tl_zn_ready),
+      .rs_zn_block    (rs_zn_block),
+      .rs_zn_tile     (rs_zn_tile),
+      .tl_own_valid   (tl_own_valid),
+      .tl_own_tile    (tl_own_tile),
+      .tl_own_ready   (tl_own_ready),
+      .tl_hand_done   (tl_hand_done),
       .od_zt_valid    (od_zt_valid),
       .tl_zo_ready    (tl_zo_ready),
       .od_zt_kind     (od_zt_kind),

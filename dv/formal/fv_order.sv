@@ -299,6 +299,15 @@ module fv_order #(
 
   wire tl_zo_valid = zo_pipe_q[3];
 
+  // a handover takes effect four clocks after acceptance, as in tn_tile
+  logic [3:0] hand_pipe_q;
+  wire        hand_accept = od_zt_valid && tl_zo_ready && od_zt_kind == 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) hand_pipe_q <= '0;
+    else hand_pipe_q <= {hand_pipe_q[2:0], hand_accept};
+  end
+
   // color reads answer two clocks later
   logic [1:0] ct_pipe_q;
 
@@ -392,6 +401,7 @@ module fv_order #(
       .rs_sb_query_pos(watch_pos),
       .od_sb_busy     (od_sb_busy),
       .od_sb_any      (od_sb_any),
+      .tl_hand_done   (hand_pipe_q[3]),
       .sh_req_valid   (sh_req_valid),
       .sh_req_ready   (sh_req_ready),
       .sh_req_tag     (sh_req_tag),

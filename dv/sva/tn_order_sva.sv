@@ -58,6 +58,7 @@ module tn_order_sva (
     input logic [  7:0] free_ptr_q,
     input logic         rs_sb_inc,
     input logic [  7:0] rs_sb_inc_pos,
+    input logic         tl_hand_done,
     input logic [  7:0] rs_sb_query_pos,
     input logic         od_sb_busy,
     input logic         tl_zo_valid
@@ -248,7 +249,7 @@ module tn_order_sva (
   localparam longint RELEASE_LIMIT = 8192;
 
   // pending late quads per position, and late depth words still to answer.
-  // A pending depth handover counts at position 0 until tn_tile takes it.
+  // A pending depth handover counts at position 0 until tn_tile makes it.
   int         late_pending [256];
   logic [8:0] words_waiting[  $];
   logic [8:0] words_asked  [  $];
@@ -340,7 +341,7 @@ module tn_order_sva (
       if (od_zt_valid && tl_zo_ready && od_zt_kind == 1'b0 && words_waiting.size() != 0) begin
         words_asked.push_back(words_waiting.pop_front());
       end
-      if (od_zt_valid && tl_zo_ready && od_zt_kind == 1'b1) late_pending[0]--;
+      if (tl_hand_done) late_pending[0]--;
       if (tl_zo_valid && words_asked.size() != 0) begin
         automatic logic [8:0] answered = words_asked.pop_front();
         if (answered[8]) late_pending[answered[7:0]]--;
@@ -383,12 +384,14 @@ module tn_order_sva (
 
   // pending handovers leave in item order, each with the next tile it was given
   logic [19:0] hands_owed[$];
+  int hands_at_tile;
   wire hand_in = rs_od_valid && od_rs_ready && rs_od_kind == 2'd3 && rs_od_late;
   wire hand_out = od_zt_valid && tl_zo_ready && od_zt_kind;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hands_owed.delete();
+      hands_at_tile <= 0;
     end else begin
       if (hand_out) begin
         if (hands_owed.size() == 0) $error("depth handover with no pending TILE item");
@@ -396,18 +399,20 @@ module tn_order_sva (
           $error("depth handover names the wrong tile");
       end
       if (hand_in) hands_owed.push_back(rs_od_handle[19:0]);
+      hands_at_tile <= hands_at_tile + int'(hand_out) - int'(tl_hand_done);
     end
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) od_zt_valid && od_zt_kind |-> od_zt_mask == 4'd0)
   else $error("depth handover with lanes set");
 
-  // the count tn_rast keeps at position 0 covers every handover still owed
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(u_sb.g_pos[0].count_q) >= hands_owed.size())
-  else $error("position 0 released ahead of its depth handover");
+  // The count tn_rast keeps at position 0 covers every handover not yet made,
+  // and it leaves only when tn_tile makes one that release sent.
   assert property (@(posedge clk) disable iff (!rst_n)
-                   hand_out |-> u_release.sb_dec_drop && u_release.sb_dec_drop_pos == 8'd0)
-  else $error("depth handover taken without releasing position 0");
+                   32'(u_sb.g_pos[0].count_q) >= hands_owed.size() + hands_at_tile)
+  else $error("position 0 released ahead of its depth handover");
+  assert property (@(posedge clk) disable iff (!rst_n) tl_hand_done |-> hands_at_tile > 0)
+  else $error("depth handover made that release never sent");
 
   cover property (@(posedge clk) disable iff (!rst_n) hand_out);
   cover property (@(posedge clk) disable iff (!rst_n) od_zt_valid && od_zt_kind && !tl_zo_ready);

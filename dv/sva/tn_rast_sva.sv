@@ -35,6 +35,11 @@ module tn_rast_sva (
     input wire       od_sb_busy,
     input wire       od_sb_any,
 
+    input wire        rs_zn_valid,
+    input wire        tl_zn_ready,
+    input wire [ 3:0] rs_zn_block,
+    input wire [15:0] rs_zn_tile,
+
     input wire        rs_zt_valid,
     input wire        tl_zr_ready,
     input wire        rs_zt_kind,
@@ -92,10 +97,12 @@ module tn_rast_sva (
   a_zt_test_lanes :
   assert property (rs_zt_valid && !rs_zt_kind |-> rs_zt_mask != 4'd0);
 
-  // the early decision honours the scoreboard and a pending handover
+  // The early decision honours the scoreboard, and the owner and ready
+  // blocks that tn_tile published.
   wire decide_early = u_issue.dc_go && u_issue.hd_quad && u_issue.hd_first && u_issue.new_early;
   a_early_not_busy :
-  assert property (decide_early |-> !od_sb_busy && u_issue.dc_early_ok && !u_issue.dc_hand_q);
+  assert property (decide_early |-> !od_sb_busy && u_issue.dc_early_ok &&
+      u_issue.own_match_q && u_issue.hd_blocks_ready);
   a_inc_query :
   assert property (u_issue.quad_inc |-> rs_sb_inc_pos == rs_sb_query_pos);
   a_inc_late :
@@ -106,8 +113,14 @@ module tn_rast_sva (
   assert property (u_issue.dc_tile_now |-> !od_sb_any);
   a_hand_end_idle :
   assert property (u_issue.dc_hand_end |-> !od_sb_any);
-  a_hand_no_test :
-  assert property (u_issue.dc_test |-> !u_issue.dc_hand_q || !u_issue.hd_first);
+  a_test_ready :
+  assert property (u_issue.dc_test && u_issue.hd_first |-> u_issue.hd_blocks_ready);
+
+  // block names wait for the port, and every name is a pending block
+  a_zn_hold :
+  assert property (rs_zn_valid && !tl_zn_ready |=> rs_zn_valid && $stable({rs_zn_block, rs_zn_tile}));
+  a_zn_pending :
+  assert property (u_issue.dc_name |-> !u_issue.hd_early && u_issue.hd_block_pending);
   a_hand_tile_item :
   assert property (u_issue.push_tile && !u_issue.tb_now |=> u_issue.dc_hand_q);
 

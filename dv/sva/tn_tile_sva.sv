@@ -218,6 +218,11 @@ module tn_tile_depth_sva (
     input logic         order_cand,
     input logic         rast_cand,
     input logic         rast_first,
+    input logic         order_wait,
+    input logic         rast_pass,
+    input logic         own_valid_q,
+    input logic [ 15:0] own_ready_q,
+    input logic [ 15:0] block_pending,
     input logic         commit_go,
     input logic         commit_save,
     input logic         s4_write,
@@ -257,13 +262,18 @@ module tn_tile_depth_sva (
   assert property ((zt_valid_s1 && zt_kind_s1) || (zt_valid_s2 && zt_kind_s2) ||
       (zt_valid_s3 && zt_kind_s3) |-> !take_order && !take_rast);
 
-  // requests enter in the order the ports took them
+  // Requests enter in the order the ports took them, except that a
+  // rasterizer test of another word passes a release test on a pending block.
   a_one_entry :
   assert property (!(take_order && take_rast));
   a_order_waits :
-  assert property (take_order |-> !(rast_cand && rast_first));
+  assert property (take_order |-> !(rast_cand && rast_first) && !order_wait);
   a_rast_waits :
-  assert property (take_rast |-> rast_first || !order_cand);
+  assert property (take_rast |-> rast_first || !order_cand || rast_pass);
+
+  // a published ready block is never pending
+  a_ready_settled :
+  assert property (own_valid_q |-> (own_ready_q & block_pending) == 16'd0);
 
   // a handover without a save clears every word at once
   a_tile_clear :
@@ -325,7 +335,11 @@ module tn_tile_pending_sva (
     input logic [ 3:0] land_block_even,
     input logic [ 3:0] land_block_odd,
     input logic        save_busy,
-    input logic        fill_busy
+    input logic        fill_busy,
+    input logic [ 3:0] name_count_q,
+    input logic        name_push,
+    input logic        name_pop,
+    input logic        name_any
 );
 
   default clocking @(posedge clk);
@@ -347,6 +361,14 @@ module tn_tile_pending_sva (
   assert property (land_write[0] |-> fill_even_q[land_block_even] && !save_pend_q[land_block_even]);
   a_land_odd :
   assert property (land_write[1] |-> fill_odd_q[land_block_odd] && !save_pend_q[land_block_odd]);
+
+  // the name queue never overflows or pops empty
+  a_name_bound :
+  assert property (name_count_q <= 4'd8);
+  a_name_push :
+  assert property (name_push |-> name_count_q != 4'd8);
+  a_name_pop :
+  assert property (name_pop |-> name_any);
 
   // every handover settles
   a_settle :

@@ -470,3 +470,25 @@ module tn_top_sva (
 endmodule
 
 bind tn_top tn_top_sva u_sva (.*);
+
+// Bound into the depth pipeline of the whole block only, because the tile
+// unit testbench sends rasterizer tests onto pending blocks on purpose.
+module tn_top_depth_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic test_s1,
+    input logic zt_order_s1,
+    input logic check_pending
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // tn_rast sends early tests only onto ready blocks of its own tile
+  a_rast_never_pending :
+  assert property (test_s1 && !zt_order_s1 |-> !check_pending);
+
+endmodule
+
+bind tn_tile_depth tn_top_depth_sva u_top_depth_sva (.*);

@@ -107,6 +107,7 @@ module tb_order;
   logic         od_cnt_released;
   logic         od_cnt_stray;
   logic         od_err_late;
+  logic         tl_hand_done;
 
   tn_order dut (
       .clk            (clk),
@@ -137,6 +138,7 @@ module tb_order;
       .rs_sb_query_pos(rs_sb_query_pos),
       .od_sb_busy     (od_sb_busy),
       .od_sb_any      (od_sb_any),
+      .tl_hand_done   (tl_hand_done),
       .sh_req_valid   (sh_req_valid),
       .sh_req_ready   (sh_req_ready),
       .sh_req_tag     (sh_req_tag),
@@ -668,6 +670,7 @@ module tb_order;
   int            tile_seen;
   test_t         zo_pending    [  $];
   int            zo_delay      [  $];
+  int            hand_delay    [  $];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -676,8 +679,10 @@ module tb_order;
       tl_zo_valid    <= 1'b0;
       tl_zo_ready    <= 1'b0;
       tl_tok_ready   <= 1'b0;
+      tl_hand_done   <= 1'b0;
       zo_pending.delete();
       zo_delay.delete();
+      hand_delay.delete();
     end else begin
       // two-clock read, old data on a same-clock write
       read_valid_d1  <= od_ct_rd_valid;
@@ -766,15 +771,23 @@ module tb_order;
           end
         end
 
-        // a TILE request gets no answer
+        // A TILE request gets no answer. The handover takes effect four
+        // clocks later, and the handover count leaves the scoreboard then.
         if (got.kind) begin
-          sb_tested_sent[0]++;
+          hand_delay.push_back(4);
           hand_seen++;
         end else begin
           zo_pending.push_back(got);
           zo_delay.push_back(3);
           sb_tested_sent[sc.msaa4?{2'b00, got.word[5:0]} : got.word]++;
         end
+      end
+      tl_hand_done <= 1'b0;
+      foreach (hand_delay[i]) hand_delay[i]--;
+      if (hand_delay.size() > 0 && hand_delay[0] <= 0) begin
+        void'(hand_delay.pop_front());
+        tl_hand_done <= 1'b1;
+        sb_tested_sent[0]++;
       end
       tl_zo_ready <= ($urandom % 100) < sc.zo_ready_pct;
       tl_zo_valid <= 1'b0;

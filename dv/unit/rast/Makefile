@@ -28,7 +28,7 @@ test: build
 	    seed=$$(($$2 * 100 + $$s)); \
 	    python3 rast_ref.py gen $$seed $$3 $$4 $$5 $$6 $$7 $$8 $(BUILD)/$$1_$$s.hex; \
 	    $(BUILD)/Vtb_rast +items=$(BUILD)/$$1_$$s.hex +log=$(BUILD)/$$1_$$s.log \
-	      +seed=$$seed +msaa=$$3 +d16=$$4 +olat=$$9 +stall=$${10} > $(BUILD)/$$1_$$s.out; \
+	      +seed=$$seed +msaa=$$3 +d16=$$4 +olat=$$9 +stall=$${10} +ready_step=3 > $(BUILD)/$$1_$$s.out; \
 	    if grep -q -e ERROR -e '%Error' $(BUILD)/$$1_$$s.out; then cat $(BUILD)/$$1_$$s.out; exit 1; fi; \
 	    printf '%-8s seed %-4s ' $$1 $$seed; \
 	    python3 rast_ref.py check $$seed $$3 $$4 $$5 $$6 $$7 $$8 $(BUILD)/$$1_$$s.log; \

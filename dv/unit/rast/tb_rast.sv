@@ -60,6 +60,16 @@ module tb_rast;
   reg          tl_zr_valid;
   reg  [  3:0] tl_zr_pass;
 
+  // depth owner, ready blocks and block names
+  wire         rs_zn_valid;
+  reg          tl_zn_ready;
+  wire [  3:0] rs_zn_block;
+  wire [ 15:0] rs_zn_tile;
+  reg          tl_own_valid;
+  reg  [ 15:0] tl_own_tile;
+  reg  [ 15:0] tl_own_ready;
+  integer      ready_step;
+
   tn_rast dut (.*);
 
   // stimulus
@@ -81,6 +91,7 @@ module tb_rast;
     if (!$value$plusargs("stall=%d", stall_pct)) stall_pct = 30;
     if (!$value$plusargs("zlat=%d", zlat)) zlat = 4;
     if (!$value$plusargs("olat=%d", olat)) olat = 40;
+    if (!$value$plusargs("ready_step=%d", ready_step)) ready_step = 0;
     for (item_count = 0; item_count < MAX_ITEMS; item_count = item_count + 1)
     items[item_count] = {520{1'b1}};
     $readmemh(items_path, items);
@@ -246,8 +257,69 @@ module tb_rast;
       for (part = 0; part < 4; part = part + 1) zbuf[word][part] = 24'hff_ffff;
       owner = desc;
       owner_valid = 1'b1;
+      ready_wait = ready_step;
+      own_moved = 1'b1;
     end
   endtask
+
+  // The published owner follows the stand-in's owner. After a move its
+  // blocks turn ready one every ready_step clocks, a named block of the
+  // owner first, as tn_tile does with its save and refill.
+  reg own_moved;
+  integer ready_wait;
+  reg [3:0] name_block_q[$];
+  reg [15:0] name_tile_q[$];
+  integer nb;
+  reg picked;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tl_own_valid <= 1'b0;
+      tl_own_tile  <= 16'd0;
+      tl_own_ready <= 16'd0;
+      tl_zn_ready  <= 1'b0;
+      ready_wait = 0;
+      own_moved = 1'b0;
+      name_block_q.delete();
+      name_tile_q.delete();
+    end else begin
+      tl_zn_ready <= ($urandom % 100) >= stall_pct;
+      if (rs_zn_valid && tl_zn_ready) begin
+        name_block_q.push_back(rs_zn_block);
+        name_tile_q.push_back(rs_zn_tile);
+      end
+      if (own_moved) begin
+        tl_own_valid <= 1'b1;
+        tl_own_tile  <= owner[15:0];
+        tl_own_ready <= (ready_step == 0) ? 16'hffff : 16'h0000;
+        own_moved = 1'b0;
+      end else if (tl_own_ready != 16'hffff && ready_wait > 0) begin
+        ready_wait = ready_wait - 1;
+      end else if (tl_own_ready != 16'hffff) begin
+        picked = 1'b0;
+        while (!picked && name_tile_q.size() != 0 && name_tile_q[0] == tl_own_tile) begin
+          nb = name_block_q.pop_front();
+          void'(name_tile_q.pop_front());
+          if (!tl_own_ready[nb]) begin
+            tl_own_ready[nb] <= 1'b1;
+            picked = 1'b1;
+          end
+        end
+        for (nb = 0; nb < 16 && !picked; nb = nb + 1) begin
+          if (!tl_own_ready[nb]) begin
+            tl_own_ready[nb] <= 1'b1;
+            picked = 1'b1;
+          end
+        end
+        ready_wait = ready_step;
+      end else begin
+        // names of an older tile are left over
+        while (name_tile_q.size() != 0 && name_tile_q[0] == tl_own_tile) begin
+          void'(name_block_q.pop_front());
+          void'(name_tile_q.pop_front());
+        end
+      end
+    end
+  end
   reg [3:0] zr_pass_line[0:15];
   reg zr_valid_line[0:15];
   reg [3:0] pass;
@@ -276,6 +348,10 @@ module tb_rast;
           if (!owner_valid || rs_zt_tile != owner) begin
             $display("ERROR: early test for tile %h while tile %h owns the depth buffer",
                      rs_zt_tile, owner);
+          end
+          if (!tl_own_ready[cfg_msaa ? {rs_zt_word[7:6], rs_zt_word[5], rs_zt_word[2]} :
+                            {rs_zt_word[7:6], rs_zt_word[3:2]}]) begin
+            $display("ERROR: early test of word %h on a pending block", rs_zt_word);
           end
           pass = 4'd0;
           for (lane = 0; lane < 4; lane = lane + 1) begin

@@ -33,6 +33,14 @@ module tb_tile;
   logic [ 19:0] rs_zt_tile = '0;
   logic         tl_zr_valid;
   logic [  3:0] tl_zr_pass;
+  logic         rs_zn_valid = 1'b0;
+  logic         tl_zn_ready;
+  logic [  3:0] rs_zn_block = '0;
+  logic [ 15:0] rs_zn_tile = '0;
+  logic         tl_own_valid;
+  logic [ 15:0] tl_own_tile;
+  logic [ 15:0] tl_own_ready;
+  logic         tl_hand_done;
   logic         od_zt_valid = 1'b0;
   logic         tl_zo_ready;
   logic         od_zt_kind = 1'b0;
@@ -1078,6 +1086,75 @@ module tb_tile;
     measure_render("RELOAD and SAVE", tiles);
     rd_latency_min = 6;
     rd_latency_max = 60;
+
+    name_order_case();
+  endtask
+
+  // Save order of named blocks: names given before the handover wait for it,
+  // then the named blocks go first in the order named and the rest follow in
+  // index order.
+  int save_order[$];
+  bit save_watch = 0;
+  always @(posedge clk) begin
+    if (save_watch && dut.u_depth.u_pending.sa_valid && dut.u_depth.u_pending.sa_ready)
+      save_order.push_back(int'(dut.u_depth.u_pending.sa_block));
+  end
+
+  task automatic name_block(input logic [19:0] desc, input logic [3:0] block);
+    @(negedge clk);
+    rs_zn_valid = 1;
+    rs_zn_block = block;
+    rs_zn_tile  = desc[15:0];
+    @(posedge clk);
+    while (!tl_zn_ready) @(posedge clk);
+    @(negedge clk);
+    rs_zn_valid = 0;
+  endtask
+
+  task automatic name_order_case();
+    logic [19:0] tiles[$];
+    int expected[$];
+    expected = '{9, 3, 12, 0, 1, 2, 4, 5, 6, 7, 8, 10, 11, 13, 14, 15};
+    tiles = '{20'h0_0302, 20'h0_0303};
+    tiles_with(tiles, TD_RELOAD | TD_SAVE);
+    render_start();
+    fork
+      begin
+        rast_tile(tiles[0]);
+        wait (hand_done > 0);
+        repeat (700) @(posedge clk);
+        name_block(tiles[1], 4'd9);
+        name_block(tiles[1], 4'd3);
+        name_block(tiles[1], 4'd12);
+        checks++;
+        if (!tl_own_valid || tl_own_tile != tiles[0][15:0] || tl_own_ready != 16'hffff)
+          fail($sformatf("owner %h ready %h before the second handover", tl_own_tile, tl_own_ready
+               ));
+        save_order.delete();
+        save_watch = 1;
+        rast_tile(tiles[1] | TD_LAST);
+        wait (tl_own_valid && tl_own_tile == tiles[1][15:0]);
+        checks++;
+        if (tl_own_ready != 16'h0000)
+          fail($sformatf("ready %h at the handover", tl_own_ready));
+        wait (tl_own_ready == 16'hffff);
+        save_watch = 0;
+      end
+      begin
+        wait (hand_done > 0);
+        send_token(tiles[0]);
+        wait (hand_done > 1);
+        wait (tl_own_ready == 16'hffff);
+        send_token(tiles[1] | TD_LAST);
+      end
+    join
+    wait (done_pulses != 0);
+    done_pulses = 0;
+    repeat (5) @(posedge clk);
+    compare_memory("named blocks");
+    checks++;
+    if (save_order != expected) fail($sformatf("save order %p, expected %p", save_order, expected));
+    else $display("named blocks: saved in the order %p", save_order);
   endtask
 
   // beat rate
