@@ -365,6 +365,14 @@ state still in flight inside tn_rast. A ``GRAD`` entry is picked at the
 output stage, other than the one in use, so every older quad has already been
 accepted.
 
+The issue stage decides per quad, at its first covered sample index, whether
+its depth and stencil test runs early. The decision and the block names are
+described under Scoreboard and Depth port. tn_rast keeps a copy of tn_tile's
+owner register one clock old, compared with the tile it is working on, and
+clears the comparison in the clock a tile begins. The copy can only make a
+quad late, because a block turns pending only when the owner changes, and
+that happens after tn_rast has decided every quad of the old owner.
+
 ``od_rs_ready`` is a flop. tn_order sets it when a quad could be taken in the
 next clock, that is when a queue entry, a tag and a place in its two-entry
 shader request buffer will be free after this clock's allocation, release,
@@ -382,15 +390,23 @@ tag. tn_order decrements the count one clock after the quad's late depth
 answer arrives or the quad is dropped. ``od_sb_busy`` answers
 ``rs_sb_query_pos`` combinationally and includes an increment not yet
 counted. ``od_sb_any`` is registered: it is high while any count is held or an
-increment is in flight, and falls about two clocks after the last count. A quad runs early only if its draw allows early depth,
-``od_sb_busy`` is low for its position and no depth handover is pending.
+increment is in flight, and falls about two clocks after the last count.
 
-A pending handover also holds a count. When tn_rast begins a tile while
-``od_sb_any`` is high, it pulses ``rs_sb_inc`` with position 0 and sends the
-``TILE`` item late. tn_order removes that count in the clock tn_tile accepts
-the handover (see Depth port). The scoreboard therefore only empties once
-every handover has reached tn_tile, and tn_rast waits for that before it runs
-quads early again.
+A quad runs early only when all of these hold:
+
+- its draw allows early depth;
+- ``od_sb_busy`` is low for its position, so no older late quad is pending
+  there;
+- tn_tile's published owner is the quad's own tile;
+- every block the quad touches is ready. At 1x that is one block, at 4x the
+  four blocks that hold its four sample indices.
+
+Every other quad runs late. A pending handover also holds a count. When
+tn_rast begins a tile while ``od_sb_any`` is high, it pulses ``rs_sb_inc``
+with position 0 and sends the ``TILE`` item late. tn_tile pulses
+``tl_hand_done`` when a handover from tn_order takes effect, in the clock the
+owner register changes, and the position-0 count is removed in that clock.
+The scoreboard therefore only empties once every handover has been made.
 
 Depth port
 ^^^^^^^^^^
@@ -412,21 +428,53 @@ when that register is empty, so neither ready depends on a request. A request
 that cannot enter the pipeline at once waits there. Requests enter in the
 order the two ports took them. Of two taken in the same clock, tn_order's goes
 first unless tn_rast's is a ``TILE``. A waiting request holds back every
-later one from either port.
+later one from either port, with one exception. A tn_order ``TEST`` whose
+block is pending waits in its holding register, and a tn_rast ``TEST`` of
+another word may enter ahead of it. This is safe because an early test is
+never at the position of a pending late quad.
 
 A ``TILE`` request carries the descriptor of the next tile. Depth ownership
 passes to that tile when the request leaves the pipeline: the old tile's
 words are saved when it is a partial render or depth store, and every word is
 then cleared or reloaded. The buffer is handed over in sixteen blocks of
 16 words (an 8x8-pixel block of the tile, at 4x of one sample index), and a
-block stays pending until it has been saved and refilled, so the new tile's
-accesses go ahead and stall only on pending blocks (see Tile unit). A
+block stays pending until it has been saved and refilled (see Tile unit).
+tn_rast tests only blocks that are ready, so only tn_order's late tests can
+meet a pending block, and they wait for it. A tn_rast test that met one
+would wait in stage 1 as well, and the checker bound into the top level
+(``a_rast_never_pending``) fails if that ever happens. A
 ``TILE`` request gets no response. One for the tile that already owns the
 buffer changes nothing, and one for a new tile waits while the previous save
 or reload is busy. ``TEST`` responses come four clocks after the request
 enters the pipeline, which is the clock it is taken unless it waits. In D16
 mode the requester sends ``z >> 8`` in bits 15:0 of each lane depth, and
 tn_tile compares and stores those 16 bits.
+
+tn_tile publishes the owner in one register, and tn_rast names the blocks it
+needs first:
+
+====================  ======  ==============================================
+signal                width   meaning
+====================  ======  ==============================================
+``tl_own_valid``      1       a tile owns the depth buffer in this render
+``tl_own_tile``       16      its position (``TN_TD_TX``, ``TN_TD_TY``)
+``tl_own_ready``      16      blocks that hold the owner's data, one bit each
+``tl_hand_done``      1       a handover sent by tn_order has taken effect
+``rs_zn_valid``       1       a block name, held until ``tl_zn_ready``
+``rs_zn_block``       4       the block
+``rs_zn_tile``        16      the tile the name is for
+====================  ======  ==============================================
+
+The owner and the ready mask change in the same clock. At a handover the
+mask becomes zero, or all ones when nothing is saved or reloaded, and a
+block's bit is set one clock after the block has been saved and refilled. The mask
+is cleared again when the last tile's depth is stored.
+
+tn_rast names each pending block that a late quad of its current tile needs,
+once per tile. While an earlier name still waits for ``tl_zn_ready``, no
+new name is made, and the next late quad on that block makes it again.
+tn_tile keeps eight names in order. A name for a tile that does not own the buffer yet waits at the head
+until its handover, and one for the previous owner is dropped.
 
 The first ``TILE`` of a render is not taken until tn_tile can hand the buffer
 over. Until then tn_tile reads the request's descriptor from the port, so a
@@ -437,16 +485,18 @@ tile:
 
 - With ``od_sb_any`` low, tn_rast sends ``TILE`` on ``rs_zt_*`` at once,
   behind its last ``TEST`` of the old tile, and sends the ``TILE`` item not
-  late.
+  late. Quads that do not test early wait until the port has taken that
+  ``TILE``, so every depth request that tn_order later makes for them comes
+  after it.
 - With ``od_sb_any`` high, late quads of the old tile still have to test.
   tn_rast counts the handover at position 0, sends the ``TILE`` item late and
   runs every quad late from then on, so the rasterizer keeps working. tn_order
   sends ``TILE`` on ``od_zt_*`` with ``od_zt_tile = rs_od_handle[19:0]`` when
   the item reaches its depth requests, which is after every older late
-  ``TEST`` and before every younger one. It removes the position-0 count in
-  the clock the request is accepted. Once ``od_sb_any`` falls, tn_rast sends
-  the same ``TILE`` again on its own port, which changes nothing, and runs
-  quads early again.
+  ``TEST`` and before every younger one. The position-0 count leaves when
+  tn_tile pulses ``tl_hand_done``. From then on quads of the new tile can run
+  early on ready blocks. Once ``od_sb_any`` falls, tn_rast sends the same
+  ``TILE`` again on its own port, which changes nothing.
 
 For example, say tile 5 ends with a late quad at position 17 still at the
 shaders and tile 6 begins. tn_rast sends the ``TILE`` item late, naming tile
@@ -593,31 +643,32 @@ tile's words (save), blocks waiting for reload data (fill, one bit per bank),
 and blocks saved but not yet asked for (fetch). The save engine reads one
 block at a time, one word per clock on a bank the pipeline leaves free, and
 chooses the next block in the clock of its last read. tn_tile_move issues
-four 4-beat write bursts per block. Once a block is saved it is fetched with
-four 4-beat read bursts, and each beat lands in its word through a
-three-entry queue per bank. A test that waits on a pending block makes that
-block the next one to save and to fetch, and the others follow in index
-order. Writeback waits while any block is left to save, and block fetches go
-ahead of color reads, so the block a test waits on costs about 16 clocks of
-save, one memory latency and 16 beats.
+four 4-beat write bursts per block. As soon as a block's last save read has
+left the buffer, it is fetched with four 4-beat read bursts, without waiting
+for the save's write responses, because the save areas of two tiles never
+overlap. Each beat lands in its word through a three-entry queue per bank.
+The next block to save, or to fetch when nothing is saved, is chosen in this
+order:
+
+#. the block of a test waiting at the port or in stage 1;
+#. the block at the head of the names from tn_rast, if it is for the owner;
+#. the lowest pending block.
+
+Writeback waits while any block is left to save, and block fetches go ahead
+of color reads, so a block costs about 16 clocks of save, one memory latency
+and 16 beats, and the blocks follow each other every 16 clocks.
 
 For example, take a resumed partial render at 1x whose next tile starts with
-a triangle in its bottom-right corner. Its first quads test words of block
-15 (words 204 to 207, 220 to 223, 236 to 239 and 252 to 255). The first test
-already waits in a holding register when the handover leaves the pipeline,
-so block 15 is saved first, and its reload lands about 16 + 100 + 16 clocks
-later at 100 clocks of memory latency. The remaining blocks follow every 16
-clocks, in the order the tile's tests ask for them.
-
-In that example the rasterizer waits for the first block, because its first
-quads test early. Running the new tile late would let the ordered queue
-absorb the wait, but tn_rast then keeps the rest of the tile late, and the
-late path is slower: a run of ``tile_change`` with early depth switched off
-in its draw state sent 0.80 quads per clock against 0.975. We also ran a
-variant that made tn_rast hand every tile of a reloading render over late,
-on a 14-round version of ``overflow_tile_change``. The wait before each new
-tile's first quad fell to at most 56 clocks, but tn_order then held back
-quads for about 550 clocks per resumed tile, so the handover stays early.
+a triangle in its bottom-right corner and then covers the tile from the top.
+The first quads of the new tile are decided before the handover takes
+effect, so they run late, and tn_rast names block 15 (words 204 to 207, 220
+to 223, 236 to 239 and 252 to 255) for the new tile. The name waits for the
+handover, and block 15 is then saved first. Its reload lands about 16 + 100
++ 16 clocks later at 100 clocks of memory latency. Meanwhile the rasterizer
+goes on with late quads in blocks 0, 1, 2 and so on, which are named in that
+order and follow block 15 every 16 clocks. The late quads wait in the ordered
+queue until their blocks are ready. A quad in a ready block whose position
+has no pending late quad runs early again.
 
 Color moves by tile. The first tile of a reloading render, always (0, 0),
 loads into the current buffer while its handover waits. After that,

@@ -55,9 +55,9 @@ testbench and checkers are SystemVerilog.
   coverage test of two candidates per clock that passes on only covered quads,
   quads at 1x and one sample index per clock at 4x, the top-left rule,
   per-sample depth, and early or late depth and stencil decided per quad
-  against a per-position scoreboard. A new tile's quads run late while the
-  old tile's late quads drain, and the ordered queue hands the depth buffer
-  over.
+  against a per-position scoreboard and the depth owner and ready blocks that
+  tn_tile publishes. A new tile's quads run late until their blocks are
+  ready, and the blocks they need are named so that they are refilled first.
 - Ordered retirement after the ordered queues of "Imposing Coarse-Grained
   Reconfiguration to General Purpose Processors": a 64-tag pool
   freed at return, a 128-entry queue with sequence numbers, invalid-but-ready
@@ -109,11 +109,11 @@ to its last quad of the frame; every such quad is retired.
 |---|---|---|---|
 | one triangle binned every 12 clocks, up to four tiles, 100-cycle memory | `bin_rate_mesh` (1920x1080 mesh and one-by-four-tile triangles) | 12.12 clocks per triangle | missed by 1% |
 | the same, small triangles at random places | `bin_rate_scattered` | 12.85 clocks per triangle | missed by 7% |
-| at least 0.9 quads retired per clock, 8 to 16-pixel boxes, returns permuted across 64 tags, shader latency 20, memory latency 100 | `quad_rate` | 0.934 quads per clock | met |
+| at least 0.9 quads retired per clock, 8 to 16-pixel boxes, returns permuted across 64 tags, shader latency 20, memory latency 100 | `quad_rate` | 0.933 quads per clock | met |
 | (reported) smaller triangles | `quad_rate_small` | 0.412 quads per clock | |
 | (reported) rasterizer traversal alone on the `quad_rate` mix | `make test-unit`, tn_rast rate case | 0.918 quads per clock | |
-| at most 64 idle rasterizer clocks per tile change at 1x | `tile_change` | 6 clocks at most | met |
-| the same in resumed renders, where every tile saves and reloads | `overflow_tile_change` | 361 clocks at most | missed |
+| at most 64 idle rasterizer clocks per tile change at 1x | `tile_change` | 4 clocks at most | met |
+| the same in resumed renders, where every tile saves and reloads | `overflow_tile_change` | 256 clocks at most, 168 on average | missed |
 | depth within one 24-bit LSB of float64 | `python3 -m tnref.accuracy` in `make test` | worst error 1 LSB, against float64 and against the exact plane | met |
 
 Synthesis of the whole design with `make synth` (OpenROAD flow, ASAP7, slow
@@ -142,14 +142,15 @@ The total was 58,855 um2 with a worst slack of -482 ps after buffering
 ## Known issues
 
 - The tile-change target is missed in resumed renders: `overflow_tile_change`
-  measures up to 361 idle rasterizer clocks per 1x tile change against 64
-  (565 before the depth handover by block). The new tile's first quad tests
-  early and waits for its block: about 30 clocks until its first test, 16
-  to save the block, about 100 of memory latency and 16 beats of reload.
-  Running those quads late instead hides the reload but then holds the
-  release back, because the rasterizer stays late for the rest of the tile
-  and late quads release at about 0.8 per clock. Final renders meet the
-  target (`tile_change`, 6 clocks).
+  measures up to 256 idle or held rasterizer clocks per 1x tile change
+  against 64 (361 before the new tile's quads ran late on pending blocks,
+  565 before the depth handover by block). The new tile's quads now run late
+  and wait in the ordered queue, which fills before the first block is
+  back: 16 clocks of save, the memory latency (in-order reads of uniformly
+  random latency between 50 and 150 clocks, so nearer 150 than 100) and 16
+  beats. The queue is then held back further by the release word buffer,
+  because late quads release at about 0.8 per clock. Final renders meet the
+  target (`tile_change`, 4 clocks).
 - The binning rate misses 12 clocks per triangle: 12.12 on the mesh and 12.85
   on the scattered stream. On the scattered stream the decision stage stalls
   on a full pending-append queue, on combine-buffer room behind the AXI
