@@ -65,7 +65,7 @@ module tn_order (
     output wire [ 95:0] od_zt_depth,
     output wire [ 85:0] od_zt_zs,
     output wire         od_zt_facing,
-    output wire [ 19:0] od_zt_tile,
+    output wire [ 35:0] od_zt_tile,
     input  wire         tl_zo_valid,
     input  wire [  3:0] tl_zo_pass,
     // color port and tile token
@@ -109,10 +109,11 @@ module tn_order (
   localparam integer RQ_FACING = 2;
   localparam integer RQ_STATE = 3;
   localparam integer RQ_GRAD = 5;
-  localparam integer RQ_QX = 8;
-  localparam integer RQ_QY = 12;
-  localparam integer RQ_MASK = 16;
-  localparam integer RQ_ZQ = 32;
+  localparam integer RQ_QX = 9;
+  localparam integer RQ_QY = 13;
+  localparam integer RQ_MASK = 17;
+  localparam integer RQ_ZQ = 33;
+  localparam integer GRAD_ENTRY_W = 4;
   localparam integer RQ_W = RQ_ZQ + TN_ZP_W;
 
   // blend fields of a draw state
@@ -137,9 +138,10 @@ module tn_order (
 
   wire in_quad = (rs_od_kind == TN_RO_QUAD);
   wire in_state = (rs_od_kind == TN_RO_STATE);
-  wire in_grad = (rs_od_kind == TN_RO_GRAD);
   wire in_tile = (rs_od_kind == TN_RO_TILE);
 
+  wire grad_room;
+  wire [GRAD_ENTRY_W-1:0] hold_grad_idx;
   wire tag_avail_unused;
   wire tag_avail_next;
   wire [TN_TAG_W-1:0] take_tag;
@@ -148,7 +150,8 @@ module tn_order (
 
   // The ready to tn_rast comes from a flop. It is set when a quad could be
   // taken in the next clock, counting this clock's allocation, release, tag
-  // traffic and shader request, so every kind waits for the room a quad needs.
+  // traffic, shader request and gradient entry, so every kind waits for the
+  // room a quad needs.
   reg rs_ready_q;
 
   assign od_rs_ready = rs_ready_q;
@@ -172,7 +175,7 @@ module tn_order (
     end else begin
       alloc_ptr_q <= alloc_ptr_next;
       free_ptr_q  <= free_ptr_next;
-      rs_ready_q  <= !queue_full_next && tag_avail_next && req_space_next;
+      rs_ready_q  <= !queue_full_next && tag_avail_next && req_space_next && grad_room;
     end
   end
 
@@ -199,16 +202,17 @@ module tn_order (
   end
 
   // A TILE entry keeps the ended tile and, for a pending handover, the next
-  // tile (rs_od_handle) in its zq field.
+  // tile (rs_od_handle) in its zq field. The tile visited after the next one
+  // rides in the mask field.
   wire [TN_ZP_W-1:0] rq_payload = in_tile ? {
-    {(TN_ZP_W - 2 * TN_TD_W) {1'b0}}, rs_od_handle[TN_TD_W-1:0], rs_od_tile
+    {(TN_ZP_W - 2 * TN_TD_TOKEN_W) {1'b0}}, rs_od_handle[TN_TD_TOKEN_W-1:0], rs_od_tile
   } : rs_od_zq;
   wire [RQ_W-1:0] rq_write = {
     rq_payload,
     rs_od_mask,
     rs_od_y[4:1],
     rs_od_x[4:1],
-    rs_od_grad_idx,
+    hold_grad_idx,
     rs_od_state_idx,
     rs_od_facing,
     rs_od_late,
@@ -222,9 +226,9 @@ module tn_order (
   wire r1_quad;
   wire r1_late;
   wire [TN_STATE_IDX_W-1:0] r1_state_idx;
-  wire [TN_GRAD_IDX_W-1:0] r1_grad_idx;
+  wire [GRAD_ENTRY_W-1:0] r1_grad_idx;
   wire grad_drop;
-  reg [TN_GRAD_IDX_W-1:0] r2_grad_q;
+  reg [GRAD_ENTRY_W-1:0] r2_grad_q;
   wire [TN_GRAD_W-1:0] r2_gx;
   wire [TN_GRAD_W-1:0] r2_gy;
 
@@ -245,14 +249,15 @@ module tn_order (
       .state_load     (in_fire && in_state),
       .state_load_idx (rs_od_state_idx),
       .state_load_data(rs_od_state),
-      .grad_load      (in_fire && in_grad),
-      .grad_load_idx  (rs_od_grad_idx),
       .grad_load_x    (rs_od_gx),
       .grad_load_y    (rs_od_gy),
       .hold_quad      (alloc_quad),
       .hold_late      (rs_od_late),
       .hold_state_idx (rs_od_state_idx),
-      .hold_grad_idx  (rs_od_grad_idx),
+      .hold_grad_name (rs_od_grad_idx),
+      .hold_grad_idx  (hold_grad_idx),
+      .grad_read      (r1_advance),
+      .grad_read_idx  (r1_grad_idx),
       .grad_drop      (grad_drop),
       .grad_idx       (r2_grad_q),
       .grad_x         (r2_gx),
@@ -266,7 +271,8 @@ module tn_order (
       .blend_en       (blend_en),
       .state_early    (state_early),
       .state_free     (od_state_free),
-      .grad_free      (od_grad_free)
+      .grad_free      (od_grad_free),
+      .grad_room      (grad_room)
   );
 
   // ---------------------------------------------------------------------------
@@ -439,7 +445,7 @@ module tn_order (
   assign r1_quad      = !r1_tile;
   assign r1_late      = !r1_tile && rq_read[RQ_LATE];
   assign r1_state_idx = rq_read[RQ_STATE+:TN_STATE_IDX_W];
-  assign r1_grad_idx  = rq_read[RQ_GRAD+:TN_GRAD_IDX_W];
+  assign r1_grad_idx  = rq_read[RQ_GRAD+:GRAD_ENTRY_W];
 
   wire [TN_MASK_W-1:0] r1_mask = rq_read[RQ_MASK+:TN_MASK_W];
 
@@ -482,9 +488,9 @@ module tn_order (
   reg [QIDX_W-1:0] r2_seq_q;
   reg [TN_STATE_IDX_W-1:0] r2_state_q;
   reg [TN_ZP_W-1:0] r2_zq_q;
+  reg [TN_MASK_W-1:0] r2_next_q;
 
   wire wf_space;
-  wire [2:0] wf_slot;
 
   wire [NPIX-1:0] r1_left = {|r1_live[15:12], |r1_live[11:8], |r1_live[7:4], |r1_live[3:0]};
 
@@ -521,6 +527,7 @@ module tn_order (
       r2_seq_q <= r1_seq_q;
       r2_state_q <= r1_state_idx;
       r2_zq_q <= rq_read[RQ_ZQ+:TN_ZP_W];
+      r2_next_q <= r1_mask;
       r2_grad_q <= r1_grad_idx;
     end else if (r2_emit) begin
       r2_left_q <= r2_left_next;
@@ -571,7 +578,6 @@ module tn_order (
   // Late depth and the release back end
 
   wire        fill_valid;
-  wire [ 2:0] fill_slot;
   wire [95:0] fill_depth;
 
   tn_order_zcalc u_zcalc (
@@ -579,14 +585,12 @@ module tn_order (
       .rst_n        (rst_n),
       .cfg_depth_fmt(depth_fmt_q),
       .in_valid     (r2_emit && r2_word_item && r2_late_q),
-      .in_slot      (wf_slot),
       .in_zq        (r2_zq_q),
       .in_gx        (r2_gx),
       .in_gy        (r2_gy),
       .in_ox        (r2_ox),
       .in_oy        (r2_oy),
       .out_valid    (fill_valid),
-      .out_slot     (fill_slot),
       .out_depth    (fill_depth)
   );
 
@@ -603,7 +607,6 @@ module tn_order (
       .cfg_msaa       (msaa_q),
       .cfg_color_fmt  (color_fmt_q),
       .wf_space       (wf_space),
-      .wf_slot        (wf_slot),
       .emit_valid     (r2_emit),
       .emit_token     (r2_tile_q),
       .emit_empty     (!r2_tile_q && r2_empty_quad),
@@ -614,7 +617,7 @@ module tn_order (
       .emit_paint     (r2_paint_q),
       .emit_facing    (r2_facing_q),
       .emit_seq       (r2_seq_q),
-      .emit_tiles     (r2_zq_q[2*TN_TD_W-1:0]),
+      .emit_tiles     ({r2_next_q, r2_zq_q[2*TN_TD_TOKEN_W-1:0]}),
       .emit_state     (r2_state_q),
       .zs_idx         (zs_idx),
       .zs             (zs),
@@ -624,7 +627,6 @@ module tn_order (
       .state_drop     (state_drop),
       .state_drop_idx (state_drop_idx),
       .fill_valid     (fill_valid),
-      .fill_slot      (fill_slot),
       .fill_depth     (fill_depth),
       .od_zt_valid    (od_zt_valid),
       .tl_zo_ready    (tl_zo_ready),

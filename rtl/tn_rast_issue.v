@@ -2,12 +2,12 @@
 //
 // The decision stage takes one quad (one sample index at 4x) per clock, marks
 // it early or late, sends early tests to the depth port and parks everything
-// in an in-order wait buffer. A quad runs early only on blocks that tn_tile
-// reports ready for its tile, and the pending blocks of late quads are named
-// to tn_tile so that they are saved and refilled first. The output stage pairs early quads with their
-// pass masks, puts GRAD items ahead of a primitive's first late quad and
+// in an in-order wait buffer. The output stage pairs early quads with their
+// pass masks, gives a primitive's first late quad a free gradient entry and
 // forwards TILE items. Draw states go out to tn_order as they arrive from the
-// walker, and only their index and depth slice stay here.
+// walker, and only their index and depth slice stay here. A quad runs early
+// only on blocks that tn_tile reports ready for its tile, and the pending
+// blocks of late quads are named to tn_tile to be saved and refilled first.
 
 module tn_rast_issue (
     input wire clk,
@@ -73,7 +73,7 @@ module tn_rast_issue (
     output reg  [95:0] rs_zt_depth,
     output reg  [85:0] rs_zt_zs,
     output reg         rs_zt_facing,
-    output reg  [19:0] rs_zt_tile,
+    output reg  [35:0] rs_zt_tile,
     input  wire        tl_zr_valid,
     input  wire [ 3:0] tl_zr_pass,
 
@@ -219,11 +219,11 @@ module tn_rast_issue (
   reg dc_state_q;
   reg dc_has_state_q;
   reg dc_early_q;
-  reg [19:0] dc_tile_q;
+  reg [TN_TD_W-1:0] dc_tile_q;
   reg dc_late_hit_q;
   reg [7:0] dc_late_pos_q;
   reg dc_tend_valid_q;
-  reg [19:0] dc_tend_q;
+  reg [TN_TD_TOKEN_W-1:0] dc_tend_q;
   reg dc_hand_q;
 
   wire dc_early_ok = dc_has_state_q && rg_early_q[dc_state_q];
@@ -236,7 +236,7 @@ module tn_rast_issue (
   wire [7:0] hd_pos = msaa_q ? {2'b00, la_qy_q[0][2:0], la_qx_q[0][2:0]} :
       {la_qy_q[0][3:0], la_qx_q[0][3:0]};
   wire [7:0] hd_word = msaa_q ? {la_sample_q[0], la_qy_q[0][2:0], la_qx_q[0][2:0]} : hd_pos;
-  wire [19:0] hd_desc = la_zq_q[0][TN_TD_W-1:0];
+  wire [TN_TD_W-1:0] hd_desc = la_zq_q[0][TN_TD_W-1:0];
 
   // Depth owner and ready blocks, a clock old. A block turns pending only
   // with a new owner, which comes after every quad of the old one, so the
@@ -362,7 +362,7 @@ module tn_rast_issue (
       dc_late_hit_q   <= 1'b0;
       dc_late_pos_q   <= 8'd0;
       dc_tend_valid_q <= 1'b0;
-      dc_tend_q       <= {TN_TD_W{1'b0}};
+      dc_tend_q       <= {TN_TD_TOKEN_W{1'b0}};
       dc_hand_q       <= 1'b0;
       rs_zt_valid     <= 1'b0;
       rs_zt_kind      <= ZT_TEST;
@@ -377,7 +377,7 @@ module tn_rast_issue (
       end
       if (dc_go && hd_kind == IK_TEND && tend_hold) begin
         dc_tend_valid_q <= 1'b1;
-        dc_tend_q       <= hd_desc;
+        dc_tend_q       <= hd_desc[TN_TD_TOKEN_W-1:0];
       end
       if (dc_tile) begin
         dc_tile_q       <= hd_desc;
@@ -404,20 +404,26 @@ module tn_rast_issue (
   end
 
   // A tile item is pushed when the next tile begins, so it can tell tn_order
-  // whether the handover is still pending and name the next tile.
+  // whether the handover is still pending and name the next tile. The tile
+  // visited after that one rides in the position fields.
+  wire [10:0] wt_qx_in = push_tile ? {3'd0, hd_desc[TN_TD_NEXT_TX+:8]} : la_qx_q[0];
+  wire [10:0] wt_qy_in = push_tile ? {3'd0, hd_desc[TN_TD_NEXT_TY+:8]} : la_qy_q[0];
+  wire [TN_ZP_W-1:0] wt_zq_in = push_tile ? {3'd0, hd_desc[TN_TD_TOKEN_W-1:0], dc_tend_q} :
+      la_zq_q[0];
+
   always @(posedge clk) begin
     if (wt_push) begin
       wt_kind_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= push_tile ? IK_TEND : hd_kind;
       wt_slot_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= la_slot_q[0];
-      wt_qx_q[wt_wr_q[WAIT_PTR_W-1:0]]     <= push_tile ? 11'd0 : la_qx_q[0];
-      wt_qy_q[wt_wr_q[WAIT_PTR_W-1:0]]     <= push_tile ? 11'd0 : la_qy_q[0];
+      wt_qx_q[wt_wr_q[WAIT_PTR_W-1:0]]     <= wt_qx_in;
+      wt_qy_q[wt_wr_q[WAIT_PTR_W-1:0]]     <= wt_qy_in;
       wt_sample_q[wt_wr_q[WAIT_PTR_W-1:0]] <= la_sample_q[0];
       wt_last_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= la_last_q[0];
       wt_end_q[wt_wr_q[WAIT_PTR_W-1:0]]    <= !push_tile && la_end_q[0];
       wt_cover_q[wt_wr_q[WAIT_PTR_W-1:0]]  <= la_cover_q[0];
       wt_late_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= push_tile ? !tb_now : hd_quad && !hd_early;
       wt_test_q[wt_wr_q[WAIT_PTR_W-1:0]]   <= !push_tile && hd_quad && hd_test;
-      wt_zq_q[wt_wr_q[WAIT_PTR_W-1:0]]     <= push_tile ? {3'd0, hd_desc, dc_tend_q} : la_zq_q[0];
+      wt_zq_q[wt_wr_q[WAIT_PTR_W-1:0]]     <= wt_zq_in;
     end
     if (tl_zr_valid) rp_pass_q[rp_wr_q[WAIT_PTR_W-1:0]] <= tl_zr_pass;
   end
@@ -468,9 +474,10 @@ module tn_rast_issue (
   wire state_go;
   wire head_free = out_free && !state_go;
   wire quad_final = wh_quad && wh_last && wh_mask != 16'd0;
-  wire send_grad = wh_ready && quad_final && wh_late && !ot_grad_sent_q && head_free &&
-      grad_pick_set != 8'd0;
-  wire send_quad = wh_ready && quad_final && (!wh_late || ot_grad_sent_q) && head_free;
+  // The first late quad of a primitive carries its gradients, which tn_order
+  // loads into the free entry that the quad names.
+  wire grad_new = wh_late && !ot_grad_sent_q;
+  wire send_quad = wh_ready && quad_final && (!grad_new || grad_pick_set != 8'd0) && head_free;
   wire send_tile = wh_ready && wh_kind == IK_TEND && head_free;
   wire pass_quad = wh_ready && wh_quad && !quad_final;
   wire pass_other = wh_ready && (wh_kind == IK_STATE || wh_kind == IK_PEND);
@@ -499,7 +506,7 @@ module tn_rast_issue (
       if (state_pick_set[k]) state_pick = k[1:0];
     end
   end
-  wire head_sends = send_grad || send_quad || send_tile;
+  wire head_sends = send_quad || send_tile;
   assign state_go = st_state_req && out_free && state_pick_set != 4'd0 &&
       rg_used_q != RING_DEPTH[1:0];
   assign is_state_take = state_go;
@@ -547,15 +554,14 @@ module tn_rast_issue (
         ot_state_q     <= ot_has_state_q ? !ot_state_q : ot_state_q;
         ot_has_state_q <= 1'b1;
       end
-      if (wt_pop && wh_end) ot_grad_sent_q <= 1'b0;
-
-      if (send_grad) begin
-        rs_od_valid <= 1'b1;
-        rs_od_kind <= TN_RO_GRAD;
+      if (send_quad && grad_new) begin
         ot_grad_sent_q <= 1'b1;
         ot_grad_idx_q <= grad_pick;
         ot_grad_idx_valid_q <= 1'b1;
-      end else if (send_quad) begin
+      end
+      if (wt_pop && wh_end) ot_grad_sent_q <= 1'b0;
+
+      if (send_quad) begin
         rs_od_valid <= 1'b1;
         rs_od_kind  <= TN_RO_QUAD;
       end else if (send_tile) begin
@@ -572,23 +578,24 @@ module tn_rast_issue (
   reg [TN_DS_USED_W-1:0] od_state_q;
   assign rs_od_state = {{(TN_STATE_W - TN_DS_USED_W) {1'b0}}, od_state_q};
 
-  // A TILE item carries the next tile in the handle field and sets the late
-  // flag when tn_order must hand the depth buffer over on release.
+  // A TILE item carries the next tile in the handle field, the tile visited
+  // after that in the mask field, and sets the late flag when tn_order must
+  // hand the depth buffer over on release.
   always @(posedge clk) begin
     if (head_sends) begin
-      rs_od_x <= {wt_qx_q[wt_head], 1'b0};
-      rs_od_y <= {wt_qy_q[wt_head], 1'b0};
-      rs_od_mask <= wh_mask;
-      rs_od_handle    <= send_tile ? {12'd0, wt_zq_q[wt_head][2*TN_TD_W-1:TN_TD_W]} :
+      rs_od_x <= send_tile ? 12'd0 : {wt_qx_q[wt_head], 1'b0};
+      rs_od_y <= send_tile ? 12'd0 : {wt_qy_q[wt_head], 1'b0};
+      rs_od_mask <= send_tile ? {wt_qy_q[wt_head][7:0], wt_qx_q[wt_head][7:0]} : wh_mask;
+      rs_od_handle    <= send_tile ? {12'd0, wt_zq_q[wt_head][2*TN_TD_TOKEN_W-1:TN_TD_TOKEN_W]} :
           slot_handle[32*wh_slot+:32];
       rs_od_facing <= slot_facing[wh_slot];
       rs_od_late <= wh_late;
       rs_od_state_idx <= rg_idx_q[ot_state_q];
-      rs_od_grad_idx <= send_grad ? grad_pick : ot_grad_idx_q;
+      rs_od_grad_idx <= grad_new ? grad_pick : ot_grad_idx_q;
       rs_od_zq <= wt_zq_q[wt_head];
       rs_od_gx <= slot_gx[TN_GRAD_W*wh_slot+:TN_GRAD_W];
       rs_od_gy <= slot_gy[TN_GRAD_W*wh_slot+:TN_GRAD_W];
-      rs_od_tile <= wt_zq_q[wt_head][TN_TD_W-1:0];
+      rs_od_tile <= wt_zq_q[wt_head][TN_TD_TOKEN_W-1:0];
     end
     if (is_state_take) begin
       rs_od_state_idx <= state_pick;

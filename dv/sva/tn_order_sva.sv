@@ -23,7 +23,7 @@ module tn_order_sva (
     input logic         od_zt_valid,
     input logic         tl_zo_ready,
     input logic         od_zt_kind,
-    input logic [ 19:0] od_zt_tile,
+    input logic [ 35:0] od_zt_tile,
     input logic [  7:0] od_zt_word,
     input logic [  3:0] od_zt_mask,
     input logic [ 95:0] od_zt_depth,
@@ -53,7 +53,7 @@ module tn_order_sva (
     input logic [  5:0] ret_tag_q,
     input logic [  3:0] ret_discard_q,
     input logic         r1_advance,
-    input logic [ 74:0] rq_read,
+    input logic [ 75:0] rq_read,
     input logic [  3:0] r1_discard,
     input logic [  7:0] free_ptr_q,
     input logic         rs_sb_inc,
@@ -241,6 +241,7 @@ module tn_order_sva (
   logic    release_returned;
   logic    head_in_time;
   longint  head_since;
+  longint  head_wait_max = 0;
   logic    late_there;
 
   // Up to four tile tokens can sit ahead of the oldest entry, and in a
@@ -293,11 +294,12 @@ module tn_order_sva (
       steer_match <= steer;
       late_there  <= late_pending[rs_sb_query_pos] != 0;
       if (shadow.size() != 0) begin
-        release_match <= rq_read[0] == shadow[0].tile && rq_read[8+:4] == shadow[0].qx
-            && rq_read[12+:4] == shadow[0].qy
-            && (shadow[0].tile || (rq_read[1] == shadow[0].late && rq_read[16+:16] == shadow[0].mask));
+        release_match <= rq_read[0] == shadow[0].tile && rq_read[9+:4] == shadow[0].qx
+            && rq_read[13+:4] == shadow[0].qy
+            && (shadow[0].tile || (rq_read[1] == shadow[0].late && rq_read[17+:16] == shadow[0].mask));
         release_returned <= shadow[0].tile || (shadow[0].returned && r1_discard == shadow[0].discard);
         head_in_time <= cycle - head_since < RELEASE_LIMIT;
+        if (cycle - head_since > head_wait_max) head_wait_max <= cycle - head_since;
       end else begin
         release_match    <= !r1_advance;
         release_returned <= 1'b1;
@@ -376,6 +378,9 @@ module tn_order_sva (
   assert property (@(posedge clk) disable iff (!rst_n) head_in_time)
   else $error("oldest queue entry not released within %0d clocks", RELEASE_LIMIT);
 
+  // longest wait of the oldest entry, for setting the bound above
+  final $display("perf release_wait_max %0d", head_wait_max);
+
   // the scoreboard covers every late quad from its decision to its last depth answer
   a_sb_covers_late :
   assert property (@(posedge clk) disable iff (!rst_n) late_there |-> od_sb_busy)
@@ -383,7 +388,7 @@ module tn_order_sva (
 
 
   // pending handovers leave in item order, each with the next tile it was given
-  logic [19:0] hands_owed[$];
+  logic [35:0] hands_owed[$];
   int hands_at_tile;
   wire hand_in = rs_od_valid && od_rs_ready && rs_od_kind == 2'd3 && rs_od_late;
   wire hand_out = od_zt_valid && tl_zo_ready && od_zt_kind;
@@ -398,7 +403,7 @@ module tn_order_sva (
         else if (hands_owed.pop_front() != od_zt_tile)
           $error("depth handover names the wrong tile");
       end
-      if (hand_in) hands_owed.push_back(rs_od_handle[19:0]);
+      if (hand_in) hands_owed.push_back({rs_od_mask, rs_od_handle[19:0]});
       hands_at_tile <= hands_at_tile + int'(hand_out) - int'(tl_hand_done);
     end
   end
@@ -426,12 +431,12 @@ endmodule
 module tn_order_release_sva (
     input logic       clk,
     input logic       rst_n,
-    input logic [3:0] wr_ptr_q,
-    input logic [3:0] test_ptr_q,
-    input logic [3:0] rd_ptr_q,
-    input logic [3:0] used_q,
-    input logic [3:0] track_wr_q,
-    input logic [3:0] track_rd_q,
+    input logic [4:0] wr_ptr_q,
+    input logic [4:0] test_ptr_q,
+    input logic [4:0] rd_ptr_q,
+    input logic [4:0] used_q,
+    input logic [4:0] track_wr_q,
+    input logic [4:0] track_rd_q,
     input logic       tl_zo_valid,
     input logic       head_to_color,
     input logic       head_blends,
@@ -442,15 +447,32 @@ module tn_order_release_sva (
     input logic [7:0] c1_word_q,
     input logic       fill_valid,
     input logic       emit_valid,
-    input logic       wf_space
+    input logic       emit_test,
+    input logic       emit_token,
+    input logic       wf_space,
+    input logic       test_sent,
+    input logic       test_word,
+    input logic       test_pending,
+    input logic [3:0] depth_level_q,
+    input logic [3:0] depth_owed_q,
+    input logic [2:0] depth_wr_q,
+    input logic [2:0] depth_rd_q,
+    input logic [3:0] token_wr_q,
+    input logic [3:0] token_test_q,
+    input logic [3:0] token_rd_q,
+    input logic       tok_taken,
+    input logic       test_advance,
+    input logic       test_token
 );
 
-  wire [3:0] tested = test_ptr_q - rd_ptr_q;
-  wire [3:0] stored = wr_ptr_q - rd_ptr_q;
-  wire [3:0] waiting = track_wr_q - track_rd_q;
+  wire [4:0] tested = test_ptr_q - rd_ptr_q;
+  wire [4:0] stored = wr_ptr_q - rd_ptr_q;
+  wire [4:0] waiting = track_wr_q - track_rd_q;
+  wire [3:0] tokens = token_wr_q - token_rd_q;
+  wire [3:0] tokens_tested = token_test_q - token_rd_q;
 
   // word buffer pointers stay in order
-  assert property (@(posedge clk) disable iff (!rst_n) stored <= 4'd8 && tested <= stored)
+  assert property (@(posedge clk) disable iff (!rst_n) stored <= 5'd16 && tested <= stored)
   else $error("word buffer pointers out of order");
   assert property (@(posedge clk) disable iff (!rst_n) stored <= used_q)
   else $error("word buffer holds more than it reserved");
@@ -458,10 +480,53 @@ module tn_order_release_sva (
   else $error("word emitted without a reserved slot");
 
   // every depth answer has a request
-  assert property (@(posedge clk) disable iff (!rst_n) tl_zo_valid |-> waiting != 4'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) tl_zo_valid |-> waiting != 5'd0)
   else $error("depth answer with no request in flight");
   assert property (@(posedge clk) disable iff (!rst_n) waiting <= tested)
   else $error("more depth requests in flight than tested words");
+
+  // Depth FIFO: never over or under, each late word finds its own depth at
+  // the head. The words owed a depth are those emitted and not yet sent, and
+  // the FIFO holds the ones the calculation has finished.
+  logic [2:0] in_calc;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) in_calc <= '0;
+    else in_calc <= 3'(in_calc + 3'(emit_test) - 3'(fill_valid));
+  end
+
+  a_depth_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) depth_owed_q <= 4'd5 && depth_level_q <= depth_owed_q)
+  else $error("depth FIFO over its five entries");
+  a_depth_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) 4'(in_calc) + depth_level_q == depth_owed_q)
+  else $error("depth FIFO count lost a late word");
+  a_depth_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (int'(depth_wr_q) + 5 - int'(depth_rd_q)) % 5 == int'(depth_level_q) % 5)
+  else $error("depth FIFO pointers disagree with its level");
+  a_depth_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> depth_level_q != 4'd5 || test_sent)
+  else $error("depth written into a full FIFO");
+  a_depth_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) test_sent |-> depth_level_q != 4'd0)
+  else $error("depth test sent with no depth");
+  a_depth_late_only :
+  assert property (@(posedge clk) disable iff (!rst_n) test_pending && !test_word |-> !test_sent)
+  else $error("depth taken for a word without a late test");
+
+  // token FIFO
+  a_token_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) tokens <= 4'd8 && tokens_tested <= tokens)
+  else $error("token FIFO pointers out of order");
+  a_token_space :
+  assert property (@(posedge clk) disable iff (!rst_n) emit_valid && emit_token |-> tokens != 4'd8)
+  else $error("token written into a full FIFO");
+  a_token_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) tok_taken |-> tokens_tested != 4'd0)
+  else $error("token taken before the test pointer passed it");
+  a_token_test :
+  assert property (@(posedge clk) disable iff (!rst_n) test_advance && test_token |-> tokens_tested != tokens)
+  else $error("test pointer passed a token that is not in the FIFO");
 
   // a blending word never starts behind an older write to the same word
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -472,6 +537,9 @@ module tn_order_release_sva (
   cover property (@(posedge clk) disable iff (!rst_n) !head_to_color && head_blends
                   && c0_valid_q && c0_word_q == head_word);
   cover property (@(posedge clk) disable iff (!rst_n) fill_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) depth_owed_q == 4'd5);
+  cover property (@(posedge clk) disable iff (!rst_n) tokens == 4'd8);
+  cover property (@(posedge clk) disable iff (!rst_n) stored == 5'd16);
 
 endmodule
 
@@ -506,31 +574,54 @@ bind tn_order_sb tn_order_sb_sva u_sb_sva (.*);
 // Draw-state and gradient tables: loads only into free entries, counts never
 // drop below zero
 module tn_order_tables_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       state_load,
-    input logic [1:0] state_load_idx,
-    input logic       grad_load,
-    input logic [2:0] grad_load_idx,
-    input logic       hold_quad,
-    input logic       hold_late,
-    input logic [1:0] hold_state_idx,
-    input logic [2:0] hold_grad_idx,
-    input logic       state_drop,
-    input logic [1:0] state_drop_idx,
-    input logic       grad_drop,
-    input logic [2:0] grad_idx,
-    input logic [3:0] state_free,
-    input logic [7:0] grad_free
+    input logic        clk,
+    input logic        rst_n,
+    input logic        state_load,
+    input logic [ 1:0] state_load_idx,
+    input logic        hold_quad,
+    input logic        hold_late,
+    input logic [ 1:0] hold_state_idx,
+    input logic [ 2:0] hold_grad_name,
+    input logic [ 3:0] hold_grad_idx,
+    input logic        grad_new,
+    input logic [ 3:0] grad_pick,
+    input logic [15:0] grad_idle,
+    input logic [15:0] grad_unheld,
+    input logic        grad_cur_valid_q,
+    input logic [ 2:0] grad_name_q,
+    input logic [ 3:0] grad_cur_q,
+    input logic        grad_room,
+    input logic        state_drop,
+    input logic [ 1:0] state_drop_idx,
+    input logic        grad_drop,
+    input logic [ 3:0] grad_idx,
+    input logic [ 3:0] state_free,
+    input logic [ 7:0] grad_free
 );
 
   a_state_load_free :
   assert property (@(posedge clk) disable iff (!rst_n) state_load |-> state_free[state_load_idx])
   else $error("draw state %0d loaded while a quad still uses it", state_load_idx);
 
-  a_grad_load_free :
-  assert property (@(posedge clk) disable iff (!rst_n) grad_load |-> grad_free[grad_load_idx])
-  else $error("gradient %0d loaded while a quad still uses it", grad_load_idx);
+  // a new name takes an entry that no queued quad holds and that is not the
+  // current one, and the ready promised there would be one
+  a_grad_load_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) grad_new |-> grad_idle[grad_pick])
+  else $error("gradient entry %0d loaded while held or current", grad_pick);
+  a_grad_room :
+  assert property (@(posedge clk) disable iff (!rst_n) grad_room |=> grad_idle != 16'd0)
+  else $error("gradient room promised with no idle entry");
+
+  // the current entry follows the current name
+  a_grad_same_name :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   hold_quad && hold_late && grad_cur_valid_q && hold_grad_name == grad_name_q
+                   |-> !grad_new && hold_grad_idx == grad_cur_q)
+  else $error("late quad of the current name given another entry");
+  a_grad_name_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   grad_cur_valid_q |-> !grad_free[grad_name_q] && $countones(grad_free) == 7)
+  else $error("gradient names offered other than every one but the current");
 
   a_state_drop_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -540,12 +631,15 @@ module tn_order_tables_sva (
 
   a_grad_drop_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   grad_drop |-> !grad_free[grad_idx]
+                   grad_drop |-> !grad_unheld[grad_idx]
                                  || (hold_quad && hold_late && hold_grad_idx == grad_idx))
   else $error("gradient %0d let go more often than held", grad_idx);
 
   cover property (@(posedge clk) disable iff (!rst_n) state_drop && state_load);
   cover property (@(posedge clk) disable iff (!rst_n) state_free == 4'd0);
+  cover property (@(posedge clk) disable iff (!rst_n) !grad_room);
+  cover property (@(posedge clk) disable iff (!rst_n) grad_new && grad_cur_valid_q
+                  && grad_unheld[grad_cur_q]);
 
 endmodule
 
@@ -573,7 +667,10 @@ endmodule
 module tn_order_state_life_sva (
     input logic       clk,
     input logic       rst_n,
-    input logic [3:0] od_state_free
+    input logic [3:0] od_state_free,
+    input logic       r1_advance,
+    input logic       r1_late,
+    input logic [3:0] r1_grad_idx
 );
 
   wire [1:0] test_state = u_release.slot_state_q[u_release.test_slot];
@@ -583,6 +680,11 @@ module tn_order_state_life_sva (
                    u_release.od_zt_valid && u_release.od_zt_kind == 1'b0
                    |-> !od_state_free[test_state])
   else $error("late depth test reads a free draw state");
+
+  a_grad_held_at_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   r1_advance && r1_late |-> !u_tables.grad_unheld[r1_grad_idx])
+  else $error("late quad reads a gradient entry that no quad holds");
 
   a_state_held_at_blend :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -48,14 +48,14 @@ module tn_rast_sva (
     input wire [95:0] rs_zt_depth,
     input wire [85:0] rs_zt_zs,
     input wire        rs_zt_facing,
-    input wire [19:0] rs_zt_tile,
+    input wire [35:0] rs_zt_tile,
     input wire        tl_zr_valid,
     input wire [ 3:0] tl_zr_pass
 );
 
   localparam [1:0] RO_QUAD = 2'd0;
   localparam [1:0] RO_STATE = 2'd1;
-  localparam [1:0] RO_GRAD = 2'd2;
+  localparam [1:0] RO_UNUSED = 2'd2;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -78,9 +78,14 @@ module tn_rast_sva (
   a_od_state_hold :
   assert property (rs_od_valid && !od_rs_ready && rs_od_kind == RO_STATE |=> $stable(rs_od_state));
   a_od_grad_hold :
-  assert property (rs_od_valid && !od_rs_ready && rs_od_kind == RO_GRAD |=> $stable(
+  assert property (rs_od_valid && !od_rs_ready && rs_od_kind == RO_QUAD && rs_od_late |=> $stable(
       {rs_od_gx, rs_od_gy}
   ));
+
+  // gradients travel with the first late quad of a primitive, so kind 2 is
+  // never sent
+  a_od_kind :
+  assert property (rs_od_valid |-> rs_od_kind != RO_UNUSED);
 
   // quads are aligned and never empty
   a_quad_mask :
@@ -177,7 +182,7 @@ module tn_rast_sva (
   a_state_order :
   assert property (u_issue.is_state_take |-> !u_issue.head_sends);
   a_grad_free :
-  assert property (u_issue.send_grad |-> od_grad_free[u_issue.grad_pick]);
+  assert property (u_issue.send_quad && u_issue.grad_new |-> od_grad_free[u_issue.grad_pick]);
 
   // Empty quads. Candidates found empty by the exact test are dropped before
   // the depth stage, so none takes a clock there or reaches tn_order.
