@@ -136,6 +136,13 @@ cells.
 | tn_axi | 8,143 | 1,371 | 1,124.8 | | +473.0 |
 | tn_top | 373,059 | 48,156 | 49,373.5 in cells, 56,489.5 with the macros | 27 (7,116.0) | +88.2 (target 0) |
 
+The depth handover by published owner and ready blocks came after this
+table. Synthesized alone with `make synth SYNTH_TOP=tn_tile` and
+`SYNTH_TOP=tn_rast`, the two units it changed measure 47,184 cells, 5,748
+flops, 5,964.1 um2 and +253.2 ps (tn_tile), and 83,483 cells, 8,262 flops,
+10,491.6 um2 and +107.0 ps (tn_rast). The whole design has not been
+synthesized again since.
+
 The total was 58,855 um2 with a worst slack of -482 ps after buffering
 (-545 ps before) ahead of the unit timing and area work.
 
