@@ -74,75 +74,75 @@ module tn_rast_cover (
   genvar pi;
 
   // stage 1: candidates from the block walk
-  reg t1_valid_q;
-  reg [2:0] t1_kind_q;
-  reg [2:0] t1_slot_q;
-  reg [10:0] t1_qx_q;
-  reg [10:0] t1_qy_q;
-  reg [3:0] t1_quad_q[0:1];
-  reg t1_two_q;
-  reg t1_pair_q;
-  reg t1_end_q;
-  reg [SW-1:0] t1_edge_q[0:2];
-  reg [ZW-1:0] t1_z_q;
+  reg cv_valid_s1;
+  reg [2:0] cv_kind_s1;
+  reg [2:0] cv_slot_s1;
+  reg [10:0] cv_qx_s1;
+  reg [10:0] cv_qy_s1;
+  reg [3:0] cv_quad_s1[0:1];
+  reg cv_two_s1;
+  reg cv_pair_s1;
+  reg cv_end_s1;
+  reg [SW-1:0] cv_edge_s1[0:2];
+  reg [ZW-1:0] cv_z_s1;
 
   // stage 2: lane bases
-  reg t2_valid_q;
-  reg [2:0] t2_kind_q;
-  reg [2:0] t2_slot_q;
-  reg [10:0] t2_qx_q;
-  reg [10:0] t2_qy_q;
-  reg [3:0] t2_quad_q[0:1];
-  reg t2_two_q;
-  reg t2_pair_q;
-  reg t2_end_q;
-  reg [ZW-1:0] t2_z_q;
-  reg [VW-1:0] t2_base_q[0:5];
-  reg [65:0] t2_a_q;
-  reg [65:0] t2_b_q;
-  reg [3:0] t2_in_box_q[0:1];
+  reg cv_valid_s2;
+  reg [2:0] cv_kind_s2;
+  reg [2:0] cv_slot_s2;
+  reg [10:0] cv_qx_s2;
+  reg [10:0] cv_qy_s2;
+  reg [3:0] cv_quad_s2[0:1];
+  reg cv_two_s2;
+  reg cv_pair_s2;
+  reg cv_end_s2;
+  reg [ZW-1:0] cv_z_s2;
+  reg [VW-1:0] cv_base_s2[0:5];
+  reg [65:0] cv_a_s2;
+  reg [65:0] cv_b_s2;
+  reg [3:0] cv_in_box_s2[0:1];
 
   // stage 3: resolved coverage, one entry ahead of the queue
-  reg rs_valid_q;
-  reg [2:0] rs_kind_q;
-  reg [2:0] rs_slot_q;
-  reg [10:0] rs_qx_q;
-  reg [10:0] rs_qy_q;
-  reg [3:0] rs_quad_q[0:1];
-  reg rs_end_q;
-  reg [ZW-1:0] rs_z_q;
-  reg [15:0] rs_cover_q;
-  reg [7:0] rs_half_q;
+  reg cv_valid_s3;
+  reg [2:0] cv_kind_s3;
+  reg [2:0] cv_slot_s3;
+  reg [10:0] cv_qx_s3;
+  reg [10:0] cv_qy_s3;
+  reg [3:0] cv_quad_s3[0:1];
+  reg cv_end_s3;
+  reg [ZW-1:0] cv_z_s3;
+  reg [15:0] cv_cover_s3;
+  reg [7:0] cv_half_s3;
 
   // queue
-  reg [1:0] qu_count_q;
-  reg qu_wr_q;
-  reg qu_rd_q;
-  reg [2:0] qu_kind_q[0:QD-1];
-  reg [2:0] qu_slot_q[0:QD-1];
-  reg [10:0] qu_qx_q[0:QD-1];
-  reg [10:0] qu_qy_q[0:QD-1];
-  reg [3:0] qu_quad0_q[0:QD-1];
-  reg [3:0] qu_quad1_q[0:QD-1];
-  reg qu_end_q[0:QD-1];
-  reg [ZW-1:0] qu_z_q[0:QD-1];
-  reg [15:0] qu_cover_q[0:QD-1];
-  reg [3:0] qu_done_q;
+  reg [1:0] cv_count_s4;
+  reg cv_wr_s4;
+  reg cv_rd_s4;
+  reg [2:0] cv_kind_s4[0:QD-1];
+  reg [2:0] cv_slot_s4[0:QD-1];
+  reg [10:0] cv_qx_s4[0:QD-1];
+  reg [10:0] cv_qy_s4[0:QD-1];
+  reg [3:0] cv_quad0_s4[0:QD-1];
+  reg [3:0] cv_quad1_s4[0:QD-1];
+  reg cv_end_s4[0:QD-1];
+  reg [ZW-1:0] cv_z_s4[0:QD-1];
+  reg [15:0] cv_cover_s4[0:QD-1];
+  reg [3:0] cv_done_s4;
 
   // Flow. The stages move together behind the queue, whose pop depends only
   // on registered state here and in the depth stage.
-  wire qu_pop;
-  wire rs_quad = rs_kind_q == IK_QUAD;
-  wire rs_empty = rs_quad && rs_cover_q == 16'd0;
-  wire qu_room = qu_count_q != QD[1:0] || qu_pop;
-  wire qu_tail = !qu_wr_q;
-  wire merge_ok = (qu_count_q == QD[1:0] || (qu_count_q != 2'd0 && !qu_pop)) &&
-      qu_kind_q[qu_tail] == IK_QUAD && qu_slot_q[qu_tail] == rs_slot_q;
-  wire rs_merge = rs_valid_q && rs_empty && rs_end_q && merge_ok;
-  wire rs_drop = rs_valid_q && rs_empty && (!rs_end_q || merge_ok);
-  wire qu_push = rs_valid_q && !rs_drop && qu_room;
-  wire advance = !rs_valid_q || rs_drop || qu_room;
-  assign cv_bk_ready = advance;
+  wire cv_pop_s4;
+  wire cv_is_quad_s3 = cv_kind_s3 == IK_QUAD;
+  wire cv_empty_s3 = cv_is_quad_s3 && cv_cover_s3 == 16'd0;
+  wire cv_room_s4 = cv_count_s4 != QD[1:0] || cv_pop_s4;
+  wire cv_tail_s4 = !cv_wr_s4;
+  wire cv_merge_ok_s3 = (cv_count_s4 == QD[1:0] || (cv_count_s4 != 2'd0 && !cv_pop_s4)) &&
+      cv_kind_s4[cv_tail_s4] == IK_QUAD && cv_slot_s4[cv_tail_s4] == cv_slot_s3;
+  wire cv_merge_s3 = cv_valid_s3 && cv_empty_s3 && cv_end_s3 && cv_merge_ok_s3;
+  wire cv_drop_s3 = cv_valid_s3 && cv_empty_s3 && (!cv_end_s3 || cv_merge_ok_s3);
+  wire cv_push_s4 = cv_valid_s3 && !cv_drop_s3 && cv_room_s4;
+  wire cv_advance = !cv_valid_s3 || cv_drop_s3 || cv_room_s4;
+  assign cv_bk_ready = cv_advance;
 
   // stage 1: edge at the pixel-0 sample of each lane
   function [5:0] sample_offset;
@@ -179,20 +179,20 @@ module tn_rast_cover (
     end
   endfunction
 
-  wire [65:0] t1_a = slot_a[66*t1_slot_q+:66];
-  wire [65:0] t1_b = slot_b[66*t1_slot_q+:66];
-  wire [VW-1:0] base[0:5];
+  wire [65:0] cv_a_s1 = slot_a[66*cv_slot_s1+:66];
+  wire [65:0] cv_b_s1 = slot_b[66*cv_slot_s1+:66];
+  wire [VW-1:0] cv_base_s1[0:5];
 
   generate
     for (li = 0; li < 2; li = li + 1) begin : g_lane
-      wire [3:0] quad = t1_quad_q[li];
-      wire [5:0] offset = sample_offset(msaa_q, {t1_pair_q, li[0]});
+      wire [3:0] quad = cv_quad_s1[li];
+      wire [5:0] offset = sample_offset(msaa_q, {cv_pair_s1, li[0]});
       for (gi = 0; gi < 3; gi = gi + 1) begin : g_edge
-        wire [  21:0] coef_a = t1_a[22*gi+:22];
-        wire [  21:0] coef_b = t1_b[22*gi+:22];
+        wire [  21:0] coef_a = cv_a_s1[22*gi+:22];
+        wire [  21:0] coef_b = cv_b_s1[22*gi+:22];
         wire [VW-1:0] a1 = {{(VW - 22) {coef_a[21]}}, coef_a};
         wire [VW-1:0] b1 = {{(VW - 22) {coef_b[21]}}, coef_b};
-        wire [VW-1:0] t0 = {{(VW - SW) {t1_edge_q[gi][SW-1]}}, t1_edge_q[gi]};
+        wire [VW-1:0] t0 = {{(VW - SW) {cv_edge_s1[gi][SW-1]}}, cv_edge_s1[gi]};
         wire [VW-1:0] t1 = quad[0] ? a1 << 4 : {VW{1'b0}};
         wire [VW-1:0] t2 = quad[1] ? a1 << 5 : {VW{1'b0}};
         wire [VW-1:0] t3 = offset[3] ? a1 : {VW{1'b0}};
@@ -219,182 +219,189 @@ module tn_rast_cover (
         wire [VW-1:0] x1 = csa_carry(w0, w1, v3);
         wire [VW-1:0] y0 = csa_sum(x0, x1, t9);
         wire [VW-1:0] y1 = csa_carry(x0, x1, t9);
-        assign base[3*li+gi] = csa_sum(y0, y1, t10) + csa_carry(y0, y1, t10);
+        assign cv_base_s1[3*li+gi] = csa_sum(y0, y1, t10) + csa_carry(y0, y1, t10);
       end
     end
   endgenerate
 
   // box test of each lane's pixels, registered with the bases
-  wire [19:0] t1_box = slot_box[20*t1_slot_q+:20];
-  wire [3:0] in_box[0:1];
+  wire [19:0] cv_box_s1 = slot_box[20*cv_slot_s1+:20];
+  wire [3:0] cv_in_box_s1[0:1];
   generate
     for (li = 0; li < 2; li = li + 1) begin : g_box
-      wire [3:0] quad = t1_quad_q[li];
-      wire [3:0] qx = t1_qx_q[3:0] + {1'b0, quad[2:0]};
-      wire [3:0] qy = t1_qy_q[3:0] + {3'd0, quad[3]};
+      wire [3:0] quad = cv_quad_s1[li];
+      wire [3:0] qx = cv_qx_s1[3:0] + {1'b0, quad[2:0]};
+      wire [3:0] qy = cv_qy_s1[3:0] + {3'd0, quad[3]};
       for (pi = 0; pi < 4; pi = pi + 1) begin : g_pixel
         wire [4:0] px = msaa_q ? {1'b0, qx[2:0], pi[0]} : {qx[3:0], pi[0]};
         wire [4:0] py = msaa_q ? {1'b0, qy[2:0], pi[1]} : {qy[3:0], pi[1]};
-        assign in_box[li][pi] = (px >= t1_box[4:0]) && (px <= t1_box[9:5]) &&
-            (py >= t1_box[14:10]) && (py <= t1_box[19:15]);
+        assign cv_in_box_s1[li][pi] = (px >= cv_box_s1[4:0]) && (px <= cv_box_s1[9:5]) &&
+            (py >= cv_box_s1[14:10]) && (py <= cv_box_s1[19:15]);
       end
     end
   endgenerate
 
   // Stage 2: four pixels per lane. The coefficients come from stage-1
   // registers, because the slot select has too much fanout to lead an add.
-  wire [3:0] edge_ok[0:5];
+  wire [3:0] cv_edge_ok_s2[0:5];
   generate
     for (li = 0; li < 2; li = li + 1) begin : g_cover
       for (gi = 0; gi < 3; gi = gi + 1) begin : g_edge
-        wire [  21:0] coef_a = t2_a_q[22*gi+:22];
-        wire [  21:0] coef_b = t2_b_q[22*gi+:22];
+        wire [  21:0] coef_a = cv_a_s2[22*gi+:22];
+        wire [  21:0] coef_b = cv_b_s2[22*gi+:22];
         wire [VW-1:0] step_x = {{(VW - 25) {coef_a[21]}}, coef_a, 3'd0};
         wire [VW-1:0] step_y = {{(VW - 25) {coef_b[21]}}, coef_b, 3'd0};
-        wire [VW-1:0] lane0 = t2_base_q[3*li+gi];
+        wire [VW-1:0] lane0 = cv_base_s2[3*li+gi];
         wire [VW-1:0] lane1 = lane0 + step_x;
         wire [VW-1:0] lane2 = lane0 + step_y;
         wire [VW-1:0] lane3 = csa_sum(lane0, step_x, step_y) + csa_carry(lane0, step_x, step_y);
-        assign edge_ok[3*li+gi] = {!lane3[VW-1], !lane2[VW-1], !lane1[VW-1], !lane0[VW-1]};
+        assign cv_edge_ok_s2[3*li+gi] = {!lane3[VW-1], !lane2[VW-1], !lane1[VW-1], !lane0[VW-1]};
       end
     end
   endgenerate
 
-  wire t2_quad = t2_kind_q == IK_QUAD;
-  wire [3:0] lane_cover0 = t2_quad ? (t2_in_box_q[0] & edge_ok[0] & edge_ok[1] & edge_ok[2]) : 4'd0;
-  wire [3:0] lane_cover1 = (t2_quad && (t2_two_q || msaa_q)) ?
-      (t2_in_box_q[1] & edge_ok[3] & edge_ok[4] & edge_ok[5]) : 4'd0;
+  wire cv_is_quad_s2 = cv_kind_s2 == IK_QUAD;
+  wire [3:0] cv_lane_cover0_s2 = cv_is_quad_s2 ?
+      (cv_in_box_s2[0] & cv_edge_ok_s2[0] & cv_edge_ok_s2[1] & cv_edge_ok_s2[2]) : 4'd0;
+  wire [3:0] cv_lane_cover1_s2 = (cv_is_quad_s2 && (cv_two_s2 || msaa_q)) ?
+      (cv_in_box_s2[1] & cv_edge_ok_s2[3] & cv_edge_ok_s2[4] & cv_edge_ok_s2[5]) : 4'd0;
 
-  // At 4x the first pair of sample indices waits in rs_half_q for the second.
-  wire t2_first_half = msaa_q && t2_valid_q && t2_quad && !t2_pair_q;
-  wire [15:0] t2_cover = !t2_quad ? 16'd0 : msaa_q ? {lane_cover1, lane_cover0, rs_half_q} :
-      {8'd0, lane_cover1, lane_cover0};
+  // At 4x the first pair of sample indices waits in cv_half_s3 for the second.
+  wire cv_first_half_s2 = msaa_q && cv_valid_s2 && cv_is_quad_s2 && !cv_pair_s2;
+  wire [15:0] cv_cover_s2 = !cv_is_quad_s2 ? 16'd0 :
+      msaa_q ? {cv_lane_cover1_s2, cv_lane_cover0_s2, cv_half_s3} :
+      {8'd0, cv_lane_cover1_s2, cv_lane_cover0_s2};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      t1_valid_q <= 1'b0;
-      t1_kind_q  <= IK_QUAD;
-      t2_valid_q <= 1'b0;
-      t2_kind_q  <= IK_QUAD;
-      t2_pair_q  <= 1'b0;
-      rs_valid_q <= 1'b0;
-      rs_kind_q  <= IK_QUAD;
-      rs_slot_q  <= 3'd0;
-      rs_end_q   <= 1'b0;
-      rs_cover_q <= 16'd0;
-    end else if (advance) begin
-      t1_valid_q <= bk_cv_valid;
-      t1_kind_q  <= bk_cv_kind;
-      t2_valid_q <= t1_valid_q;
-      t2_kind_q  <= t1_kind_q;
-      t2_pair_q  <= t1_pair_q;
-      rs_valid_q <= t2_valid_q && !t2_first_half;
-      rs_kind_q  <= t2_kind_q;
-      rs_slot_q  <= t2_slot_q;
-      rs_end_q   <= t2_end_q;
-      rs_cover_q <= t2_cover;
+      cv_valid_s1 <= 1'b0;
+      cv_kind_s1  <= IK_QUAD;
+      cv_valid_s2 <= 1'b0;
+      cv_kind_s2  <= IK_QUAD;
+      cv_pair_s2  <= 1'b0;
+      cv_valid_s3 <= 1'b0;
+      cv_kind_s3  <= IK_QUAD;
+      cv_slot_s3  <= 3'd0;
+      cv_end_s3   <= 1'b0;
+      cv_cover_s3 <= 16'd0;
+    end else if (cv_advance) begin
+      cv_valid_s1 <= bk_cv_valid;
+      cv_kind_s1  <= bk_cv_kind;
+      cv_valid_s2 <= cv_valid_s1;
+      cv_kind_s2  <= cv_kind_s1;
+      cv_pair_s2  <= cv_pair_s1;
+      cv_valid_s3 <= cv_valid_s2 && !cv_first_half_s2;
+      cv_kind_s3  <= cv_kind_s2;
+      cv_slot_s3  <= cv_slot_s2;
+      cv_end_s3   <= cv_end_s2;
+      cv_cover_s3 <= cv_cover_s2;
     end
   end
 
   always @(posedge clk) begin
-    if (advance) begin
-      t1_slot_q <= bk_cv_slot;
-      t1_qx_q <= bk_cv_qx;
-      t1_qy_q <= bk_cv_qy;
-      t1_quad_q[0] <= bk_cv_quad0;
-      t1_quad_q[1] <= bk_cv_quad1;
-      t1_two_q <= bk_cv_two;
-      t1_pair_q <= bk_cv_pair;
-      t1_end_q <= bk_cv_end;
-      for (k = 0; k < 3; k = k + 1) t1_edge_q[k] <= bk_cv_edge[SW*k+:SW];
-      t1_z_q <= bk_cv_z;
+    if (cv_advance) begin
+      cv_slot_s1 <= bk_cv_slot;
+      cv_qx_s1 <= bk_cv_qx;
+      cv_qy_s1 <= bk_cv_qy;
+      cv_quad_s1[0] <= bk_cv_quad0;
+      cv_quad_s1[1] <= bk_cv_quad1;
+      cv_two_s1 <= bk_cv_two;
+      cv_pair_s1 <= bk_cv_pair;
+      cv_end_s1 <= bk_cv_end;
+      for (k = 0; k < 3; k = k + 1) cv_edge_s1[k] <= bk_cv_edge[SW*k+:SW];
+      cv_z_s1 <= bk_cv_z;
 
-      t2_slot_q <= t1_slot_q;
-      t2_qx_q <= t1_qx_q;
-      t2_qy_q <= t1_qy_q;
-      t2_quad_q[0] <= t1_quad_q[0];
-      t2_quad_q[1] <= t1_quad_q[1];
-      t2_two_q <= t1_two_q;
-      t2_end_q <= t1_end_q;
-      t2_z_q <= t1_z_q;
-      for (k = 0; k < 6; k = k + 1) t2_base_q[k] <= base[k];
-      t2_a_q <= t1_a;
-      t2_b_q <= t1_b;
-      t2_in_box_q[0] <= in_box[0];
-      t2_in_box_q[1] <= in_box[1];
+      cv_slot_s2 <= cv_slot_s1;
+      cv_qx_s2 <= cv_qx_s1;
+      cv_qy_s2 <= cv_qy_s1;
+      cv_quad_s2[0] <= cv_quad_s1[0];
+      cv_quad_s2[1] <= cv_quad_s1[1];
+      cv_two_s2 <= cv_two_s1;
+      cv_end_s2 <= cv_end_s1;
+      cv_z_s2 <= cv_z_s1;
+      for (k = 0; k < 6; k = k + 1) cv_base_s2[k] <= cv_base_s1[k];
+      cv_a_s2 <= cv_a_s1;
+      cv_b_s2 <= cv_b_s1;
+      cv_in_box_s2[0] <= cv_in_box_s1[0];
+      cv_in_box_s2[1] <= cv_in_box_s1[1];
 
-      if (t2_first_half) rs_half_q <= {lane_cover1, lane_cover0};
-      rs_qx_q <= t2_qx_q;
-      rs_qy_q <= t2_qy_q;
-      rs_quad_q[0] <= t2_quad_q[0];
-      rs_quad_q[1] <= t2_quad_q[1];
-      rs_z_q <= t2_z_q;
+      if (cv_first_half_s2) cv_half_s3 <= {cv_lane_cover1_s2, cv_lane_cover0_s2};
+      cv_qx_s3 <= cv_qx_s2;
+      cv_qy_s3 <= cv_qy_s2;
+      cv_quad_s3[0] <= cv_quad_s2[0];
+      cv_quad_s3[1] <= cv_quad_s2[1];
+      cv_z_s3 <= cv_z_s2;
     end
   end
 
   // read side: the head entry's lanes with a covered sample, lowest first
-  wire qu_head = qu_rd_q;
-  wire [15:0] hd_cover = qu_cover_q[qu_head];
-  wire hd_quad = qu_kind_q[qu_head] == IK_QUAD;
-  wire [3:0] hd_lanes = {|hd_cover[15:12], |hd_cover[11:8], |hd_cover[7:4], |hd_cover[3:0]};
-  wire [3:0] hd_left = hd_lanes & ~qu_done_q;
-  reg [1:0] hd_lane;
+  wire cv_head_s4 = cv_rd_s4;
+  wire [15:0] cv_head_cover_s4 = cv_cover_s4[cv_head_s4];
+  wire cv_head_quad_s4 = cv_kind_s4[cv_head_s4] == IK_QUAD;
+  wire [3:0] cv_lanes_s4 = {
+    |cv_head_cover_s4[15:12],
+    |cv_head_cover_s4[11:8],
+    |cv_head_cover_s4[7:4],
+    |cv_head_cover_s4[3:0]
+  };
+  wire [3:0] cv_left_s4 = cv_lanes_s4 & ~cv_done_s4;
+  reg [1:0] cv_lane_s4;
   always @(*) begin
-    hd_lane = 2'd0;
+    cv_lane_s4 = 2'd0;
     for (k = 3; k >= 0; k = k - 1) begin
-      if (hd_left[k]) hd_lane = k[1:0];
+      if (cv_left_s4[k]) cv_lane_s4 = k[1:0];
     end
   end
-  wire [3:0] hd_lane_bit = 4'd1 << hd_lane;
-  wire hd_last = !hd_quad || (hd_left & ~hd_lane_bit) == 4'd0;
-  wire qu_valid = qu_count_q != 2'd0;
-  assign qu_pop = qu_valid && hd_last && qd_cv_ready;
-  wire [3:0] hd_quad_idx = !hd_quad ? 4'd0 :
-      (!msaa_q && hd_lane[0]) ? qu_quad1_q[qu_head] : qu_quad0_q[qu_head];
+  wire [3:0] cv_lane_bit_s4 = 4'd1 << cv_lane_s4;
+  wire cv_last_s4 = !cv_head_quad_s4 || (cv_left_s4 & ~cv_lane_bit_s4) == 4'd0;
+  wire cv_valid_s4 = cv_count_s4 != 2'd0;
+  assign cv_pop_s4 = cv_valid_s4 && cv_last_s4 && qd_cv_ready;
+  wire [3:0] cv_quad_idx_s4 = !cv_head_quad_s4 ? 4'd0 :
+      (!msaa_q && cv_lane_s4[0]) ? cv_quad1_s4[cv_head_s4] : cv_quad0_s4[cv_head_s4];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      qu_count_q <= 2'd0;
-      qu_wr_q <= 1'b0;
-      qu_rd_q <= 1'b0;
-      qu_done_q <= 4'd0;
+      cv_count_s4 <= 2'd0;
+      cv_wr_s4 <= 1'b0;
+      cv_rd_s4 <= 1'b0;
+      cv_done_s4 <= 4'd0;
     end else begin
-      qu_count_q <= qu_count_q + {1'b0, qu_push} - {1'b0, qu_pop};
-      if (qu_push) qu_wr_q <= !qu_wr_q;
-      if (qu_pop) qu_rd_q <= !qu_rd_q;
-      if (qu_pop) qu_done_q <= 4'd0;
-      else if (qu_valid && qd_cv_ready) qu_done_q <= qu_done_q | hd_lane_bit;
+      cv_count_s4 <= cv_count_s4 + {1'b0, cv_push_s4} - {1'b0, cv_pop_s4};
+      if (cv_push_s4) cv_wr_s4 <= !cv_wr_s4;
+      if (cv_pop_s4) cv_rd_s4 <= !cv_rd_s4;
+      if (cv_pop_s4) cv_done_s4 <= 4'd0;
+      else if (cv_valid_s4 && qd_cv_ready) cv_done_s4 <= cv_done_s4 | cv_lane_bit_s4;
     end
   end
 
   // An empty last result hands its end flag to the queue tail of the same
   // primitive when that is not leaving, else it goes on as a slot-release item.
   always @(posedge clk) begin
-    if (qu_push) begin
-      qu_kind_q[qu_wr_q] <= rs_empty ? IK_PEND : rs_kind_q;
-      qu_slot_q[qu_wr_q] <= rs_slot_q;
-      qu_qx_q[qu_wr_q] <= rs_qx_q;
-      qu_qy_q[qu_wr_q] <= rs_qy_q;
-      qu_quad0_q[qu_wr_q] <= rs_quad_q[0];
-      qu_quad1_q[qu_wr_q] <= rs_quad_q[1];
-      qu_end_q[qu_wr_q] <= rs_end_q;
-      qu_z_q[qu_wr_q] <= rs_z_q;
-      qu_cover_q[qu_wr_q] <= rs_cover_q;
+    if (cv_push_s4) begin
+      cv_kind_s4[cv_wr_s4] <= cv_empty_s3 ? IK_PEND : cv_kind_s3;
+      cv_slot_s4[cv_wr_s4] <= cv_slot_s3;
+      cv_qx_s4[cv_wr_s4] <= cv_qx_s3;
+      cv_qy_s4[cv_wr_s4] <= cv_qy_s3;
+      cv_quad0_s4[cv_wr_s4] <= cv_quad_s3[0];
+      cv_quad1_s4[cv_wr_s4] <= cv_quad_s3[1];
+      cv_end_s4[cv_wr_s4] <= cv_end_s3;
+      cv_z_s4[cv_wr_s4] <= cv_z_s3;
+      cv_cover_s4[cv_wr_s4] <= cv_cover_s3;
     end
-    if (rs_merge) qu_end_q[qu_tail] <= 1'b1;
+    if (cv_merge_s3) cv_end_s4[cv_tail_s4] <= 1'b1;
   end
 
-  assign cv_qd_valid  = qu_valid;
-  assign cv_qd_kind   = qu_kind_q[qu_head];
-  assign cv_qd_slot   = qu_slot_q[qu_head];
-  assign cv_qd_qx     = qu_qx_q[qu_head] + {8'd0, hd_quad_idx[2:0]};
-  assign cv_qd_qy     = qu_qy_q[qu_head] + {10'd0, hd_quad_idx[3]};
-  assign cv_qd_quad   = hd_quad_idx;
-  assign cv_qd_sample = msaa_q ? hd_lane : 2'd0;
-  assign cv_qd_first  = !msaa_q || qu_done_q == 4'd0;
-  assign cv_qd_last   = !msaa_q || hd_last;
-  assign cv_qd_end    = qu_end_q[qu_head] && hd_last && hd_quad;
-  assign cv_qd_cover  = hd_cover[4*hd_lane+:4];
-  assign cv_qd_z      = qu_z_q[qu_head];
+  assign cv_qd_valid  = cv_valid_s4;
+  assign cv_qd_kind   = cv_kind_s4[cv_head_s4];
+  assign cv_qd_slot   = cv_slot_s4[cv_head_s4];
+  assign cv_qd_qx     = cv_qx_s4[cv_head_s4] + {8'd0, cv_quad_idx_s4[2:0]};
+  assign cv_qd_qy     = cv_qy_s4[cv_head_s4] + {10'd0, cv_quad_idx_s4[3]};
+  assign cv_qd_quad   = cv_quad_idx_s4;
+  assign cv_qd_sample = msaa_q ? cv_lane_s4 : 2'd0;
+  assign cv_qd_first  = !msaa_q || cv_done_s4 == 4'd0;
+  assign cv_qd_last   = !msaa_q || cv_last_s4;
+  assign cv_qd_end    = cv_end_s4[cv_head_s4] && cv_last_s4 && cv_head_quad_s4;
+  assign cv_qd_cover  = cv_head_cover_s4[4*cv_lane_s4+:4];
+  assign cv_qd_z      = cv_z_s4[cv_head_s4];
 
 endmodule

@@ -188,8 +188,8 @@ module tn_rast_sva (
   // the depth stage, so none takes a clock there or reaches tn_order.
   wire depth_take = u_cover.cv_qd_valid && u_cover.qd_cv_ready && u_cover.cv_qd_kind == 3'd0;
   wire order_quad = rs_od_valid && od_rs_ready && rs_od_kind == RO_QUAD;
-  wire lane0_tested = u_cover.advance && u_cover.t2_valid_q && u_cover.t2_quad;
-  wire lane1_tested = lane0_tested && (u_cover.t2_two_q || cfg_msaa);
+  wire lane0_tested = u_cover.cv_advance && u_cover.cv_valid_s2 && u_cover.cv_is_quad_s2;
+  wire lane1_tested = lane0_tested && (u_cover.cv_two_s2 || cfg_msaa);
   int empty_dropped;
   int empty_at_depth;
   int empty_at_order;
@@ -199,8 +199,8 @@ module tn_rast_sva (
       empty_at_depth <= 0;
       empty_at_order <= 0;
     end else begin
-      empty_dropped <= empty_dropped + int'(lane0_tested && u_cover.lane_cover0 == 4'd0) +
-          int'(lane1_tested && u_cover.lane_cover1 == 4'd0);
+      empty_dropped <= empty_dropped + int'(lane0_tested && u_cover.cv_lane_cover0_s2 == 4'd0) +
+          int'(lane1_tested && u_cover.cv_lane_cover1_s2 == 4'd0);
       if (depth_take && u_cover.cv_qd_cover == 4'd0) empty_at_depth <= empty_at_depth + 1;
       if (order_quad && rs_od_mask == 16'd0) empty_at_order <= empty_at_order + 1;
     end
@@ -216,9 +216,9 @@ module tn_rast_sva (
 
   // coverage
   c_empty_dropped :
-  cover property (lane0_tested && u_cover.lane_cover0 == 4'd0);
+  cover property (lane0_tested && u_cover.cv_lane_cover0_s2 == 4'd0);
   c_end_to_tail :
-  cover property (u_cover.rs_merge);
+  cover property (u_cover.cv_merge_s3);
   c_start_bypass :
   cover property (u_start.cur_step && !u_start.lp_busy_q && u_start.cur_prim &&
                   u_start.resolve_go && u_start.ac_kind_q == 3'd0);

@@ -442,7 +442,7 @@ module tb_rast;
       else if (dut.cv_qd_valid) at_stall <= at_stall + 1;
       else begin
         at_empty <= at_empty + 1;
-        if (!dut.bk_cv_valid && !dut.u_cover.t1_valid_q && !dut.u_cover.t2_valid_q) begin
+        if (!dut.bk_cv_valid && !dut.u_cover.cv_valid_s1 && !dut.u_cover.cv_valid_s2) begin
           at_empty_walk <= at_empty_walk + 1;
           if (!dut.u_block.tr_busy_q && !dut.u_block.sg_in_valid_q && !dut.u_block.cm_in_valid_q &&
               !dut.u_block.rd_valid_q) begin
