@@ -35,6 +35,11 @@ module tn_rast_sva (
     input wire       od_sb_busy,
     input wire       od_sb_any,
 
+    input wire        rs_zn_valid,
+    input wire        tl_zn_ready,
+    input wire [ 3:0] rs_zn_block,
+    input wire [15:0] rs_zn_tile,
+
     input wire        rs_zt_valid,
     input wire        tl_zr_ready,
     input wire        rs_zt_kind,
@@ -97,10 +102,12 @@ module tn_rast_sva (
   a_zt_test_lanes :
   assert property (rs_zt_valid && !rs_zt_kind |-> rs_zt_mask != 4'd0);
 
-  // the early decision honours the scoreboard and a pending handover
+  // The early decision honours the scoreboard, and the owner and ready
+  // blocks that tn_tile published.
   wire decide_early = u_issue.dc_go && u_issue.hd_quad && u_issue.hd_first && u_issue.new_early;
   a_early_not_busy :
-  assert property (decide_early |-> !od_sb_busy && u_issue.dc_early_ok && !u_issue.dc_hand_q);
+  assert property (decide_early |-> !od_sb_busy && u_issue.dc_early_ok &&
+      u_issue.own_match_q && u_issue.hd_blocks_ready);
   a_inc_query :
   assert property (u_issue.quad_inc |-> rs_sb_inc_pos == rs_sb_query_pos);
   a_inc_late :
@@ -111,8 +118,14 @@ module tn_rast_sva (
   assert property (u_issue.dc_tile_now |-> !od_sb_any);
   a_hand_end_idle :
   assert property (u_issue.dc_hand_end |-> !od_sb_any);
-  a_hand_no_test :
-  assert property (u_issue.dc_test |-> !u_issue.dc_hand_q || !u_issue.hd_first);
+  a_test_ready :
+  assert property (u_issue.dc_test && u_issue.hd_first |-> u_issue.hd_blocks_ready);
+
+  // block names wait for the port, and every name is a pending block
+  a_zn_hold :
+  assert property (rs_zn_valid && !tl_zn_ready |=> rs_zn_valid && $stable({rs_zn_block, rs_zn_tile}));
+  a_zn_pending :
+  assert property (u_issue.dc_name |-> !u_issue.hd_early && u_issue.hd_block_pending);
   a_hand_tile_item :
   assert property (u_issue.push_tile && !u_issue.tb_now |=> u_issue.dc_hand_q);
 
@@ -175,8 +188,8 @@ module tn_rast_sva (
   // the depth stage, so none takes a clock there or reaches tn_order.
   wire depth_take = u_cover.cv_qd_valid && u_cover.qd_cv_ready && u_cover.cv_qd_kind == 3'd0;
   wire order_quad = rs_od_valid && od_rs_ready && rs_od_kind == RO_QUAD;
-  wire lane0_tested = u_cover.advance && u_cover.t2_valid_q && u_cover.t2_quad;
-  wire lane1_tested = lane0_tested && (u_cover.t2_two_q || cfg_msaa);
+  wire lane0_tested = u_cover.cv_advance && u_cover.cv_valid_s2 && u_cover.cv_is_quad_s2;
+  wire lane1_tested = lane0_tested && (u_cover.cv_two_s2 || cfg_msaa);
   int empty_dropped;
   int empty_at_depth;
   int empty_at_order;
@@ -186,8 +199,8 @@ module tn_rast_sva (
       empty_at_depth <= 0;
       empty_at_order <= 0;
     end else begin
-      empty_dropped <= empty_dropped + int'(lane0_tested && u_cover.lane_cover0 == 4'd0) +
-          int'(lane1_tested && u_cover.lane_cover1 == 4'd0);
+      empty_dropped <= empty_dropped + int'(lane0_tested && u_cover.cv_lane_cover0_s2 == 4'd0) +
+          int'(lane1_tested && u_cover.cv_lane_cover1_s2 == 4'd0);
       if (depth_take && u_cover.cv_qd_cover == 4'd0) empty_at_depth <= empty_at_depth + 1;
       if (order_quad && rs_od_mask == 16'd0) empty_at_order <= empty_at_order + 1;
     end
@@ -203,9 +216,9 @@ module tn_rast_sva (
 
   // coverage
   c_empty_dropped :
-  cover property (lane0_tested && u_cover.lane_cover0 == 4'd0);
+  cover property (lane0_tested && u_cover.cv_lane_cover0_s2 == 4'd0);
   c_end_to_tail :
-  cover property (u_cover.rs_merge);
+  cover property (u_cover.cv_merge_s3);
   c_start_bypass :
   cover property (u_start.cur_step && !u_start.lp_busy_q && u_start.cur_prim &&
                   u_start.resolve_go && u_start.ac_kind_q == 3'd0);
