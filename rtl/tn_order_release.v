@@ -214,7 +214,6 @@ module tn_order_release #(
   wire od_needed_test = od_wb_late_q[od_slot_test] && (od_token_test || !od_wb_empty_q[od_slot_test]);
   wire od_advance_test = od_pending_test && (!od_needed_test || tl_zo_ready);
   wire od_sent_test = od_pending_test && od_needed_test && !od_token_test && tl_zo_ready;
-  wire od_hand_test = od_pending_test && od_needed_test && od_token_test && tl_zo_ready;
 
   // The draw-state table is read a clock ahead for the slot that the test
   // pointer moves to. A word written into that slot in this clock is not in
@@ -236,15 +235,13 @@ module tn_order_release #(
   assign od_zt_facing = od_wb_facing_q[od_slot_test];
   assign od_zt_tile = od_token_test ? od_tf_next_test : {TN_TD_W{1'b0}};
 
-  // A late quad with nothing left to test leaves the scoreboard here. So does
-  // the count that tn_rast keeps at position 0 for a pending handover, in the
-  // clock tn_tile takes the handover, because every later depth request then
-  // sees the new owner.
+  // A late quad with nothing left to test leaves the scoreboard here. The
+  // count of a pending handover leaves when tn_tile makes it.
   wire od_drop_test = od_pending_test && od_wb_late_q[od_slot_test] && od_wb_empty_q[od_slot_test]
                  && od_wb_last_q[od_slot_test];
 
-  assign sb_dec_drop = od_drop_test || od_hand_test;
-  assign sb_dec_drop_pos = od_hand_test ? 8'd0 : position(cfg_msaa, od_wb_word_q[od_slot_test]);
+  assign sb_dec_drop = od_drop_test;
+  assign sb_dec_drop_pos = position(cfg_msaa, od_wb_word_q[od_slot_test]);
 
   // tests in flight, answered in order without ready
   reg  [SLOT_W-1:0] od_track_slot_q                                               [0:NSLOT-1];
