@@ -996,6 +996,14 @@ error or a wall-clock time-out is not a kill. A scene listed in
 ``dv/tests/known_failures.txt`` cannot kill a fault, because the runner does
 not count it as failed.
 
+Before the rows, ``make mutants`` runs every scene that the table names on
+one unmutated build and keeps each scene's longest frame in clocks. A row
+whose scene fails there is reported as such and fails the target, since its
+kill would mean nothing. The mutant's scene then runs with the cycle watchdog
+at four times that frame plus 20,000 clocks, so that a mutant that hangs the
+block is stopped after a few seconds instead of after the default two million
+clocks. A scene that sets its own watchdog (the rate scenes) keeps it.
+
 To find a row's killing scene, ``dv/mutants/run.sh ID BUILD_DIR SCENE...``
 runs the given scenes on the mutated copy in turn and names the first one that
 fails. A mutant that survives its test is given a new test, proved equivalent,
