@@ -16,12 +16,12 @@ YOSYS      ?= yosys
 RUMUR      ?= rumur
 IVERILOG   ?= iverilog
 
-.PHONY: all ci lint elab test test-unit test-top model synth synth-report mutants clean
+.PHONY: all ci lint elab test test-unit test-top coverage formal model synth synth-report mutants clean
 
 all: lint elab test
 
 # What CI runs on every landing
-ci: lint elab test mutants
+ci: lint elab test coverage formal mutants
 
 # Lint: Verilator -Wall and slang on the behavioral and the ASAP7 build, and
 # Icarus in Verilog-2005 mode, which refuses SystemVerilog in the RTL
@@ -44,50 +44,100 @@ SEEDED_SCENES := many_small mesh_256x128 stencil_ops msaa_4x_depth discard_late 
   late_then_early_backpressure backpressure_mesh overflow_mid_draw reset_in_flight stray_return \
   frame_formats target_size_change random_frames_1x discard_early_runs_late overflow_tile_edges
 
-# Tests: unit testbenches of the hardest units, then the top level
+# Tests: unit testbenches of the hardest units, then the top level. They run on
+# coverage builds, so make coverage only merges and reports. COVERAGE=0 builds
+# without it.
+COVERAGE ?= 1
+TOP_COV  := $(if $(filter 1,$(COVERAGE)),--coverage)
+
 test: test-unit test-top
 
 test-unit:
-	$(MAKE) -C dv/unit/setup BUILD=$(BUILD)/unit_setup run
-	$(MAKE) -C dv/unit/order BUILD=$(BUILD)/unit_order run
-	$(MAKE) -C dv/unit/tile BUILD=$(BUILD)/unit_tile run
-	$(MAKE) -C dv/unit/rast BUILD=$(BUILD)/unit_rast run
+	$(MAKE) -C dv/unit/setup BUILD=$(BUILD)/unit_setup COVERAGE=$(COVERAGE) run
+	$(MAKE) -C dv/unit/order BUILD=$(BUILD)/unit_order COVERAGE=$(COVERAGE) run
+	$(MAKE) -C dv/unit/tile BUILD=$(BUILD)/unit_tile COVERAGE=$(COVERAGE) run
+	$(MAKE) -C dv/unit/rast BUILD=$(BUILD)/unit_rast COVERAGE=$(COVERAGE) run
 
 test-top:
 	PYTHONPATH=$(ROOT)/dv/model $(PYTHON) dv/model/tests/test_arith.py
 	PYTHONPATH=$(ROOT)/dv/model $(PYTHON) -m tnref.accuracy
-	$(PYTHON) dv/run_tests.py $(BUILD)/top --jobs $(JOBS)
+	$(PYTHON) dv/run_tests.py $(BUILD)/top --jobs $(JOBS) $(TOP_COV)
 	@for seed in 2 3; do \
-	  $(PYTHON) dv/run_tests.py $(BUILD)/top --jobs $(JOBS) --no-build --seed $$seed \
+	  $(PYTHON) dv/run_tests.py $(BUILD)/top --jobs $(JOBS) --no-build --seed $$seed $(TOP_COV) \
 	    --scenes $(SEEDED_SCENES) || exit 1; \
 	done
 
-# SymbiYosys proofs, one run per task of every dv/formal/*.sby. A proof that
-# fails, errors, runs past ten minutes or ends undecided fails the target.
+# Coverage of the RTL from every test run above: line and branch points per
+# unit and for the block, and the test plan's cover points with their hits.
+# Exclusions sit in dv/coverage.vlt, each with its reason.
+COVERAGE_DIR   := $(BUILD)/coverage
+COV_LINE_MIN   := 90
+COV_BRANCH_MIN := 90
+
+coverage: test
+	@rm -rf $(COVERAGE_DIR)
+	@mkdir -p $(COVERAGE_DIR)
+	@scenes=$$(PYTHONPATH=$(ROOT)/dv/model $(PYTHON) -m tnref.gen --list | cut -d ' ' -f 1); \
+	[ -n "$$scenes" ] || { echo "coverage: cannot list the scenes"; exit 1; }; \
+	missing=0; \
+	for scene in $$scenes; do \
+	  [ -s $(BUILD)/top/runs/$$scene/coverage_seed1.dat ] || { echo "coverage: no data from $$scene"; missing=1; }; \
+	done; \
+	for scene in $(SEEDED_SCENES); do for seed in 2 3; do \
+	  [ -s $(BUILD)/top/runs/$$scene/coverage_seed$$seed.dat ] || { echo "coverage: no data from $$scene seed $$seed"; missing=1; }; \
+	done; done; \
+	for unit in setup order tile rast; do \
+	  ls $(BUILD)/unit_$$unit/coverage_*.dat >/dev/null 2>&1 || { echo "coverage: no data from unit $$unit"; missing=1; }; \
+	done; \
+	[ $$missing -eq 0 ] || exit 1
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat \
+	  $(BUILD)/unit_*/coverage_*.dat $(BUILD)/top/runs/*/coverage_seed*.dat
+	$(PYTHON) dv/coverage_report.py $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR) \
+	  --line-min $(COV_LINE_MIN) --branch-min $(COV_BRANCH_MIN) | tee $(COVERAGE_DIR)/report.txt; \
+	  status=$${PIPESTATUS[0]}; \
+	  verilator_coverage --annotate $(COVERAGE_DIR)/annotate --annotate-min 1 $(COVERAGE_DIR)/rtl.dat; \
+	  exit $$status
+
+# SymbiYosys proofs, one run per task of every dv/formal/*.sby, side by side.
+# Every run prints PASS, FAIL, UNKNOWN (undecided), ERROR or TIMEOUT, and
+# anything but PASS fails the target. FORMAL_LIMIT_<file>.<task> overrides
+# the time limit of one run (seconds).
 SBY          ?= sby
+FORMAL_JOBS  ?= $(JOBS)
 FORMAL_LIMIT ?= 600
+FORMAL_LIMIT_list.granules ?= 1200
 FORMAL_DIR   := $(abspath $(BUILD))/formal
 
 formal:
 	@mkdir -p $(FORMAL_DIR)
-	@set -e; failed=0; cd dv/formal; \
-	for file in *.sby; do \
-	  name=$$(basename $$file .sby); \
-	  tasks=$$($(SBY) --dumptasks $$file); \
-	  for task in $${tasks:-.}; do \
-	    run=$$name; arg=; \
-	    if [ "$$task" != . ]; then run=$${name}_$$task; arg=$$task; fi; \
-	    start=$$(date +%s); \
-	    if timeout $(FORMAL_LIMIT) $(SBY) -f -d $(FORMAL_DIR)/$$run $$file $$arg >$(FORMAL_DIR)/$$run.log 2>&1 \
-	       && grep -q '^PASS' $(FORMAL_DIR)/$$run/status; then \
-	      result=PASS; \
-	    else \
-	      result=FAIL; failed=1; \
-	    fi; \
-	    echo "formal: $$run $$result $$(( $$(date +%s) - start )) s"; \
-	  done; \
+	@runs=$$(cd dv/formal && for file in *.sby; do \
+	  name=$${file%.sby}; \
+	  tasks=$$($(SBY) --dumptasks $$file) || exit 1; \
+	  if [ -z "$$tasks" ]; then echo $$name; else for task in $$tasks; do echo $$name.$$task; done; fi; \
+	done) || { echo "formal: cannot list the tasks"; exit 1; }; \
+	[ -n "$$runs" ] || { echo "formal: no proofs found"; exit 1; }; \
+	rm -f $(FORMAL_DIR)/*.result; \
+	$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) $$(for run in $$runs; do echo $(FORMAL_DIR)/$$run.result; done); \
+	failed=0; \
+	for run in $$runs; do \
+	  if [ -f $(FORMAL_DIR)/$$run.result ]; then cat $(FORMAL_DIR)/$$run.result; else echo "formal: $$run ERROR no result"; failed=1; fi; \
+	  grep -q ' PASS ' $(FORMAL_DIR)/$$run.result 2>/dev/null || failed=1; \
 	done; \
 	[ $$failed -eq 0 ] || { echo "formal: some proofs did not pass, see $(FORMAL_DIR)"; exit 1; }
+
+$(FORMAL_DIR)/%.result:
+	@name=$(word 1,$(subst ., ,$*)); task=$(word 2,$(subst ., ,$*)); \
+	limit=$(or $(FORMAL_LIMIT_$*),$(FORMAL_LIMIT)); \
+	start=$$(date +%s); \
+	cd dv/formal && timeout -k 30 $$limit $(SBY) -f -d $(FORMAL_DIR)/$* $$name.sby $$task \
+	  >$(FORMAL_DIR)/$*.log 2>&1; \
+	code=$$?; \
+	status=$$(head -n 1 $(FORMAL_DIR)/$*/status 2>/dev/null | cut -d ' ' -f 1); \
+	if [ $$code -eq 124 ] || [ $$code -eq 137 ]; then result=TIMEOUT; \
+	elif [ $$code -eq 0 ] && [ "$$status" = PASS ]; then result=PASS; \
+	elif [ "$$status" = FAIL ] || [ "$$status" = UNKNOWN ]; then result=$$status; \
+	else result=ERROR; fi; \
+	echo "formal: $* $$result $$(( $$(date +%s) - start )) s (limit $$limit s)" | tee $@
 
 # Murphi models of the list and depth protocols (outside CI)
 model:

@@ -636,6 +636,92 @@ tn_rast    quads, masks and depths against ``rast_ref.py`` at 1x and 4x,
            every port ready, which must reach 0.9 quads per clock
 =========  =================================================================
 
+Coverage
+--------
+
+``make test`` builds the unit testbenches and the top-level simulation with
+Verilator's line and user coverage (``--coverage-line --coverage-user``), and
+every run writes its own data file next to its logs. ``make coverage``
+merges them with ``verilator_coverage --write``, writes annotated sources
+with ``verilator_coverage --annotate``, and sums the RTL's points per unit
+with ``dv/coverage_report.py``. Verilator places a line point on every
+statement block and case item and a branch point on each arm of every
+``if``, including the implied ``else``. A point that several instances share
+counts as reached when any instance reached it. The target fails when the
+block is below 90% of its line points or 90% of its branch points, when a
+cover point of the test plan below has no hit, and when a scene, seed or
+unit testbench left no data file.
+
+The testbench, the checkers and the cover modules carry no line coverage.
+``dv/coverage.vlt`` switches them off and holds every exclusion of RTL
+lines, each with its reason. Logic that a test could reach is never
+excluded.
+
+The cover points of the test plan sit in ``dv/sva/tn_*_cover.sv``, bound
+like the checkers, and mostly read unit and submodule ports so that they
+survive changes inside the units. ``make coverage`` prints every one with
+its hit count. A name with an index stands for one point per value (for
+example ``g_func[3].c_depth_func`` is LEQUAL).
+
+==================================  ==============================================  ==============================
+cover points                        what is hit                                     aimed at by
+==================================  ==============================================  ==============================
+``c_sb_query_busy``                 a rasterizer query finds an older late quad     design review 1
+                                    pending at its position
+``c_token_after_write``             the tile token leaves in the clock after a      design review 2
+                                    color write
+``c_overflow_large_triangle``       overflow while a large triangle holds its       design review 3
+                                    record
+``c_overflow_draw_boundary``        overflow right after a record of another draw   design review 4
+``c_test_waits_pending``,           a depth test waits on a pending block, also     design review 5, 18
+``c_test_waits_fill``               after the block's save
+``c_error_*``,                      an error response to each AXI client (list      design review 7
+``c_walk_*_error``                  reads and writes, tile table, records, tile
+                                    reads and writes) and each walker check
+``c_stray_return``,                 stray return dropped, reset with quads at the   design review 8
+``c_reset_*``                       shaders and bursts open
+``c_tag_freed_early``               a tag freed while more than 32 are out          design review 10
+``c_same_word_blend_gap``           two color reads of one word within three        design review 11
+                                    clocks
+``c_probe_taken``                   an early tail probe is taken                    design review 12
+``c_lookup_bypass``,                a miss writes the tag that the append or probe  tail-lookup bypass
+``c_probe_bypass``                  compare is looking for
+``c_table_bypass``                  a word enters an empty word buffer, so its      order-table bypass
+                                    draw-state index comes from the splitter
+``c_start_back_to_back``,           a primitive record taken right after another,   rasterizer start-loop bypass
+``c_start_output_held``             and while the start stage's output waits
+``c_depth_forward``,                a test of a word within three clocks of a test  depth forwarding
+``c_both_ports_test``               of the same word, and both ports in one clock
+``c_tag_pool_empty``,               no tag left, and the last tag returned          tag pool full and empty
+``c_tag_pool_full``
+``c_queue_full``,                   128 entries held, and the queue drained         ordered queue full and empty
+``c_queue_empty_after_use``
+``c_pending_full``,                 pending-append queue full, then drained         pending appends full and empty
+``c_pending_drained``
+``c_fills_full``,                   tail fills outstanding at the fill queue's      fills full and empty
+``c_fills_drained``                 depth, then none
+``c_word_buffer_full``,             no word-buffer slot free, then the release      word buffer full and empty
+``c_word_buffer_drained``           back end idle within 64 clocks
+``g_color[c].c_color_format``       a color write in RGBA8, RGB10A2 and RGB565      every color format
+``g_mode[m].c_depth_format``,       a depth test in D24S8 and D16, at 1x and 4x     every depth format and sample
+``g_mode[m].c_sample_mode``                                                         mode
+``g_func[f].c_depth_func``,         a test with each depth function (depth test     every depth and stencil
+``g_func[f].c_stencil_func``        on) and each stencil function (D24S8, stencil   function
+                                    on), on the face that the facing bit picks
+``g_stencil_op[o].c_*_op``          each stencil operation in the stencil-fail,     every stencil operation
+                                    depth-fail and depth-pass slots
+``g_factor[f].c_*_src``,            a blending draw state taken by tn_order with    every blend factor and
+``g_factor[f].c_*_dst``,            each factor (0 to 14) as RGB and alpha source   operation
+``g_op[o].c_*_op``                  and destination, and each operation code
+                                    (0 to 7)
+``g_cull[m].c_cull_mode``,          a draw state with each cull mode, and a         every cull mode
+``g_cull[m].c_cull_mode_triangle``  triangle under it
+``c_quad_early``,                   quads sent early and late, a late tile end,     early and late decision
+``c_quad_late``,                    an early test held at the port
+``c_late_tile_end``,
+``c_early_test_stalled``
+==================================  ==============================================  ==============================
+
 Formal proofs
 -------------
 
@@ -644,9 +730,14 @@ SymbiYosys at small sizes. Each proof has a harness in ``dv/formal/`` that
 instantiates the unit with its size parameters turned down (``NTAG``,
 ``NSEQ`` and ``NPOS`` of tn_order, ``NTAG`` of tn_order_tags), drives every
 input freely within the interface rules and binds a small checker into the
-unit for the properties that need internal state. ``make formal`` runs every
-task of every ``.sby`` file in that folder into ``$(BUILD)/formal`` and fails
-when a proof fails, errors, runs past ten minutes or ends undecided.
+unit for the properties that need internal state. ``make formal`` is part of
+``make ci``. It runs every task of every ``.sby`` file in that folder into
+``$(BUILD)/formal``, side by side on ``FORMAL_JOBS`` processes (``JOBS`` by
+default), and prints one line per run with its result (PASS, FAIL, UNKNOWN
+for an undecided proof, ERROR or TIMEOUT) and its time. Every run has a time
+limit of 600 seconds, except ``list.granules`` with 1,200 seconds
+(``FORMAL_LIMIT_<file>.<task>`` sets another one). Any result but PASS fails
+the target.
 
 The harnesses keep to these interface rules:
 
@@ -747,8 +838,21 @@ The bounded proofs are short, so note what they leave out:
   fair environment allows. B = 16 fails at clock 25, for a quad accepted at
   clock 7. Unbounded runs with ``abc pdr`` did not finish. At B = 16, which
   is false, PDR stalled at frame 19 for 18 minutes, and at B = 24 it stalled
-  at frame 26 for 14 minutes. The bound for quads accepted later, and at
-  the real queue depth, is therefore not proved.
+  at frame 26 for 14 minutes. k-induction (``mode prove``, smtbmc with
+  yices, induction length 30) was tried twice at the same size. On the
+  harness as it is, the base case holds and the induction step fails from an
+  unreachable state in which the harness counters put the watched quad behind
+  the release count. With invariants added on the harness counters, the tag
+  pool and its free list, the request buffer, the queue pointers and the
+  depth answers in flight, the induction step still fails, now from a state
+  with more quads between acceptance and release than the queue and the
+  release pipeline can hold. Closing it needs an invariant per queue entry
+  and per word-buffer slot, which we have not written. The bounded proof
+  therefore stays, and it leaves out quads accepted after clock 12, every
+  state that needs more than 36 clocks to reach, a reset after the first
+  clock, environments slower than the fair one (returns later than two
+  clocks, stalls longer than one clock) and the full sizes of 64 tags and
+  128 entries.
   In simulation ``a_release_progress`` is a watchdog of 8,192 clocks on the
   oldest entry (four tile periods of a reloading 4x render under AXI
   backpressure, about 1,730 clocks each at worst in ``random_frames``; this

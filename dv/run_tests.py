@@ -23,11 +23,13 @@ def run(cmd, log, env=None, timeout=None):
             return -1
 
 
-def build(build_dir, rtl_files, sva_files, jobs):
+def build(build_dir, rtl_files, sva_files, jobs, coverage):
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
            "--x-assign", "unique", "--x-initial", "unique",
            f"-I{ROOT / 'rtl' / 'include'}", "--top-module", "tb_top",
            "-Mdir", str(build_dir / "obj"), "-o", "tb_sim", "-j", str(jobs), "-CFLAGS", "-O2"]
+    if coverage:
+        cmd += ["--coverage-line", "--coverage-user", str(ROOT / "dv" / "coverage.vlt")]
     cmd += [str(ROOT / "dv" / "tb" / name) for name in TB_FILES]
     cmd += [str(f) for f in rtl_files] + [str(f) for f in sva_files]
     log = build_dir / "build.log"
@@ -52,7 +54,8 @@ def read_known_failures():
 def run_scene(scene, sim, build_dir, env, args):
     case_dir = build_dir / "runs" / scene
     case_dir.mkdir(parents=True, exist_ok=True)
-    for stale in ["writes.hex", "result.txt", "reset.txt"] + [
+    coverage_file = case_dir / f"coverage_seed{args.seed}.dat"
+    for stale in ["writes.hex", "result.txt", "reset.txt", coverage_file.name] + [
             p.name for p in case_dir.glob("writes_*pass*.hex")]:
         (case_dir / stale).unlink(missing_ok=True)
 
@@ -66,6 +69,8 @@ def run_scene(scene, sim, build_dir, env, args):
         plusargs = (case_dir / "plusargs.txt").read_text().split()
     sim_cmd = [str(sim), f"+case_dir={case_dir}", f"+out_dir={case_dir}", f"+seed={args.seed}",
                f"+verilator+seed+{args.seed}", "+verilator+rand+reset+2"]
+    if args.coverage:
+        sim_cmd.append(f"+verilator+coverage+file+{coverage_file}")
     sim_cmd += plusargs + args.plusargs
     if run(sim_cmd, case_dir / "sim.log", timeout=args.timeout) != 0:
         return scene, "sim"
@@ -86,6 +91,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per simulation")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and cover-point coverage, one .dat per scene and seed")
     parser.add_argument("--build-only", action="store_true", help="build the simulation and stop")
     parser.add_argument("--no-build", action="store_true", help="run the simulation already built")
     args = parser.parse_args()
@@ -113,7 +120,7 @@ def main():
         if not sim.exists():
             sim = None
     else:
-        sim = build(build_dir, rtl_files, sva_files, args.jobs)
+        sim = build(build_dir, rtl_files, sva_files, args.jobs, args.coverage)
     if sim is None:
         print(f"0 passed, {len(scenes)} failed")
         return 1

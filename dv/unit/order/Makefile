@@ -20,16 +20,23 @@ TB := tb_order_ref.sv \
       $(SVA) \
       tb_order.sv
 
+# COVERAGE=1 builds with line and cover-point coverage, one .dat per run
+COVERAGE ?= 0
+ifeq ($(COVERAGE),1)
+COV_FLAGS := --coverage-line --coverage-user $(ROOT)/dv/coverage.vlt
+COV_FILE   = +verilator+coverage+file+$(BUILD)/coverage_$(1).dat
+endif
+
 .PHONY: run build clean
 
 run: build
-	$(BUILD)/Vtb_order +seed=$(SEED)
+	$(BUILD)/Vtb_order +seed=$(SEED) $(call COV_FILE,seed$(SEED))
 
 build:
 	@mkdir -p $(BUILD)
 	verilator --binary --timing --assert --timescale 1ns/1ps -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	  -I$(ROOT)/rtl/include --top-module tb_order -Mdir $(BUILD) \
-	  -CFLAGS -O1 $(RTL) $(TB) >$(BUILD)/build.log 2>&1 || { cat $(BUILD)/build.log; exit 1; }
+	  -CFLAGS -O1 $(COV_FLAGS) $(RTL) $(TB) >$(BUILD)/build.log 2>&1 || { cat $(BUILD)/build.log; exit 1; }
 
 clean:
 	rm -rf $(BUILD)

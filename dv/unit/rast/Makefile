@@ -17,6 +17,13 @@ CASES := small1x:1:0:0:60:96:64:1:40:30 big1x:2:0:0:12:100:70:0:40:30 \
 RATE_CASE := 8:0:0:1536:128:128:2:20:0
 RATE_MIN  := 0.9
 
+# COVERAGE=1 builds with line and cover-point coverage, one .dat per run
+COVERAGE ?= 0
+ifeq ($(COVERAGE),1)
+COV_FLAGS := --coverage-line --coverage-user $(ROOT)/dv/coverage.vlt
+COV_FILE   = +verilator+coverage+file+$(BUILD)/coverage_$(1).dat
+endif
+
 .PHONY: run test rate build clean
 
 run: test rate
@@ -28,7 +35,7 @@ test: build
 	    seed=$$(($$2 * 100 + $$s)); \
 	    python3 rast_ref.py gen $$seed $$3 $$4 $$5 $$6 $$7 $$8 $(BUILD)/$$1_$$s.hex; \
 	    $(BUILD)/Vtb_rast +items=$(BUILD)/$$1_$$s.hex +log=$(BUILD)/$$1_$$s.log \
-	      +seed=$$seed +msaa=$$3 +d16=$$4 +olat=$$9 +stall=$${10} > $(BUILD)/$$1_$$s.out; \
+	      +seed=$$seed +msaa=$$3 +d16=$$4 +olat=$$9 +stall=$${10} $(call COV_FILE,$$1_$$s) > $(BUILD)/$$1_$$s.out; \
 	    if grep -q -e ERROR -e '%Error' $(BUILD)/$$1_$$s.out; then cat $(BUILD)/$$1_$$s.out; exit 1; fi; \
 	    printf '%-8s seed %-4s ' $$1 $$seed; \
 	    python3 rast_ref.py check $$seed $$3 $$4 $$5 $$6 $$7 $$8 $(BUILD)/$$1_$$s.log; \
@@ -39,7 +46,7 @@ rate: build
 	@set -e; set -- $$(echo $(RATE_CASE) | tr ':' ' '); \
 	python3 rast_ref.py gen $$1 $$2 $$3 $$4 $$5 $$6 $$7 $(BUILD)/rate.hex; \
 	$(BUILD)/Vtb_rast +items=$(BUILD)/rate.hex +log=$(BUILD)/rate.log \
-	  +seed=$$1 +msaa=$$2 +d16=$$3 +olat=$$8 +stall=$$9 > $(BUILD)/rate.out; \
+	  +seed=$$1 +msaa=$$2 +d16=$$3 +olat=$$8 +stall=$$9 $(call COV_FILE,rate) > $(BUILD)/rate.out; \
 	if grep -q -e ERROR -e '%Error' $(BUILD)/rate.out; then cat $(BUILD)/rate.out; exit 1; fi; \
 	printf 'rate     seed %-4s ' $$1; \
 	python3 rast_ref.py check $$1 $$2 $$3 $$4 $$5 $$6 $$7 $(BUILD)/rate.log; \
@@ -56,7 +63,7 @@ $(BUILD)/Vtb_rast: tb_rast.sv $(RTL) $(SVA)
 	@mkdir -p $(BUILD)
 	verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 	  -I$(ROOT)/rtl/include --top-module tb_rast -Mdir $(BUILD)/obj \
-	  -o ../Vtb_rast tb_rast.sv $(RTL) $(SVA) >$(BUILD)/build.log 2>&1 || { cat $(BUILD)/build.log; exit 1; }
+	  -o ../Vtb_rast $(COV_FLAGS) tb_rast.sv $(RTL) $(SVA) >$(BUILD)/build.log 2>&1 || { cat $(BUILD)/build.log; exit 1; }
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,57 @@
+// Test-plan cover points of tn_rast
+
+module tn_rast_cov (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       rs_od_valid,
+    input logic       od_rs_ready,
+    input logic [1:0] rs_od_kind,
+    input logic       rs_od_late,
+    input logic       od_sb_busy,
+    input logic       rs_zt_valid,
+    input logic       tl_zr_ready,
+    input logic       rs_zt_kind
+);
+
+  localparam logic [1:0] QUAD = 2'd0;
+  localparam logic [1:0] TILE = 2'd3;
+
+  wire quad_take = rs_od_valid && od_rs_ready && rs_od_kind == QUAD;
+
+  c_quad_early :
+  cover property (@(posedge clk) disable iff (!rst_n) quad_take && !rs_od_late);
+  c_quad_late :
+  cover property (@(posedge clk) disable iff (!rst_n) quad_take && rs_od_late);
+  c_late_tile_end :
+  cover property (@(posedge clk) disable iff (!rst_n) rs_od_valid && od_rs_ready && rs_od_kind == TILE && rs_od_late);
+  c_early_test_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) rs_zt_valid && !rs_zt_kind && !tl_zr_ready);
+
+endmodule
+
+// Start-loop bypass: a primitive record taken in the clock after another, so
+// the second takes its first step from the record
+module tn_rast_start_cov (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       wk_rs_valid,
+    input logic       rs_wk_ready,
+    input logic [1:0] wk_rs_kind,
+    input logic       st_bk_valid,
+    input logic       bk_st_ready
+);
+
+  localparam logic [1:0] PRIM = 2'd2;
+
+  wire prim_take = wk_rs_valid && rs_wk_ready && wk_rs_kind == PRIM;
+
+  c_start_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) prim_take ##1 prim_take);
+
+  c_start_output_held :
+  cover property (@(posedge clk) disable iff (!rst_n) st_bk_valid && !bk_st_ready && prim_take);
+
+endmodule
+
+bind tn_rast tn_rast_cov u_points (.*);
+bind tn_rast_start tn_rast_start_cov u_points (.*);

@@ -1,0 +1,129 @@
+// Test-plan cover points of tn_tile
+
+module tn_tile_cov (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        cfg_msaa,
+    input logic [ 1:0] cfg_color_fmt,
+    input logic        cfg_depth_fmt,
+    input logic        rs_zt_valid,
+    input logic        tl_zr_ready,
+    input logic        rs_zt_kind,
+    input logic [ 7:0] rs_zt_word,
+    input logic [85:0] rs_zt_zs,
+    input logic        rs_zt_facing,
+    input logic        od_zt_valid,
+    input logic        tl_zo_ready,
+    input logic        od_zt_kind,
+    input logic [ 7:0] od_zt_word,
+    input logic [85:0] od_zt_zs,
+    input logic        od_zt_facing,
+    input logic        od_ct_wr_valid,
+    input logic        tl_ar_valid,
+    input logic        ax_tl_r_valid,
+    input logic        tl_aw_valid,
+    input logic        ax_tl_aw_ready,
+    input logic        tl_render_done
+);
+
+  // draw-state slice fields, as offsets in the zs bus
+  localparam int DEPTH_EN = 0;
+  localparam int DEPTH_FN = 2;
+  localparam int STEN_EN = 5;
+  localparam int FRONT = 14;
+  localparam int BACK = 50;
+
+  // TEST requests taken, preferring the order port when both are taken
+  wire        od_test = od_zt_valid && tl_zo_ready && !od_zt_kind;
+  wire        rs_test = rs_zt_valid && tl_zr_ready && !rs_zt_kind;
+  wire        test = od_test || rs_test;
+  wire [85:0] zs = od_test ? od_zt_zs : rs_zt_zs;
+  wire        facing = od_test ? od_zt_facing : rs_zt_facing;
+  wire [35:0] face = facing ? zs[FRONT+:36] : zs[BACK+:36];
+  wire        depth_on = zs[DEPTH_EN];
+  wire        sten_on = zs[STEN_EN] && !cfg_depth_fmt;
+
+  for (genvar f = 0; f < 8; f++) begin : g_func
+    c_depth_func :
+    cover property (@(posedge clk) disable iff (!rst_n) test && depth_on && zs[DEPTH_FN+:3] == 3'(f));
+    c_stencil_func :
+    cover property (@(posedge clk) disable iff (!rst_n) test && sten_on && face[2:0] == 3'(f));
+  end
+
+  for (genvar op = 0; op < 8; op++) begin : g_stencil_op
+    c_stencil_fail_op :
+    cover property (@(posedge clk) disable iff (!rst_n) test && sten_on && face[5:3] == 3'(op));
+    c_depth_fail_op :
+    cover property (@(posedge clk) disable iff (!rst_n) test && sten_on && face[8:6] == 3'(op));
+    c_depth_pass_op :
+    cover property (@(posedge clk) disable iff (!rst_n) test && sten_on && face[11:9] == 3'(op));
+  end
+
+  // depth formats and sample modes at a test, color formats at a write
+  for (genvar m = 0; m < 2; m++) begin : g_mode
+    c_depth_format :
+    cover property (@(posedge clk) disable iff (!rst_n) test && cfg_depth_fmt == 1'(m));
+    c_sample_mode :
+    cover property (@(posedge clk) disable iff (!rst_n) test && cfg_msaa == 1'(m));
+  end
+
+  for (genvar c = 0; c < 3; c++) begin : g_color
+    c_color_format :
+    cover property (@(posedge clk) disable iff (!rst_n) od_ct_wr_valid && cfg_color_fmt == 2'(c));
+  end
+
+  // Depth forwarding: a test of a word taken within three clocks of a test of
+  // the same word, from either port
+  logic [7:0] word_q [3];
+  logic [2:0] taken_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q <= '0;
+    end else begin
+      taken_q   <= {taken_q[1:0], test};
+      word_q[0] <= od_test ? od_zt_word : rs_zt_word;
+      word_q[1] <= word_q[0];
+      word_q[2] <= word_q[1];
+    end
+  end
+
+  wire [7:0] word = od_test ? od_zt_word : rs_zt_word;
+
+  c_depth_forward :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      test && ((taken_q[0] && word_q[0] == word) || (taken_q[1] && word_q[1] == word)
+               || (taken_q[2] && word_q[2] == word)));
+
+  c_both_ports_test :
+  cover property (@(posedge clk) disable iff (!rst_n) od_test && rs_test);
+
+  // writeback and reload traffic at the end of a tile
+  c_write_burst_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) tl_aw_valid && !ax_tl_aw_ready);
+
+  c_render_done :
+  cover property (@(posedge clk) disable iff (!rst_n) tl_render_done);
+
+endmodule
+
+// A test that waits on a pending block, at the pending-bit unit's ports
+module tn_tile_pending_cov (
+    input logic clk,
+    input logic rst_n,
+    input logic check_pending,
+    input logic demand_valid,
+    input logic save_busy,
+    input logic fill_busy
+);
+
+  c_test_waits_pending :
+  cover property (@(posedge clk) disable iff (!rst_n) demand_valid);
+
+  c_test_waits_fill :
+  cover property (@(posedge clk) disable iff (!rst_n) demand_valid && !save_busy && fill_busy);
+
+endmodule
+
+bind tn_tile tn_tile_cov u_points (.*);
+bind tn_tile_pending tn_tile_pending_cov u_points (.*);

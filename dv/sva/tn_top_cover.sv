@@ -1,0 +1,76 @@
+// Test-plan cover points at the block's ports
+
+module tn_top_cov (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         s_axis_tvalid,
+    input logic         s_axis_tready,
+    input logic [255:0] s_axis_tdata,
+    input logic         sh_req_valid,
+    input logic         sh_req_ready,
+    input logic         sh_ret_valid,
+    input logic         sh_ret_ready,
+    input logic         m_axi_awvalid,
+    input logic         m_axi_awready,
+    input logic         m_axi_bvalid,
+    input logic         m_axi_bready,
+    input logic         m_axi_arvalid,
+    input logic         m_axi_arready,
+    input logic         m_axi_rvalid,
+    input logic         m_axi_rready,
+    input logic         m_axi_rlast
+);
+
+  localparam logic [3:0] DRAW_STATE = 4'd1;
+  localparam logic [3:0] TRIANGLE = 4'd2;
+
+  // cull modes of the draw states taken, and back- and front-facing triangles
+  wire state_take = s_axis_tvalid && s_axis_tready && s_axis_tdata[3:0] == DRAW_STATE;
+  wire tri_take = s_axis_tvalid && s_axis_tready && s_axis_tdata[3:0] == TRIANGLE;
+  logic [1:0] cull_q;
+
+  always_ff @(posedge clk) if (state_take) cull_q <= s_axis_tdata[12:11];
+
+  for (genvar m = 0; m < 4; m++) begin : g_cull
+    c_cull_mode :
+    cover property (@(posedge clk) disable iff (!rst_n) state_take && s_axis_tdata[12:11] == 2'(m));
+    c_cull_mode_triangle :
+    cover property (@(posedge clk) disable iff (!rst_n) tri_take && cull_q == 2'(m));
+  end
+
+  // Quads at the shaders and bursts open at a reset. The counts are kept
+  // through the reset clock, so the cover sees their values from before it.
+  logic       live_q;
+  logic [7:0] quads_q;
+  logic [7:0] writes_q;
+  logic [7:0] reads_q;
+
+  always_ff @(posedge clk) begin
+    live_q <= rst_n;
+    if (!live_q) begin
+      quads_q  <= '0;
+      writes_q <= '0;
+      reads_q  <= '0;
+    end else if (rst_n) begin
+      quads_q  <= quads_q + 8'(sh_req_valid && sh_req_ready) - 8'(sh_ret_valid && sh_ret_ready);
+      writes_q <= writes_q + 8'(m_axi_awvalid && m_axi_awready) - 8'(m_axi_bvalid && m_axi_bready);
+      reads_q  <= reads_q + 8'(m_axi_arvalid && m_axi_arready) - 8'(m_axi_rvalid && m_axi_rready && m_axi_rlast);
+    end
+  end
+
+  wire reset_edge = live_q && !rst_n;
+
+  c_reset_quads_out :
+  cover property (@(posedge clk) reset_edge && quads_q != 8'd0);
+  c_reset_bursts_open :
+  cover property (@(posedge clk) reset_edge && (writes_q != 8'd0 || reads_q != 8'd0));
+  c_reset_quads_and_bursts :
+  cover property (@(posedge clk) reset_edge && quads_q != 8'd0 && (writes_q != 8'd0 || reads_q != 8'd0));
+
+  // packet port held while a packet waits
+  c_packet_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid && !s_axis_tready);
+
+endmodule
+
+bind tn_top tn_top_cov u_points (.*);

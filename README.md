@@ -79,16 +79,17 @@ blend), `microarchitecture.rst` (units and the interfaces between them),
 
 ## Build and test
 
-The test command is `make ci` (lint, elab, test and mutants), which
-`.ci/run` calls. Individual targets:
+The test command is `make ci` (lint, elab, test, coverage, formal and
+mutants), which `.ci/run` calls. Individual targets:
 
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the behavioral and the ASAP7 build; waivers in `rtl/tn_lint.vlt` and in the source, each with its reason |
 | `make elab` | Yosys elaboration of `tn_top`: no latch, no combinational loop, no undriven or multiply driven net |
 | `make test` | unit testbenches of tn_setup, tn_order, tn_tile and tn_rast (with the traversal's own quad rate), the reference model's own tests, the depth-accuracy measurement, then every top-level scene in Verilator against the reference model, bit for bit, with the bound checkers on; a scene runs one or several frames |
+| `make coverage` | merges the line, branch and cover-point data that the tests of `make test` wrote (they run on coverage builds; `COVERAGE=0` turns that off), reports it per unit and for the block, and fails below 90% of lines or branches or on a missed cover point of the test plan; exclusions with their reasons in `dv/coverage.vlt` |
 | `make mutants` | the deliberate test faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
-| `make formal` | the SymbiYosys proofs in `dv/formal/` (outside CI) |
+| `make formal` | the SymbiYosys proofs in `dv/formal/`, side by side (`FORMAL_JOBS`), each with its time limit, one result line per proof |
 | `make model` | the two Murphi protocol models (rumur, outside CI) |
 | `make synth` | synthesis of `tn_top` on ASAP7, then the report of `make synth-report`: cells, flops and area per unit with the macros apart, and pre-placement timing at the slow corner after high-fanout buffering, with the worst path of every unit (outside CI); `SYNTH_TOP=tn_rast` synthesizes one unit alone |
 
@@ -164,7 +165,9 @@ The total was 58,855 um2 with a worst slack of -482 ps after buffering
   block stage's depth adders.
 - The formal proofs are bounded. The release bound (24 clocks under a fair
   return environment) is judged for quads accepted up to clock 12 of a
-  36-clock run; unbounded runs did not finish. The list proofs stay within
+  36-clock run; unbounded runs did not finish, and k-induction with
+  strengthening invariants did not close (see the Verification document,
+  Formal proofs). The list proofs stay within
   the first pass (chunk uniqueness to 56 clocks, past one overflow and resume
   but before any chunk of the second pass, and chunk ownership to 21
   clocks); across a pool reset these rules are checked in simulation only.
