@@ -660,67 +660,67 @@ excluded.
 The cover points of the test plan sit in ``dv/sva/tn_*_cover.sv``, bound
 like the checkers, and mostly read unit and submodule ports so that they
 survive changes inside the units. ``make coverage`` prints every one with
-its hit count. A name with an index stands for one point per value (for
-example ``g_func[3].c_depth_func`` is LEQUAL).
+its hit count. A name ending in ``_N`` is one point per field value ``N``
+(for example ``c_depth_func_3`` is LEQUAL).
 
-==================================  ==============================================  ==============================
-cover points                        what is hit                                     aimed at by
-==================================  ==============================================  ==============================
-``c_sb_query_busy``                 a rasterizer query finds an older late quad     design review 1
-                                    pending at its position
-``c_token_after_write``             the tile token leaves in the clock after a      design review 2
-                                    color write
-``c_overflow_large_triangle``       overflow while a large triangle holds its       design review 3
-                                    record
-``c_overflow_draw_boundary``        overflow right after a record of another draw   design review 4
-``c_test_waits_pending``,           a depth test waits on a pending block, also     design review 5, 18
-``c_test_waits_fill``               after the block's save
-``c_error_*``,                      an error response to each AXI client (list      design review 7
-``c_walk_*_error``                  reads and writes, tile table, records, tile
-                                    reads and writes) and each walker check
-``c_stray_return``,                 stray return dropped, reset with quads at the   design review 8
-``c_reset_*``                       shaders and bursts open
-``c_tag_freed_early``               a tag freed while more than 32 are out          design review 10
-``c_same_word_blend_gap``           two color reads of one word within three        design review 11
-                                    clocks
-``c_probe_taken``                   an early tail probe is taken                    design review 12
-``c_lookup_bypass``,                a miss writes the tag that the append or probe  tail-lookup bypass
-``c_probe_bypass``                  compare is looking for
-``c_table_bypass``                  a word enters an empty word buffer, so its      order-table bypass
-                                    draw-state index comes from the splitter
-``c_start_back_to_back``,           a primitive record taken right after another,   rasterizer start-loop bypass
-``c_start_output_held``             and while the start stage's output waits
-``c_depth_forward``,                a test of a word within three clocks of a test  depth forwarding
-``c_both_ports_test``               of the same word, and both ports in one clock
-``c_tag_pool_empty``,               no tag left, and the last tag returned          tag pool full and empty
+=================================  ==============================================  ==============================
+cover points                       what is hit                                     aimed at by
+=================================  ==============================================  ==============================
+``c_sb_query_busy``                a rasterizer query finds an older late quad     design review 1
+                                   pending at its position
+``c_token_after_write``            the tile token leaves in the clock after a      design review 2
+                                   color write
+``c_overflow_large_triangle``      overflow while a large triangle holds its       design review 3
+                                   record
+``c_overflow_draw_boundary``       overflow right after a record of another draw   design review 4
+``c_test_waits_pending``,          a depth test waits on a pending block, also     design review 5, 18
+``c_test_waits_fill``              after the block's save
+``c_error_*``,                     an error response to each AXI client (list      design review 7
+``c_walk_*_error``                 reads and writes, tile table, records, tile
+                                   reads and writes) and each walker check
+``c_stray_return``,                stray return dropped, reset with quads at the   design review 8
+``c_reset_*``                      shaders and bursts open
+``c_tag_freed_early``              a tag freed while more than 32 are out          design review 10
+``c_same_word_blend_gap``          two color reads of one word within three        design review 11
+                                   clocks
+``c_probe_taken``                  an early tail probe is taken                    design review 12
+``c_lookup_bypass``,               a miss writes the tag that the append or probe  tail-lookup bypass
+``c_probe_bypass``                 compare is looking for
+``c_table_bypass``                 a word enters an empty word buffer, so its      order-table bypass
+                                   draw-state index comes from the splitter
+``c_start_back_to_back``,          a primitive record taken right after another,   rasterizer start-loop bypass
+``c_start_output_held``            and while the start stage's output waits
+``c_depth_forward``,               a test of a word within three clocks of a test  depth forwarding
+``c_both_ports_test``              of the same word, and both ports in one clock
+``c_tag_pool_empty``,              no tag left, and the last tag returned          tag pool full and empty
 ``c_tag_pool_full``
-``c_queue_full``,                   128 entries held, and the queue drained         ordered queue full and empty
+``c_queue_full``,                  128 entries held, and the queue drained         ordered queue full and empty
 ``c_queue_empty_after_use``
-``c_pending_full``,                 pending-append queue full, then drained         pending appends full and empty
+``c_pending_full``,                pending-append queue full, then drained         pending appends full and empty
 ``c_pending_drained``
-``c_fills_full``,                   tail fills outstanding at the fill queue's      fills full and empty
-``c_fills_drained``                 depth, then none
-``c_word_buffer_full``,             no word-buffer slot free, then the release      word buffer full and empty
-``c_word_buffer_drained``           back end idle within 64 clocks
-``g_color[c].c_color_format``       a color write in RGBA8, RGB10A2 and RGB565      every color format
-``g_mode[m].c_depth_format``,       a depth test in D24S8 and D16, at 1x and 4x     every depth format and sample
-``g_mode[m].c_sample_mode``                                                         mode
-``g_func[f].c_depth_func``,         a test with each depth function (depth test     every depth and stencil
-``g_func[f].c_stencil_func``        on) and each stencil function (D24S8, stencil   function
-                                    on), on the face that the facing bit picks
-``g_stencil_op[o].c_*_op``          each stencil operation in the stencil-fail,     every stencil operation
-                                    depth-fail and depth-pass slots
-``g_factor[f].c_*_src``,            a blending draw state taken by tn_order with    every blend factor and
-``g_factor[f].c_*_dst``,            each factor (0 to 14) as RGB and alpha source   operation
-``g_op[o].c_*_op``                  and destination, and each operation code
-                                    (0 to 7)
-``g_cull[m].c_cull_mode``,          a draw state with each cull mode, and a         every cull mode
-``g_cull[m].c_cull_mode_triangle``  triangle under it
-``c_quad_early``,                   quads sent early and late, a late tile end,     early and late decision
-``c_quad_late``,                    an early test held at the port
+``c_fills_full``,                  tail fills outstanding at the fill queue's      fills full and empty
+``c_fills_drained``                depth, then none
+``c_word_buffer_full``,            no word-buffer slot free, then the release      word buffer full and empty
+``c_word_buffer_drained``          back end idle within 64 clocks
+``c_color_format_N``               a color write in RGBA8, RGB10A2 and RGB565      every color format
+``c_depth_format_N``,              a depth test in D24S8 and D16, at 1x and 4x     every depth format and sample
+``c_sample_mode_N``                                                                mode
+``c_depth_func_N``,                a test with each depth function (depth test     every depth and stencil
+``c_stencil_func_N``               on) and each stencil function (D24S8, stencil   function
+                                   on), on the face that the facing bit picks
+``c_*_op_N`` (stencil)             each stencil operation in the stencil-fail,     every stencil operation
+                                   depth-fail and depth-pass slots
+``c_rgb_src_N``, ``c_rgb_dst_N``,  a blending draw state taken by tn_order with    every blend factor and
+``c_alpha_src_N``,                 each factor (0 to 14) as RGB and alpha source   operation
+``c_alpha_dst_N``, ``c_*_op_N``    and destination, and each operation code
+                                   (0 to 7)
+``c_cull_mode_N``,                 a draw state with each cull mode, and a         every cull mode
+``c_cull_mode_triangle_N``         triangle under it
+``c_quad_early``,                  quads sent early and late, a late tile end,     early and late decision
+``c_quad_late``,                   an early test held at the port
 ``c_late_tile_end``,
 ``c_early_test_stalled``
-==================================  ==============================================  ==============================
+=================================  ==============================================  ==============================
 
 Formal proofs
 -------------

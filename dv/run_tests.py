@@ -26,7 +26,7 @@ def run(cmd, log, env=None, timeout=None):
 def build(build_dir, rtl_files, sva_files, jobs, coverage):
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
            "--x-assign", "unique", "--x-initial", "unique",
-           f"-I{ROOT / 'rtl' / 'include'}", "--top-module", "tb_top",
+           f"-I{ROOT / 'rtl' / 'include'}", f"-I{ROOT / 'dv' / 'sva'}", "--top-module", "tb_top",
            "-Mdir", str(build_dir / "obj"), "-o", "tb_sim", "-j", str(jobs), "-CFLAGS", "-O2"]
     if coverage:
         cmd += ["--coverage-line", "--coverage-user", str(ROOT / "dv" / "coverage.vlt")]

@@ -1,5 +1,7 @@
 // Test-plan cover points of tn_order
 
+`include "tn_cover_values.svh"
+
 module tn_order_cov (
     input logic         clk,
     input logic         rst_n,
@@ -29,24 +31,15 @@ module tn_order_cov (
   wire state_take = rs_od_valid && od_rs_ready && rs_od_kind == KIND_STATE;
   wire blend_on = rs_od_state[13];
 
-  // blend factors and operations of the draw states taken
-  for (genvar f = 0; f < 15; f++) begin : g_factor
-    c_rgb_src :
-    cover property (@(posedge clk) disable iff (!rst_n) state_take && blend_on && rs_od_state[93:90] == 4'(f));
-    c_rgb_dst :
-    cover property (@(posedge clk) disable iff (!rst_n) state_take && blend_on && rs_od_state[97:94] == 4'(f));
-    c_alpha_src :
-    cover property (@(posedge clk) disable iff (!rst_n) state_take && blend_on && rs_od_state[104:101] == 4'(f));
-    c_alpha_dst :
-    cover property (@(posedge clk) disable iff (!rst_n) state_take && blend_on && rs_od_state[108:105] == 4'(f));
-  end
+  // blend factors and operations of the draw states taken, one point per value
+  wire blend_take = state_take && blend_on;
 
-  for (genvar op = 0; op < 8; op++) begin : g_op
-    c_rgb_op :
-    cover property (@(posedge clk) disable iff (!rst_n) state_take && blend_on && rs_od_state[100:98] == 3'(op));
-    c_alpha_op :
-    cover property (@(posedge clk) disable iff (!rst_n) state_take && blend_on && rs_od_state[111:109] == 3'(op));
-  end
+  `TN_COVER_VALUES15(c_rgb_src, blend_take, rs_od_state[93:90])
+  `TN_COVER_VALUES15(c_rgb_dst, blend_take, rs_od_state[97:94])
+  `TN_COVER_VALUES15(c_alpha_src, blend_take, rs_od_state[104:101])
+  `TN_COVER_VALUES15(c_alpha_dst, blend_take, rs_od_state[108:105])
+  `TN_COVER_VALUES8(c_rgb_op, blend_take, rs_od_state[100:98])
+  `TN_COVER_VALUES8(c_alpha_op, blend_take, rs_od_state[111:109])
 
   // A query that finds an older late quad pending (design review row 1)
   c_sb_query_busy :

@@ -1,5 +1,7 @@
 // Test-plan cover points of tn_tile
 
+`include "tn_cover_values.svh"
+
 module tn_tile_cov (
     input logic        clk,
     input logic        rst_n,
@@ -43,34 +45,15 @@ module tn_tile_cov (
   wire        depth_on = zs[DEPTH_EN];
   wire        sten_on = zs[STEN_EN] && !cfg_depth_fmt;
 
-  for (genvar f = 0; f < 8; f++) begin : g_func
-    c_depth_func :
-    cover property (@(posedge clk) disable iff (!rst_n) test && depth_on && zs[DEPTH_FN+:3] == 3'(f));
-    c_stencil_func :
-    cover property (@(posedge clk) disable iff (!rst_n) test && sten_on && face[2:0] == 3'(f));
-  end
-
-  for (genvar op = 0; op < 8; op++) begin : g_stencil_op
-    c_stencil_fail_op :
-    cover property (@(posedge clk) disable iff (!rst_n) test && sten_on && face[5:3] == 3'(op));
-    c_depth_fail_op :
-    cover property (@(posedge clk) disable iff (!rst_n) test && sten_on && face[8:6] == 3'(op));
-    c_depth_pass_op :
-    cover property (@(posedge clk) disable iff (!rst_n) test && sten_on && face[11:9] == 3'(op));
-  end
-
-  // depth formats and sample modes at a test, color formats at a write
-  for (genvar m = 0; m < 2; m++) begin : g_mode
-    c_depth_format :
-    cover property (@(posedge clk) disable iff (!rst_n) test && cfg_depth_fmt == 1'(m));
-    c_sample_mode :
-    cover property (@(posedge clk) disable iff (!rst_n) test && cfg_msaa == 1'(m));
-  end
-
-  for (genvar c = 0; c < 3; c++) begin : g_color
-    c_color_format :
-    cover property (@(posedge clk) disable iff (!rst_n) od_ct_wr_valid && cfg_color_fmt == 2'(c));
-  end
+  // functions, operations and formats, one point per value
+  `TN_COVER_VALUES8(c_depth_func, test && depth_on, zs[DEPTH_FN+:3])
+  `TN_COVER_VALUES8(c_stencil_func, test && sten_on, face[2:0])
+  `TN_COVER_VALUES8(c_stencil_fail_op, test && sten_on, face[5:3])
+  `TN_COVER_VALUES8(c_depth_fail_op, test && sten_on, face[8:6])
+  `TN_COVER_VALUES8(c_depth_pass_op, test && sten_on, face[11:9])
+  `TN_COVER_VALUES2(c_depth_format, test, cfg_depth_fmt)
+  `TN_COVER_VALUES2(c_sample_mode, test, cfg_msaa)
+  `TN_COVER_VALUES3(c_color_format, od_ct_wr_valid, cfg_color_fmt)
 
   // Depth forwarding: a test of a word taken within three clocks of a test of
   // the same word, from either port

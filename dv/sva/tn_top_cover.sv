@@ -1,5 +1,7 @@
 // Test-plan cover points at the block's ports
 
+`include "tn_cover_values.svh"
+
 module tn_top_cov (
     input logic         clk,
     input logic         rst_n,
@@ -31,12 +33,8 @@ module tn_top_cov (
 
   always_ff @(posedge clk) if (state_take) cull_q <= s_axis_tdata[12:11];
 
-  for (genvar m = 0; m < 4; m++) begin : g_cull
-    c_cull_mode :
-    cover property (@(posedge clk) disable iff (!rst_n) state_take && s_axis_tdata[12:11] == 2'(m));
-    c_cull_mode_triangle :
-    cover property (@(posedge clk) disable iff (!rst_n) tri_take && cull_q == 2'(m));
-  end
+  `TN_COVER_VALUES4(c_cull_mode, state_take, s_axis_tdata[12:11])
+  `TN_COVER_VALUES4(c_cull_mode_triangle, tri_take, cull_q)
 
   // Quads at the shaders and bursts open at a reset. The counts are kept
   // through the reset clock, so the cover sees their values from before it.
