@@ -459,6 +459,10 @@ axi_error_records    128x128  ``+err_id=2``       error responses on record and
 axi_error_writes     256x128  ``+err_id=0``       error responses on list-unit writes
 axi_error_writeback  64x64    ``+err_id=3``       error responses on framebuffer
                                                   writes
+axi_error_reload     128x64   ``+err_id=3``       error responses on every tile-unit
+                                                  access of a frame that overflows,
+                                                  so save writes and reload reads
+                                                  fail
 backpressure_mesh    256x128  ``+bp=1``           random backpressure on every port
 returns_reversed     128x128  ``+sh_reverse=1``   every 64 returns newest first
 handover_empty_tile  256x64                       tiles ending on a late quad, each
