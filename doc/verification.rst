@@ -456,6 +456,8 @@ scene                target   plusargs            what it checks
 axi_error_table      128x128  ``+err_id=1``       error responses on tile-table reads
 axi_error_records    128x128  ``+err_id=2``       error responses on record and
                                                   draw-state reads
+axi_error_chunks     128x128  ``+err_id=1``       error responses on every chunk read
+                                                  after the tile table
 axi_error_writes     256x128  ``+err_id=0``       error responses on list-unit writes
 axi_error_writeback  64x64    ``+err_id=3``       error responses on framebuffer
                                                   writes
@@ -463,6 +465,9 @@ axi_error_reload     128x64   ``+err_id=3``       error responses on every tile-
                                                   access of a frame that overflows,
                                                   so save writes and reload reads
                                                   fail
+register_readonly    64x64                        writes to ``ID`` and ``CNT_TRI_IN``
+                                                  during a frame, which change
+                                                  nothing
 backpressure_mesh    256x128  ``+bp=1``           random backpressure on every port
 returns_reversed     128x128  ``+sh_reverse=1``   every 64 returns newest first
 handover_empty_tile  256x64                       tiles ending on a late quad, each
@@ -680,8 +685,9 @@ cover points                       what is hit                                  
 ``c_test_waits_pending``,          a depth test waits on a pending block, also     design review 5, 18
 ``c_test_waits_fill``              after the block's save
 ``c_error_*``,                     an error response to each AXI client (list      design review 7
-``c_walk_*_error``                 reads and writes, tile table, records, tile
-                                   reads and writes) and each walker check
+``c_walk_pointer_error``           reads and writes, tile table, records, tile
+                                   reads and writes) and the walker's pointer
+                                   check
 ``c_stray_return``,                stray return dropped, reset with quads at the   design review 8
 ``c_reset_*``                      shaders and bursts open
 ``c_tag_freed_early``              a tag freed while more than 32 are out          design review 10

@@ -14,3 +14,7 @@ coverage_off -file "*/rtl/tn_axi_seq.v" -lines 143
 
 // Default of the record issue state case, whose four states fill two bits
 coverage_off -file "*/rtl/tn_walk_fetch.v" -lines 248
+
+// Default of the frame-register case, which is entered only for the nine
+// frame registers
+coverage_off -file "*/rtl/tn_axi_regs.v" -lines 194

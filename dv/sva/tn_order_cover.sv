@@ -69,9 +69,10 @@ module tn_order_cov (
       od_ct_rd_valid && ((rd_valid_q[1] && rd_word_q[1] == od_ct_rd_word)
                          || (rd_valid_q[2] && rd_word_q[2] == od_ct_rd_word)));
 
-  // The tile token leaves right behind a color write (design review row 2)
+  // The tile token leaves behind the color writes of its tile, once the blend
+  // pipeline has drained (design review row 2)
   c_token_after_write :
-  cover property (@(posedge clk) disable iff (!rst_n) od_ct_wr_valid ##1 (od_tok_valid && tl_tok_ready));
+  cover property (@(posedge clk) disable iff (!rst_n) od_ct_wr_valid ##[1:32] (od_tok_valid && tl_tok_ready));
 
   // A handover request from the queue waits at the depth port
   c_handover_waits :
