@@ -70,9 +70,18 @@ module tn_order_cov (
                          || (rd_valid_q[2] && rd_word_q[2] == od_ct_rd_word)));
 
   // The tile token leaves behind the color writes of its tile, once the blend
-  // pipeline has drained (design review row 2)
+  // pipeline has drained (design review row 2). Counters stand in for
+  // sequences with a range, which cost far more simulation time.
+  logic [5:0] since_write_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_write_q <= 6'd63;
+    else if (od_ct_wr_valid) since_write_q <= 6'd0;
+    else if (since_write_q != 6'd63) since_write_q <= since_write_q + 6'd1;
+  end
+
   c_token_after_write :
-  cover property (@(posedge clk) disable iff (!rst_n) od_ct_wr_valid ##[1:32] (od_tok_valid && tl_tok_ready));
+  cover property (@(posedge clk) disable iff (!rst_n) od_tok_valid && tl_tok_ready && since_write_q < 6'd32);
 
   // A handover request from the queue waits at the depth port
   c_handover_waits :
@@ -159,8 +168,16 @@ module tn_order_release_cov (
   c_table_bypass :
   cover property (@(posedge clk) disable iff (!rst_n) emit_valid && idle);
 
+  logic [6:0] since_full_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_full_q <= 7'd127;
+    else if (!wf_space) since_full_q <= 7'd0;
+    else if (since_full_q != 7'd127) since_full_q <= since_full_q + 7'd1;
+  end
+
   c_word_buffer_drained :
-  cover property (@(posedge clk) disable iff (!rst_n) !wf_space ##[1:64] idle);
+  cover property (@(posedge clk) disable iff (!rst_n) idle && since_full_q <= 7'd64);
 
 endmodule
 

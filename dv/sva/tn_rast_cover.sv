@@ -45,8 +45,15 @@ module tn_rast_start_cov (
 
   wire prim_take = wk_rs_valid && rs_wk_ready && wk_rs_kind == PRIM;
 
+  logic prim_take_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) prim_take_q <= 1'b0;
+    else prim_take_q <= prim_take;
+  end
+
   c_start_back_to_back :
-  cover property (@(posedge clk) disable iff (!rst_n) prim_take ##1 prim_take);
+  cover property (@(posedge clk) disable iff (!rst_n) prim_take_q && prim_take);
 
   c_start_output_held :
   cover property (@(posedge clk) disable iff (!rst_n) st_bk_valid && !bk_st_ready && prim_take);
