@@ -18,3 +18,6 @@ coverage_off -file "*/rtl/tn_walk_fetch.v" -lines 248
 // Default of the frame-register case, which is entered only for the nine
 // frame registers
 coverage_off -file "*/rtl/tn_axi_regs.v" -lines 194
+
+// Default of the binner's walk state case: two encodings are never entered
+coverage_off -file "*/rtl/tn_bin.v" -lines 488
