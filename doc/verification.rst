@@ -670,15 +670,18 @@ machines, the 128-entry seed table and the frame-register write). They are
 given by line number, so an edit above one of them moves it, and the list
 must be checked whenever those files change.
 
-Coverage costs simulation time. With a build without coverage running
-beside the coverage build on the same scenes, on a shared machine with a
-load of about 25 on 8 cores, the simulator took 7.6 s against 20.4 s
-(``mesh_256x128``), 10.4 s against 25.9 s (``quad_rate``) and 1.7 s against
-7.6 s (``many_small``). The build without coverage was of a tree that
-differs only in tn_bin, and the coverage build still had cover sequences
-with a range, which were replaced by counters afterwards. Building twice
-and running every test twice costs more than that factor, so the tests run
-on the coverage build, and ``COVERAGE=0`` builds without it, for example to
+Line coverage itself costs little. The tn_order unit testbench ran 9.45 s
+without it and 9.54 s with it, side by side on the same machine. The
+top-level build with the cover points of that time ran 2.5 to 4.6 times
+longer than a build without coverage (simulator time 20.4 s against 7.6 s
+for ``mesh_256x128``, 25.9 s against 10.4 s for ``quad_rate`` and 7.6 s
+against 1.7 s for ``many_small``, on a shared machine with a load of about
+25 on 8 cores, and against a tree that differs only in tn_bin). Most of
+that is likely the cover sequences with a range (``##[1:64]``), which start
+a new attempt every clock, so they were replaced by counters, and the
+effect of that change was not measured. Since line coverage is nearly
+free, the tests run on the coverage build instead of building and running
+everything twice, and ``COVERAGE=0`` builds without it, for example to
 debug one scene.
 
 One local run on the coverage build gave these figures, from every scene
