@@ -684,12 +684,13 @@ free, the tests run on the coverage build instead of building and running
 everything twice, and ``COVERAGE=0`` builds without it, for example to
 debug one scene.
 
-One local run on the coverage build gave these figures, from every scene
-on seed 1 except the four largest (``mesh_640x480``, ``tail_refill_race``,
-``bin_rate_mesh``, ``bin_rate_scattered``), the seeded scenes on seeds 2
-and 3, and the tn_setup unit testbench. The other three unit testbenches
-had not finished building, and the five exclusions were not yet in place,
-so their points count as missed here.
+One local run gave the figures below: the unit testbenches and every scene
+of ``make test`` on the coverage build (all scenes on seed 1 and the seeded
+scenes on seeds 2 and 3, started by hand in a different order, without the
+model's own tests), then ``make coverage`` on their data. The five exclusions were not
+yet in place, so their points count as missed here. ``verilator_coverage``
+itself, which counts every instance apart, reports 99.3% of 1,922 line
+points and 99.3% of 3,436 branch points for the same data.
 
 ========  ====================  ====================
 unit      line points           branch points
@@ -700,10 +701,10 @@ tn_list   129 of 129 (100%)     232 of 232 (100%)
 tn_walk   87 of 90 (96.7%)      150 of 154 (97.4%)
 tn_rast   119 of 119 (100%)     419 of 420 (99.8%)
 tn_order  132 of 132 (100%)     246 of 246 (100%)
-tn_tile   160 of 161 (99.4%)    391 of 396 (98.7%)
+tn_tile   161 of 161 (100%)     395 of 396 (99.7%)
 tn_axi    66 of 68 (97.1%)      79 of 80 (98.8%)
 shared    10 of 10 (100%)       24 of 24 (100%)
-block     1083 of 1093 (99.1%)  1891 of 1904 (99.3%)
+block     1084 of 1093 (99.2%)  1895 of 1904 (99.5%)
 ========  ====================  ====================
 
 Points that no test reached in that run, apart from the excluded defaults:
@@ -713,13 +714,11 @@ Points that no test reached in that run, apart from the excluded defaults:
   its packets, so no scene has it yet.
 - tn_bin, four block-skip steps of the walk over large triangles (a skipped
   block in the tile state, a skipped block row near the bottom edge).
-- tn_walk and tn_walk_list, a pool larger than the pointer range, and the
-  chain-bound, abort and link-error branches, which need list memory that
-  the block did not write.
-- tn_tile_move, four branches of the save-area address and block-fetch
-  logic (lines 196 to 300), and tn_tile_wb, the case of no rows left to
-  write (line 166).
-- tn_tile_depth, both depth ports taking a held request in one clock, and
+- tn_walk and tn_walk_list, a pool larger than the pointer range, the
+  chain bound, which needs list memory that the block did not write, and
+  the abort and two link-error branches (lines 377 to 632), which have not
+  been analysed further.
+- tn_tile_wb, the case of no rows left to write (line 166), and
   tn_rast_block, the branch for a pending segment (line 309).
 
 Three test-plan cover points had no hit in that run. The walker's chain and
