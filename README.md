@@ -186,9 +186,11 @@ The total was 58,855 um2 with a worst slack of -482 ps after buffering
   through a corrupted chunk link, which the testbench cannot make), M44 (a
   compare in the list unit's combine buffer that changes no output seen so
   far) and M46 (a tail-cache victim choice that only slows binning).
-- Coverage (`make coverage`) was measured once locally without the three
-  largest unit testbenches and the four largest scenes: 99.1% of line and
-  99.3% of branch points of the RTL. The cover files were changed after that
-  run (one point per format, function and mode, and a wider token cover),
-  and those changes have not been run. A failing frame-start pool check
-  has no scene, because the reference model does not model it.
+- `make coverage` was run once locally on every unit testbench and scene:
+  99.2% of line and 99.5% of branch points of the RTL, with three cover
+  points of the test plan missed (two walker checks that need list memory
+  the block did not write, and a token cover that was too tight). The cover
+  files were changed after that run (those three points, and one point per
+  format, function and mode), and the changed files have been linted but
+  not run. A failing frame-start pool check has no scene, because the
+  reference model does not model it.
