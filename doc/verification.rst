@@ -882,8 +882,14 @@ owned          list words are written only into        tn_list and     102 granu
                chunks taken in this pass               the tile table                          (yices)
 =============  ======================================  ==============  ======================  ===========  ===========  ======  ========
 
-Run times are from one ``make formal`` on a shared machine, about 15
-minutes in all. The list pool of 102 granules is the smallest that the
+Run times are from one ``make formal`` with the proofs one after another on
+a shared machine, about 15 minutes in all. Side by side, a run with
+``FORMAL_JOBS=2`` on a machine with a load of about 25 on 8 cores took
+25.8 minutes. There ``owned`` passed in 202 s, ``bound`` in 41 s, ``step``
+in 50 s and ``scoreboard`` in 49 s, and ``granules``, ``reach``, ``order``
+and ``tags`` ran into their limits of 600 s, so the target failed. With a
+core for every proof, as in CI, the target should take about as long as
+its longest proof, but that has not been measured. The list pool of 102 granules is the smallest that the
 frame-start check accepts, so the admission limit is 4 granules and every
 triangle of more than 4 tiles is large. The list task ``reach`` is a cover
 run of 46 clocks (151 s). It refuses a triangle at clock 8
