@@ -889,7 +889,11 @@ a shared machine, about 15 minutes in all. Side by side, a run with
 in 50 s and ``scoreboard`` in 49 s, and ``granules``, ``reach``, ``order``
 and ``tags`` ran into their limits of 600 s, so the target failed. With a
 core for every proof, as in CI, the target should take about as long as
-its longest proof, but that has not been measured. The list pool of 102 granules is the smallest that the
+its longest proof, but that has not been measured. A second run with
+``FORMAL_JOBS=3`` and limits of 2,400 s on the same machine passed
+``owned`` (291 s), ``order`` (1,174 s), ``bound`` (16 s), ``step`` (23 s),
+``scoreboard`` (28 s), ``reach`` (1,987 s) and ``tags`` (568 s), and
+``granules`` ran out of its 2,400 s. The list pool of 102 granules is the smallest that the
 frame-start check accepts, so the admission limit is 4 granules and every
 triangle of more than 4 tiles is large. The list task ``reach`` is a cover
 run of 46 clocks (151 s). It refuses a triangle at clock 8
