@@ -81,16 +81,17 @@ blend), `microarchitecture.rst` (units and the interfaces between them),
 
 ## Build and test
 
-The test command is `make ci` (lint, elab, test and mutants), which
-`.ci/run` calls. Individual targets:
+The test command is `make ci` (lint, elab, test, coverage, formal and
+mutants), which `.ci/run` calls. Individual targets:
 
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the behavioral and the ASAP7 build; waivers in `rtl/tn_lint.vlt` and in the source, each with its reason |
 | `make elab` | Yosys elaboration of `tn_top`: no latch, no combinational loop, no undriven or multiply driven net |
 | `make test` | unit testbenches of tn_setup, tn_order, tn_tile and tn_rast (with the traversal's own quad rate), the reference model's own tests, the depth-accuracy measurement, then every top-level scene in Verilator against the reference model, bit for bit, with the bound checkers on; a scene runs one or several frames |
+| `make coverage` | merges the line, branch and cover-point data that the tests of `make test` wrote (they run on coverage builds; `COVERAGE=0` turns that off), reports it per unit and for the block, and fails below 90% of lines or branches or on a missed cover point of the test plan; exclusions with their reasons in `dv/coverage.vlt` |
 | `make mutants` | the deliberate test faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
-| `make formal` | the SymbiYosys proofs in `dv/formal/` (outside CI) |
+| `make formal` | the SymbiYosys proofs in `dv/formal/`, side by side (`FORMAL_JOBS`), each with its time limit, one result line per proof |
 | `make model` | the two Murphi protocol models (rumur, outside CI) |
 | `make synth` | synthesis of `tn_top` on ASAP7, then the report of `make synth-report`: cells, flops and area per unit and per submodule with the macros apart, and pre-placement timing at the slow corner after high-fanout buffering, with the worst path of every unit (outside CI); `SYNTH_TOP=tn_rast` synthesizes one unit alone |
 | `make pnr UNIT=tn_bin` | layout of one unit by the OpenROAD flow through routing and the final reports, from the same `syn/config.mk` and SDC, then its routed figures: cells, area, utilization, setup slack at the slow corner, hold slack at the fast corner, router DRC count and unrouted nets (outside CI; the whole block is too large for the flow) |
@@ -224,7 +225,8 @@ counted in the unit's own line.
   in the first clock after reset (Icarus, 164 s, 4 GB).
 - The formal proofs are bounded. The release bound (24 clocks under a fair
   return environment) is judged for quads accepted up to clock 12 of a
-  36-clock run; unbounded runs did not finish. The list proofs stay within
+  36-clock run; unbounded runs did not finish, and k-induction with
+  strengthening invariants did not close (Verification, Formal proofs). The list proofs stay within
   the first pass and run on a pool of 182 granules, the reserve of 176 and
   6 more. Chunk ownership passes to 21 clocks. Chunk uniqueness is set to 56
   clocks (past one overflow and resume but before any chunk of the second
@@ -245,4 +247,11 @@ counted in the unit's own line.
   through a corrupted chunk link, which the testbench cannot make), M44 (a
   compare in the list unit's combine buffer that changes no output seen so
   far) and M46 (a tail-cache victim choice that only slows binning).
-- No coverage run yet.
+- `make coverage` was run once locally on every unit testbench and scene:
+  99.2% of line and 99.5% of branch points of the RTL, with three cover
+  points of the test plan missed (two walker checks that need list memory
+  the block did not write, and a token cover that was too tight). The cover
+  files were changed after that run (those three points, and one point per
+  format, function and mode), and the changed files have been linted but
+  not run. A failing frame-start pool check has no scene, because the
+  reference model does not model it.
