@@ -24,9 +24,12 @@ copy_tree() {
   (cd "$root" && git ls-files -z rtl dv syn Makefile | xargs -0 cp --parents -t "$work")
 }
 
+# Cover points never fail a test, so the copy is built with the checkers alone.
 build_top() {
-  (cd "$work" && MAKEFLAGS=$top_flags python3 dv/run_tests.py "$work/build" --jobs 2 --build-only) \
-    >"$work/build.log" 2>&1
+  local checkers
+  checkers=$(ls "$work"/dv/sva/*.sv | grep -v '_cover\.sv$')
+  (cd "$work" && MAKEFLAGS=$top_flags python3 dv/run_tests.py "$work/build" --jobs 2 --build-only \
+    --sva $checkers) >"$work/build.log" 2>&1
 }
 
 build_unit() {
