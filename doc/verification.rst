@@ -1177,9 +1177,10 @@ does not build, and later draws only add rows, with numbers never reused.
 test that the row names, which is the test found to kill it. For tn_setup,
 tn_order and tn_tile that is the unit testbench (``unit_setup``,
 ``unit_order``, ``unit_tile``). For the other units it is one top-level scene,
-run on a top-level simulation built from the copy. The copy is compiled
-without C++ optimization, because a build then takes about a quarter of the
-time and a scene runs in seconds either way. A fault is killed when the test
+run on a top-level simulation built from the copy with the checkers of
+``dv/sva`` but not the cover-point files, which can never fail a test. The
+copy is compiled without C++ optimization, because a build then takes about a
+quarter of the time and a scene runs in seconds either way. A fault is killed when the test
 fails, including by an assertion or the testbench's cycle watchdog. A build
 error or a wall-clock time-out is not a kill. A scene listed in
 ``dv/tests/known_failures.txt`` cannot kill a fault, because the runner does
