@@ -33,6 +33,7 @@ build_top() {
 }
 
 build_unit() {
+  mkdir -p "$work/build/$1"
   make -s -C "$work/dv/unit/${1#unit_}" BUILD="$work/build/$1" build >>"$work/build.log" 2>&1
 }
 
