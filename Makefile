@@ -259,7 +259,7 @@ MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )))
 mutants:
 	@mkdir -p $(BUILD)/mutants
 	@bash dv/mutants/run.sh baseline $(BUILD)/mutants
-	@cut -f1 dv/mutants/mutants.tsv | tail -n +2 | \
+	@grep -v '^#' dv/mutants/mutants.tsv | tail -n +2 | cut -f1 | \
 	  xargs -P $(MUTANT_JOBS) -I{} bash dv/mutants/run.sh {} $(BUILD)/mutants \
 	  | sort | tee $(BUILD)/mutants/results.txt
 	@bash dv/mutants/summary.sh $(BUILD)/mutants/results.txt

@@ -81,7 +81,8 @@ def shuffled(lines, seed):
 def existing_rows():
     if not TABLE.exists():
         return []
-    return [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line.strip()]
+    lines = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
+    return [line.split("\t") for line in lines[1:] if line.strip()]
 
 
 def main():

@@ -54,7 +54,7 @@ timed_out() {
 # testbenches need no watchdog and pass in make test.
 if [ "$id" = baseline ]; then
   copy_tree
-  scenes=$(tail -n +2 "$table" | cut -f9 | grep -v '^unit_' | sort -u)
+  scenes=$(grep -v '^#' "$table" | tail -n +2 | cut -f9 | grep -v '^unit_' | sort -u)
   : >"$build/baseline.txt"
   build_top || { echo "baseline: no-build"; exit 4; }
   (cd "$work" && python3 dv/run_tests.py "$work/build" --jobs 2 --no-build --scenes $scenes) \
