@@ -1199,3 +1199,14 @@ runs the given scenes on the mutated copy in turn and names the first one that
 fails. A mutant that survives its test is given a new test, proved equivalent,
 waived with a reason in ``waivers.tsv`` (at most two), or listed in
 ``known_survivors.txt`` as an open test gap until then.
+
+The table holds 30 rows, 15 in control logic and 15 in the datapath. M13 and
+M42 left it because their lines are gone (a block-skip branch in tn_bin that
+could never act, and the gradient load of tn_order that the late path no
+longer has), and M49 and M50 were drawn to replace them. The last run of
+``make mutants JOBS=4`` killed 29 rows with the test each names, and M23 is
+waived as proved equivalent by eqy. No row is a known survivor. The chain
+bound (M31) is killed by ``chain_loop``, which rewrites a chunk link, and the
+list-unit rows M44 and M46 only slow binning, so ``bin_rate_mesh`` kills them
+on its figure: 12.007 and 12.189 clocks per triangle against 11.994
+unmutated and the target of 12.0.

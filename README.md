@@ -238,15 +238,15 @@ counted in the unit's own line.
   reloading 4x render under AXI backpressure keeps the oldest queue entry
   for up to about 4,200 clocks, because an empty tile still pays a full raw
   save and reload.
-- `make mutants`: of the 30 deliberate test faults, 25 are killed, M23 is
-  proved equivalent by eqy on the split core (`dv/mutants/m23_eqy.sh`, with
-  the schedule modules under tn_setup_core as black boxes, waived with that
-  reason in `dv/mutants/waivers.tsv`), and four survive as open test gaps,
-  listed with their reasons in `dv/mutants/known_survivors.txt`: M13 (tn_bin column
-  register, no equivalence proof), M31 (the chain bound is reachable only
-  through a corrupted chunk link, which the testbench cannot make), M44 (a
-  compare in the list unit's combine buffer that changes no output seen so
-  far) and M46 (a tail-cache victim choice that only slows binning).
+- `make mutants JOBS=4`: of the 30 deliberate test faults, 29 are killed,
+  each by the one test named in its row, and M23 is proved equivalent by eqy
+  on the split core (`dv/mutants/m23_eqy.sh`, waived with that reason in
+  `dv/mutants/waivers.tsv`). None survives. M31 dies in `chain_loop`, M44
+  and M46 on the binning-rate check of `bin_rate_mesh` (12.007 and 12.189
+  clocks per triangle against 11.994 unmutated). The last full run built the
+  tile testbench into a missing folder for M24 and M26, so those two rows
+  and M50, whose test changed to `cull_and_drop`, were rerun alone with the
+  fixed `dv/mutants/run.sh`.
 - `make coverage` was run once locally on every unit testbench and scene:
   99.2% of line and 99.5% of branch points of the RTL, with three cover
   points of the test plan missed (two walker checks that need list memory
