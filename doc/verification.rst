@@ -400,7 +400,8 @@ tail_refill_race              1024x256   ``+mem_lat=100``  four sweeps over all
                                                            reversed) and one long
                                                            triangle per tile row,
                                                            so tails are evicted
-                                                           from the 48-line cache
+                                                           from the 64 paired
+                                                           lines of the cache
                                                            and appended again
 ============================  =========  ================  ======================
 
@@ -471,14 +472,14 @@ late_blend_4x_short      64x48, 4x                     short case of a depth-por
                                                        changed its draw-state field:
                                                        five triangles, the last
                                                        three late
-late_partial_1x_short    128x80                        short case of the same
+late_partial_1x_short    128x80,                       short case of the same
                                                        failure at 1x, 26 triangles
-                                                       of late draws reduced from
-                                                       ``random_frames_1x`` seed 5,
+                         RGB10A2,                      of late draws reduced from
+                         D16                           ``random_frames_1x`` seed 5,
                                                        failing in the first partial
                                                        render
-release_stall_4x_short   96x64, 4x   ``+bp=1``         19 packets reduced from
-                                                       ``random_frames`` seed 2, where
+release_stall_4x_short   96x64, 4x,  ``+bp=1``         19 packets reduced from
+                         RGB565                        ``random_frames`` seed 2, where
                                                        the oldest ordered-queue
                                                        entry waited more than
                                                        4,096 clocks in a partial
@@ -564,7 +565,9 @@ axi_error_writes     256x128  ``+err_id=0``       error responses on list-unit w
 axi_error_writeback  64x64    ``+err_id=3``       error responses on framebuffer
                                                   writes
 backpressure_mesh    256x128  ``+bp=1``           random backpressure on every port
+                              ``+mem_lat=100``
 returns_reversed     128x128  ``+sh_reverse=1``   every 64 returns newest first
+                              ``+mem_lat=100``
 handover_empty_tile  256x64                       tiles ending on a late quad, each
                                                   followed by an empty tile
 stray_return         128x128  ``+stray=1``        stray returns in the first cycle
@@ -572,15 +575,20 @@ stray_return         128x128  ``+stray=1``        stray returns in the first cyc
 reset_in_flight      128x128  ``+reset_at=1500``  reset with quads at the shaders
                                                   and bursts open
 reset_in_binning     256x128  ``+reset_at=2500``  reset in binning with packets
-                                                  taken and list writes open
+                              ``+mem_lat=60``     taken and list writes open
 reset_second_frame   96x64    ``+reset_frame=1``  reset with quads and bursts in
-                                                  flight in the second of three
+                              ``+reset_at=7200``  flight in the second of three
                                                   frames. All three frames rerun
 reset_skipped_tiles  512x64   ``+reset_render=1`` reset 800 clocks into the second
                               ``+reset_at=800``   render, which visits tiles 0, 1,
                                                   30 and 31 and skips the 28
                                                   between, with bursts open
 ===================  =======  ==================  ===================================
+
+The AXI error scenes also limit the injected responses to an address range
+with ``+err_lo`` and ``+err_hi``: the first 4 KiB of the parameter buffer,
+which holds the tile table, in ``axi_error_table``, and the whole 4 MiB
+parameter buffer in ``axi_error_records`` and ``axi_error_writes``.
 
 Several frames per run. Every frame after the first starts from the
 registers the frame before left, and each frame's writes, lists and
@@ -594,14 +602,14 @@ frame_formats         12 at 64x48      every combination of sample mode, color
                                        flipping every frame, so the tile table
                                        changes size and must be cleared each time.
                                        Every other frame stores depth
-target_size_change    4, from 256x128  target sizes, sample modes and
-                      to 96x64         parameter-buffer bases that put each table on
-                                       valid entries that an earlier frame left.
+target_size_change    4: 256x128,      target sizes, sample modes and
+                      96x64, 128x128   parameter-buffer bases that put each table on
+                      4x, 200x72       valid entries that an earlier frame left.
                                        The later frames leave most tiles empty, so
                                        a stale entry would be followed
-register_write_busy   3 at 96x64,      ``TARGET``, ``FORMAT`` and ``PB_BASE``
-                      then 64x64 4x    written in binning, ``CLEAR_COLOR``,
-                                       ``CLEAR_DEPTH`` and START in rendering. They
+register_write_busy   3: two at        ``TARGET``, ``FORMAT`` and ``PB_BASE``
+                      96x64, then      written in binning, ``CLEAR_COLOR``,
+                      64x64 4x         ``CLEAR_DEPTH`` and START in rendering. They
                                        are ignored, ``ERROR.REG_BUSY`` is set and the
                                        frame is unchanged. The next frame writes
                                        only START, then ``INT_ENABLE`` and ZSTORE
