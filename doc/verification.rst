@@ -245,10 +245,12 @@ pass image) and the triangle that waited (record 0 of the next pass). The
 free count that refused it was at least ``F``, so ``F`` must be below
 ``176 + W``, or below 179 for a large triangle. A block that overflows with
 more room than that fails. For a large triangle there is a bound the other
-way: every tile whose list in a pass starts with large triangle ``k`` got its
-head chunk from one of ``k``'s appends, after ``k + 1`` records and the other
-head chunks, so at most ``G - 178 - (k + 1)`` tiles may start with it. Other
-admissions past the reserve are caught only by the lists and records, since
+way. When the last append of large triangle ``k`` is taken, ``k + 1`` records
+and some of the head chunks of the tiles whose list starts with ``k`` are out
+of the pool. The other heads are still owed to the work in flight, at most
+169 of them (the queued appends, the one being applied and the 128 runs that
+the tail cache holds open), so at most ``G - 178 - (k + 1) + 169`` tiles may
+start with ``k``. Other admissions past the reserve are caught only by the lists and records, since
 ``F`` at admission is not seen at the ports.
 
 The draw-split check reads, for every split between passes ``p`` and
@@ -445,9 +447,14 @@ overflow_draw_boundary   128x64                        24 draws of one or two
 overflow_misses_pending  1024x64     ``+mem_lat=100``  overflow while many tiles
                                                        have tail-cache misses
                                                        pending
-overflow_large_triangle  512x256                       triangles larger than the
-                                                       pool after the reserve, split
-                                                       between tiles
+overflow_large_triangle  1024x256                      two screen-wide triangles
+                                                       larger than the pool after
+                                                       the reserve, split between
+                                                       tiles. The target has 256
+                                                       tiles, twice what the tail
+                                                       cache keeps open, so runs
+                                                       are evicted and take chunks
+                                                       while a triangle bins
 overflow_depth_split     128x64                        depth and stencil written
                                                        before a split and tested
                                                        after it
@@ -727,8 +734,8 @@ injected faults. The render plan of a four-pass frame is worked by hand, and
 the visits check is fed the traffic of that plan and five faults: a skipped
 tile saved, tile (0, 0) skipped, a reload one beat short, a unit read twice
 and a read outside the save area. The admission rule is checked at its edges, the large-triangle bound flags a
-one-pass image of ``overflow_large_triangle`` at its pool and passes it on a
-big pool, and a frame whose pool fails the frame-start check must write
+one-pass image of ``overflow_large_triangle`` with 100 granules above the
+reserve and passes it with 400, and a frame whose pool fails the frame-start check must write
 nothing.
 
 ``test_scenes.py`` builds every scene, checks its docstring and plusargs and

@@ -261,17 +261,19 @@ def test_reserve_rules():
 
 
 def test_large_triangle_append_rule():
+    # one image on a big pool, judged as if the pool were 36 or 400 granules above the reserve
+    scene = cases.load("overflow_large_triangle", 0)
+    scene.pb_size = passes.pool_size(scene, 400)
+    binned = binning.bin_scene(scene)
+    memory = FakeMemory()
+    encode_lists(scene, binned, memory, False)
+    image = check.Memory()
+    for address, value in memory.bytes.items():
+        image.merge(address & ~15, value << (8 * (address & 15)), 1 << (address & 15))
+    lists = check.decode_lists(scene, image, binned, check.Report())
     for room, flagged in ((36, True), (400, False)):
-        scene = cases.load("overflow_large_triangle", 0)
-        scene.pb_size = scene.table_bytes + 64 * (passes.RESERVE + room)
-        binned = binning.bin_scene(scene)
-        memory = FakeMemory()
-        encode_lists(scene, binned, memory, False)
-        image = check.Memory()
-        for address, value in memory.bytes.items():
-            image.merge(address & ~15, value << (8 * (address & 15)), 1 << (address & 15))
+        scene.pb_size = passes.pool_size(scene, room)
         report = check.Report()
-        lists = check.decode_lists(scene, image, binned, report)
         check.check_large_appends(scene, image, lists, "", report)
         assert ("reserve" in report.failures) == flagged, report.failures
 

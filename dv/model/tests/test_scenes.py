@@ -509,6 +509,21 @@ def test_pair_scenes_reach_both_tiles_of_pairs():
     assert widths == [5, 4, 7]
 
 
+def test_large_triangles_outgrow_the_tail_cache():
+    scene = load("overflow_large_triangle")
+    binned = binning.bin_scene(scene)
+    pool = passes.granules(scene)
+    reached = {}
+    for tile, entries in binned.tile_lists.items():
+        for index, _ in entries:
+            reached[index] = reached.get(index, 0) + 1
+    large = [index for index, rec in enumerate(binned.records)
+             if passes.is_large(rec, scene.msaa, pool)]
+    # 64 lines of two tiles keep 128 runs open
+    assert len(large) == 2 and all(reached[index] > 128 for index in large)
+    assert len(passes.estimate_passes(scene, binned)) > 2
+
+
 if __name__ == "__main__":
     for test_name, function in sorted(globals().items()):
         if test_name.startswith("test_") and callable(function):

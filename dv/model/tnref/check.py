@@ -326,10 +326,11 @@ def check_passes(scene, outdir, binned, partial, report):
 def check_large_appends(scene, memory, lists, where, report):
     """A large triangle takes each append only while F >= 178.
 
-    Every tile whose list in the pass starts with the large triangle k got
-    its head chunk from one of k's appends, in tile order. Before the last
-    of them, k + 1 records and the other head chunks were already taken, so
-    there can be at most G - 178 - (k + 1) such tiles.
+    When k's last append is taken, k + 1 records and some of the head chunks
+    of the tiles that start with k are already out of the pool. The other
+    heads are still owed, either to a queued append or to a run held open in
+    the tail cache, and there are at most OWED_CHUNKS of those. So at most
+    G - 178 - (k + 1) + OWED_CHUNKS tiles can start with k.
     """
     pool = passes.granules(scene)
     heads = {}
@@ -343,7 +344,7 @@ def check_large_appends(scene, memory, lists, where, report):
         rec = arith.int_to_record(value)
         if not passes.is_large(rec, scene.msaa, pool):
             continue
-        limit = pool - passes.LARGE_APPEND - (index + 1)
+        limit = pool - passes.LARGE_APPEND - (index + 1) + passes.OWED_CHUNKS
         if count > limit:
             report.fail("reserve", "%slarge triangle in record %d opens %d tile lists, but "
                         "the append rule allows at most %d" % (where, index, count, limit))

@@ -10,6 +10,10 @@ START_MARGIN = 6
 LARGE_ADMIT = RESERVE + 3
 LARGE_APPEND = RESERVE + 2
 
+# Chunks still owed after admission: the 40 queued appends, the one being
+# applied and the open run of each of the 128 tiles in the tail cache
+OWED_CHUNKS = 40 + 1 + 128
+
 
 def granules(scene):
     return (scene.pb_size - scene.table_bytes) // 64
