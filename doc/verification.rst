@@ -245,10 +245,12 @@ pass image) and the triangle that waited (record 0 of the next pass). The
 free count that refused it was at least ``F``, so ``F`` must be below
 ``176 + W``, or below 179 for a large triangle. A block that overflows with
 more room than that fails. For a large triangle there is a bound the other
-way: every tile whose list in a pass starts with large triangle ``k`` got its
-head chunk from one of ``k``'s appends, after ``k + 1`` records and the other
-head chunks, so at most ``G - 178 - (k + 1)`` tiles may start with it. Other
-admissions past the reserve are caught only by the lists and records, since
+way. When the last append of large triangle ``k`` is taken, ``k + 1`` records
+and some of the head chunks of the tiles whose list starts with ``k`` are out
+of the pool. The other heads are still owed to the work in flight, at most
+169 of them (the queued appends, the one being applied and the 128 runs that
+the tail cache holds open), so at most ``G - 178 - (k + 1) + 169`` tiles may
+start with ``k``. Other admissions past the reserve are caught only by the lists and records, since
 ``F`` at admission is not seen at the ports.
 
 The draw-split check reads, for every split between passes ``p`` and
@@ -400,7 +402,8 @@ tail_refill_race              1024x256   ``+mem_lat=100``  four sweeps over all
                                                            reversed) and one long
                                                            triangle per tile row,
                                                            so tails are evicted
-                                                           from the 48-line cache
+                                                           from the 64 paired
+                                                           lines of the cache
                                                            and appended again
 ============================  =========  ================  ======================
 
@@ -444,9 +447,14 @@ overflow_draw_boundary   128x64                        24 draws of one or two
 overflow_misses_pending  1024x64     ``+mem_lat=100``  overflow while many tiles
                                                        have tail-cache misses
                                                        pending
-overflow_large_triangle  512x256                       triangles larger than the
-                                                       pool after the reserve, split
-                                                       between tiles
+overflow_large_triangle  1024x256                      two screen-wide triangles
+                                                       larger than the pool after
+                                                       the reserve, split between
+                                                       tiles. The target has 256
+                                                       tiles, twice what the tail
+                                                       cache keeps open, so runs
+                                                       are evicted and take chunks
+                                                       while a triangle bins
 overflow_depth_split     128x64                        depth and stencil written
                                                        before a split and tested
                                                        after it
@@ -471,14 +479,14 @@ late_blend_4x_short      64x48, 4x                     short case of a depth-por
                                                        changed its draw-state field:
                                                        five triangles, the last
                                                        three late
-late_partial_1x_short    128x80                        short case of the same
+late_partial_1x_short    128x80,                       short case of the same
                                                        failure at 1x, 26 triangles
-                                                       of late draws reduced from
-                                                       ``random_frames_1x`` seed 5,
+                         RGB10A2,                      of late draws reduced from
+                         D16                           ``random_frames_1x`` seed 5,
                                                        failing in the first partial
                                                        render
-release_stall_4x_short   96x64, 4x   ``+bp=1``         19 packets reduced from
-                                                       ``random_frames`` seed 2, where
+release_stall_4x_short   96x64, 4x,  ``+bp=1``         19 packets reduced from
+                         RGB565                        ``random_frames`` seed 2, where
                                                        the oldest ordered-queue
                                                        entry waited more than
                                                        4,096 clocks in a partial
@@ -554,42 +562,49 @@ Errors, backpressure and resets. A reset scene names what must be in flight
 when the reset comes (quads at the shader model, open AXI bursts, packets
 taken), and fails when it was not:
 
-===================  =======  ==================  ===================================
-scene                target   plusargs            what it checks
-===================  =======  ==================  ===================================
-axi_error_table      128x128  ``+err_id=1``       error responses on tile-table reads
-axi_error_records    128x128  ``+err_id=2``       error responses on record and
-                                                  draw-state reads
-axi_error_chunks     128x128  ``+err_id=1``       error responses on every chunk read
-                                                  after the tile table
-axi_error_writes     256x128  ``+err_id=0``       error responses on list-unit writes
-axi_error_writeback  64x64    ``+err_id=3``       error responses on framebuffer
-                                                  writes
-axi_error_reload     128x64   ``+err_id=3``       error responses on every tile-unit
-                                                  access of a frame that overflows,
-                                                  so save writes and reload reads
-                                                  fail
-register_readonly    64x64                        writes to ``ID`` and ``CNT_TRI_IN``
-                                                  during a frame, which change
-                                                  nothing
-backpressure_mesh    256x128  ``+bp=1``           random backpressure on every port
-returns_reversed     128x128  ``+sh_reverse=1``   every 64 returns newest first
-handover_empty_tile  256x64                       tiles ending on a late quad, each
-                                                  followed by an empty tile
-stray_return         128x128  ``+stray=1``        stray returns in the first cycle
-                                                  after reset and in mid-frame
-reset_in_flight      128x128  ``+reset_at=1500``  reset with quads at the shaders
-                                                  and bursts open
-reset_in_binning     256x128  ``+reset_at=2500``  reset in binning with packets
-                                                  taken and list writes open
-reset_second_frame   96x64    ``+reset_frame=1``  reset with quads and bursts in
-                                                  flight in the second of three
-                                                  frames. All three frames rerun
-reset_skipped_tiles  512x64   ``+reset_render=1`` reset 800 clocks into the second
-                              ``+reset_at=800``   render, which visits tiles 0, 1,
-                                                  30 and 31 and skips the 28
-                                                  between, with bursts open
-===================  =======  ==================  ===================================
+===================  =======  ====================  ===================================
+scene                target   plusargs              what it checks
+===================  =======  ====================  ===================================
+axi_error_table      128x128  ``+err_id=1``         error responses on tile-table reads
+axi_error_records    128x128  ``+err_id=2``         error responses on record and
+                                                    draw-state reads
+axi_error_chunks     128x128  ``+err_id=1``         error responses on every chunk read
+                                                    after the tile table
+axi_error_writes     256x128  ``+err_id=0``         error responses on list-unit writes
+axi_error_writeback  64x64    ``+err_id=3``         error responses on framebuffer
+                                                    writes
+axi_error_reload     128x64   ``+err_id=3``         error responses on every tile-unit
+                                                    access of a frame that overflows,
+                                                    so save writes and reload reads
+                                                    fail
+register_readonly    64x64                          writes to ``ID`` and ``CNT_TRI_IN``
+                                                    during a frame, which change
+                                                    nothing
+backpressure_mesh    256x128  ``+bp=1``             random backpressure on every port
+                              ``+mem_lat=100``
+returns_reversed     128x128  ``+sh_reverse=1``     every 64 returns newest first
+                              ``+mem_lat=100``
+handover_empty_tile  256x64                         tiles ending on a late quad, each
+                                                    followed by an empty tile
+stray_return         128x128  ``+stray=1``          stray returns in the first cycle
+                                                    after reset and in mid-frame
+reset_in_flight      128x128  ``+reset_at=1500``    reset with quads at the shaders
+                                                    and bursts open
+reset_in_binning     256x128  ``+reset_at=2500``    reset in binning with packets
+                              ``+mem_lat=60``       taken and list writes open
+reset_second_frame   96x64    ``+reset_frame=1``    reset with quads and bursts in
+                              ``+reset_at=7200``    flight in the second of three
+                                                    frames. All three frames rerun
+reset_skipped_tiles  512x64   ``+reset_render=1``   reset 800 clocks into the second
+                              ``+reset_at=800``     render, which visits tiles 0, 1,
+                                                    30 and 31 and skips the 28
+                                                    between, with bursts open
+===================  =======  ====================  ===================================
+
+The AXI error scenes also limit the injected responses to an address range
+with ``+err_lo`` and ``+err_hi``: the first 4 KiB of the parameter buffer,
+which holds the tile table, in ``axi_error_table``, and the whole 4 MiB
+parameter buffer in ``axi_error_records`` and ``axi_error_writes``.
 
 Several frames per run. Every frame after the first starts from the
 registers the frame before left, and each frame's writes, lists and
@@ -603,14 +618,14 @@ frame_formats         12 at 64x48      every combination of sample mode, color
                                        flipping every frame, so the tile table
                                        changes size and must be cleared each time.
                                        Every other frame stores depth
-target_size_change    4, from 256x128  target sizes, sample modes and
-                      to 96x64         parameter-buffer bases that put each table on
-                                       valid entries that an earlier frame left.
+target_size_change    4: 256x128,      target sizes, sample modes and
+                      96x64, 128x128   parameter-buffer bases that put each table on
+                      4x, 200x72       valid entries that an earlier frame left.
                                        The later frames leave most tiles empty, so
                                        a stale entry would be followed
-register_write_busy   3 at 96x64,      ``TARGET``, ``FORMAT`` and ``PB_BASE``
-                      then 64x64 4x    written in binning, ``CLEAR_COLOR``,
-                                       ``CLEAR_DEPTH`` and START in rendering. They
+register_write_busy   3: two at        ``TARGET``, ``FORMAT`` and ``PB_BASE``
+                      96x64, then      written in binning, ``CLEAR_COLOR``,
+                      64x64 4x         ``CLEAR_DEPTH`` and START in rendering. They
                                        are ignored, ``ERROR.REG_BUSY`` is set and the
                                        frame is unchanged. The next frame writes
                                        only START, then ``INT_ENABLE`` and ZSTORE
@@ -728,8 +743,8 @@ injected faults. The render plan of a four-pass frame is worked by hand, and
 the visits check is fed the traffic of that plan and five faults: a skipped
 tile saved, tile (0, 0) skipped, a reload one beat short, a unit read twice
 and a read outside the save area. The admission rule is checked at its edges, the large-triangle bound flags a
-one-pass image of ``overflow_large_triangle`` at its pool and passes it on a
-big pool, and a frame whose pool fails the frame-start check must write
+one-pass image of ``overflow_large_triangle`` with 100 granules above the
+reserve and passes it with 400, and a frame whose pool fails the frame-start check must write
 nothing.
 
 ``test_scenes.py`` builds every scene, checks its docstring and plusargs and
