@@ -1100,15 +1100,14 @@ The bounded proofs are short, so note what they leave out:
   clock, environments slower than the fair one (returns later than two
   clocks, stalls longer than one clock) and the full sizes of 64 tags and
   128 entries.
-  In simulation ``a_release_progress`` is a watchdog of 4,096 clocks on the
-  oldest entry, and ``a_release_step`` holds the step. The watchdog was 8,192
-  clocks while every tile of a later partial render paid a full save and
-  reload. With empty tiles skipped, the longest wait of the oldest entry
-  (``perf release_wait_max`` in ``sim.log``) is 2,173 clocks, in
-  ``random_frames`` at seed 2, over every scene at seed 1 and the seeded
-  scenes with ``random_frames``, ``release_stall_4x_short`` and
-  ``overflow_4x`` at seeds 2 and 3, so the bound leaves about twice that. The
-  figure is measured, not proved.
+  In simulation ``a_release_progress`` is a watchdog of 8,192 clocks on the
+  oldest entry, and ``a_release_step`` holds the step. With empty tiles
+  skipped the longest wait of the oldest entry (``perf release_wait_max`` in
+  ``sim.log``) fell to 2,173 clocks, but since a new tile's late quads wait
+  at release for their pending depth blocks it is 5,271 clocks, in
+  ``overflow_pair_fills`` and ``sparse_large_target``, where each such wait
+  sits behind the other saves and reloads on the AXI channels. The figure is
+  measured, not proved.
 - The scoreboard proof follows the first late quad at the watched position
   and assumes that no second late quad is decided there until the first one
   has its last depth answer. That is the case of the design review's first

@@ -244,12 +244,12 @@ module tn_order_sva (
   longint  head_wait_max = 0;
   logic    late_there;
 
-  // Up to four tile tokens can sit ahead of the oldest entry, and in a
-  // reloading 4x render under AXI backpressure each waits out one tile's save
-  // and reload. Later partial renders skip empty tiles, and the longest wait
-  // seen over the scenes is 2,173 clocks (random_frames, seed 2), so the
-  // bound leaves about twice that. It is a measured figure, not a proof.
-  localparam longint RELEASE_LIMIT = 4096;
+  // A new tile's late quads on pending depth blocks wait at release for the
+  // block's save and reload, behind every other reload and save on the AXI
+  // read and write channels. The longest wait seen over the scenes is 5,271
+  // clocks (overflow_pair_fills and sparse_large_target), so the bound
+  // leaves about half as much again. It is a measured figure, not a proof.
+  localparam longint RELEASE_LIMIT = 8192;
 
   // pending late quads per position, and late depth words still to answer.
   // A pending depth handover counts at position 0 until tn_tile makes it.
