@@ -692,9 +692,9 @@ resumed_empty_tiles   256x64      ``+mem_lat=100``          the same over three
 sparse_large_target   1024x256    ``+mem_lat=100``          render clocks per pass of
                                                             a frame of 150 small
                                                             triangles that overflows
-                                                            twice and skips about 160
-                                                            of 256 tiles in the middle
-                                                            pass
+                                                            three times, each middle
+                                                            pass skipping at least
+                                                            120 of 256 tiles
 ====================  ==========  ========================  ==========================
 
 A scene with a target fails when its figure crosses it: ``quad_rate`` and

@@ -12,12 +12,12 @@ PLUSARGS = "+mem_lat=100"
 # 1024x256 at 1x is 256 tiles and a table of 32 granules. The first partial
 # render saves every tile and the final render reloads and writes back every
 # tile, which costs about 1,300 clocks a tile, so a bigger target costs
-# minutes of simulation. The 150 triangles take about 350 granules, so 150
-# above the reserve give three passes, and the middle one visits about 100
-# tiles.
+# minutes of simulation. The tail cache keeps up to 128 runs open without a
+# chunk, so a pass of these triangles takes few granules; 60 above the
+# reserve give four passes, and each middle one visits few of the tiles.
 WIDTH, HEIGHT = 1024, 256
 TRIANGLES = 150
-PB_SIZE = (32 + RESERVE + 150) * 64
+PB_SIZE = (32 + RESERVE + 60) * 64
 
 
 def build(seed):
