@@ -126,6 +126,7 @@ module tb_rast;
   // order stand-in: tables, reference counts and a scoreboard
   integer state_refs[0:3];
   integer grad_refs[0:7];
+  integer grad_last;
   integer sb_count[0:255];
   integer sb_total;
   integer pend_time[0:PENDING-1];
@@ -147,8 +148,9 @@ module tb_rast;
     for (gi = 0; gi < 4; gi = gi + 1) begin : g_sfree
       assign od_state_free[gi] = state_refs[gi] == 0;
     end
+    // every name is free except the last one taken
     for (gi = 0; gi < 8; gi = gi + 1) begin : g_gfree
-      assign od_grad_free[gi] = grad_refs[gi] == 0;
+      assign od_grad_free[gi] = grad_last != gi;
     end
   endgenerate
   assign od_sb_busy = sb_count[rs_sb_query_pos] != 0;
@@ -164,6 +166,7 @@ module tb_rast;
       od_rs_ready <= 1'b0;
       for (i = 0; i < 4; i = i + 1) state_refs[i] = 0;
       for (i = 0; i < 8; i = i + 1) grad_refs[i] = 0;
+      grad_last = -1;
       for (i = 0; i < 256; i = i + 1) sb_count[i] = 0;
       sb_total = 0;
       pend_head = 0;
@@ -184,6 +187,11 @@ module tb_rast;
       if (rs_od_valid && od_rs_ready) begin
         case (rs_od_kind)
           2'd0: begin
+            // late quads carry their gradients under the primitive's name
+            if (rs_od_late) begin
+              $fwrite(log_fd, "G %h %h %h\n", rs_od_grad_idx, rs_od_gx, rs_od_gy);
+              grad_last = rs_od_grad_idx;
+            end
             $fwrite(log_fd, "Q %h %h %h %h %h %h %h %h\n", rs_od_x, rs_od_y, rs_od_mask,
                     rs_od_late, rs_od_handle, rs_od_state_idx, rs_od_grad_idx, rs_od_zq);
             if (quads_sent == 0) first_quad = cycles;
@@ -205,10 +213,7 @@ module tb_rast;
             $fwrite(log_fd, "S %h %h\n", rs_od_state_idx, rs_od_state);
           end
           2'd2: begin
-            if (grad_refs[rs_od_grad_idx] != 0) begin
-              $display("ERROR: GRAD loads entry %0d while it is in use", rs_od_grad_idx);
-            end
-            $fwrite(log_fd, "G %h %h %h\n", rs_od_grad_idx, rs_od_gx, rs_od_gy);
+            $display("ERROR: item of kind 2, which is never sent");
           end
           default: begin
             $fwrite(log_fd, "T %h\n", rs_od_tile);
