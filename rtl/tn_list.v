@@ -745,6 +745,7 @@ module tn_list (
       .lt_op_line         (ls_op_line),
       .lt_evict_line      (evict_line),
       .lt_miss_start      (miss_started),
+      .lt_miss_probe      (probe_miss),
       .lt_op_tile         (ls_op_tile),
       .lt_op_rec          (ls_op_rec),
       .lt_op_draw         (ls_op_draw),

@@ -37,6 +37,7 @@ module tn_list_tail (
     input  wire [  5:0] lt_op_line,
     input  wire [  5:0] lt_evict_line,
     input  wire         lt_miss_start,
+    input  wire         lt_miss_probe,
     input  wire [ 15:0] lt_op_tile,
     input  wire [ 23:0] lt_op_rec,
     input  wire [ 23:0] lt_op_draw,
@@ -142,6 +143,7 @@ module tn_list_tail (
   reg     [ NLINE-1:0] lt_probe_cmp;
   reg     [ NLINE-1:0] lt_ready_vec;
   reg     [ NLINE-1:0] lt_present_vec;
+  reg     [ NLINE-1:0] lt_victim_sel;
   reg     [ NLINE-1:0] lt_tag_write;
   integer              i;
   always @(*) begin
@@ -157,20 +159,40 @@ module tn_list_tail (
 
   // A miss decided in the compare clock writes its tag too late for the
   // compare, so the registered match takes that line from the tag write.
-  wire [14:0] lt_lookup_keep_pair = lt_lookup_advance ? lt_lookup_next_pair : lt_lookup_pair;
+  // A miss writes the pair of the D item or of the probe, so we compare both
+  // with the kept pairs early and let the late miss flags only select.
   wire [NLINE-1:0] lt_lookup_src = lt_lookup_advance ? lt_lookup_cmp : lt_lookup_match_q;
-  wire lt_lookup_bypass = (lt_op_tile[15:1] == lt_lookup_keep_pair);
-  wire [14:0] lt_probe_keep_pair = lt_probe_advance ? lt_probe_next_pair : lt_probe_pair;
   wire [NLINE-1:0] lt_probe_src = lt_probe_advance ? lt_probe_cmp : lt_probe_match_q;
-  wire lt_probe_bypass = (lt_op_tile[15:1] == lt_probe_keep_pair);
+  wire lt_item_next_same = (lt_lookup_pair == lt_lookup_next_pair);
+  wire lt_probe_next_same = (lt_probe_pair == lt_probe_next_pair);
+  wire lt_probe_item_next = (lt_probe_pair == lt_lookup_next_pair);
+  wire lt_item_probe_next = (lt_lookup_pair == lt_probe_next_pair);
+  wire lt_item_probe_same = (lt_lookup_pair == lt_probe_pair);
+
+  wire lt_lookup_bypass_item = !lt_lookup_advance || lt_item_next_same;
+  wire lt_lookup_bypass_probe = lt_lookup_advance ? lt_probe_item_next : lt_item_probe_same;
+  wire lt_lookup_bypass = lt_miss_probe ? lt_lookup_bypass_probe : lt_lookup_bypass_item;
+  wire lt_probe_bypass_item = lt_probe_advance ? lt_item_probe_next : lt_item_probe_same;
+  wire lt_probe_bypass_probe = !lt_probe_advance || lt_probe_next_same;
+  wire lt_probe_bypass = lt_miss_probe ? lt_probe_bypass_probe : lt_probe_bypass_item;
+
+  // the miss flag comes last, as a mux select
+  reg [NLINE-1:0] lt_lookup_miss_d;
+  reg [NLINE-1:0] lt_probe_miss_d;
+  always @(*) begin
+    for (i = 0; i < NLINE; i = i + 1) begin
+      lt_lookup_miss_d[i] = lt_victim_sel[i] ? lt_lookup_bypass : lt_lookup_src[i];
+      lt_probe_miss_d[i]  = lt_victim_sel[i] ? lt_probe_bypass : lt_probe_src[i];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lt_lookup_match_q <= {NLINE{1'b0}};
       lt_probe_match_q  <= {NLINE{1'b0}};
     end else begin
-      lt_lookup_match_q <= lt_lookup_src & ~lt_tag_write | lt_tag_write & {NLINE{lt_lookup_bypass}};
-      lt_probe_match_q <= lt_probe_src & ~lt_tag_write | lt_tag_write & {NLINE{lt_probe_bypass}};
+      lt_lookup_match_q <= lt_miss_start ? lt_lookup_miss_d : lt_lookup_src;
+      lt_probe_match_q  <= lt_miss_start ? lt_probe_miss_d : lt_probe_src;
     end
   end
 
@@ -239,7 +261,8 @@ module tn_list_tail (
   // lt_victim_enc and AND in the late miss flag last.
   always @(*) begin
     for (i = 0; i < NLINE; i = i + 1) begin
-      lt_tag_write[i] = (lt_victim_enc == i[LW-1:0]) && !lt_clear_all && lt_op_miss;
+      lt_victim_sel[i] = (lt_victim_enc == i[LW-1:0]) && !lt_clear_all;
+      lt_tag_write[i]  = lt_victim_sel[i] && lt_op_miss;
     end
   end
 

@@ -190,11 +190,10 @@ counted in the unit's own line.
   the probe's lead. The list checker prints these stalls by cause. The setup alone
   holds 12 clocks per small triangle, slivers and steep planes included
   (setup unit testbench, 12.00).
-- tn_list synthesized alone (`make synth SYNTH_TOP=tn_list`) misses
-  1.667 ns by 9.6 ps on the path from the tail-cache line states through the
-  lookup and the miss decision into the registered lookup match, which the
-  64 paired lines lengthened. Its cells take 10,519.0 um2 and its four
-  register-file macros 936.3 um2.
+- tn_list synthesized alone (`make synth SYNTH_TOP=tn_list`) meets
+  1.667 ns with 94.3 ps of slack, on the path from the tail cache's fill
+  request into the draw-state table of tn_list_mem. Its cells take
+  10,473.0 um2 and its four register-file macros 936.3 um2.
 - Layout goes unit by unit (`make pnr UNIT=...`), because the block is far
   past what the flow takes whole. This round the layouts of tn_bin, tn_axi
   and tn_walk were started; tn_setup, tn_list, tn_rast, tn_order and tn_tile change in this
