@@ -275,8 +275,8 @@ unit added on top of it where that is said.
        full-screen triangle), lists over passes against the reference; the
        reserve check of every overflow
      - passes with the reserve of 176 (``dv/run_tests.py``); the chunk
-       ownership proof passes at 21 clocks, and the granule proof at the new
-       reserve reached 50 of its 56 clocks in 37 minutes and is open
+       ownership proof passes at 21 clocks and the granule proof at 44,
+       both inside the first pass
    * - 21
      - With empty tiles skipped, the spare color buffer is loaded with the
        raster successor, which is never visited. The next visited tile's

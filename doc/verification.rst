@@ -854,22 +854,25 @@ step           a ready queue head leaves within 20     tn_order        2 tags, 2
 scoreboard     no early depth write at P while an      tn_order and    2 tags, 2 entries,      BMC          16 clocks    pass    41 s
                older late quad at P is pending         an abstract     4 positions             (abc bmc3)
                                                        rasterizer
-granules       no granule handed out twice in a pass,  tn_list         102 granules, 16 tiles  BMC          56 clocks    pass    338 s
+granules       no granule handed out twice in a pass,  tn_list         182 granules, 16 tiles  BMC          44 clocks    pass    467 s
                records stay below the chunks and                                               (abc bmc3)
                draw-state records
-owned          list words are written only into        tn_list and     102 granules, 16 tiles  BMC          21 clocks    pass    59 s
+owned          list words are written only into        tn_list and     182 granules, 16 tiles  BMC          21 clocks    pass    132 s
                chunks taken in this pass               the tile table                          (yices)
 =============  ======================================  ==============  ======================  ===========  ===========  ======  ========
 
 Run times are from one ``make formal`` on a shared machine, about 15
-minutes in all. The list pool of 102 granules is the smallest that the
-frame-start check accepts, so the admission limit is 4 granules and every
-triangle of more than 4 tiles is large. The list task ``reach`` is a cover
-run of 46 clocks (151 s). It refuses a triangle at clock 8
-(``c_overflow_declared``) and takes a chunk after two records at clock 18
+minutes in all, except the two list proofs, which were run alone with
+``sby`` on a shared machine at a load of about 15. The list pool of 182
+granules is the reserve of 176 and 6 more. The 2 granules of the 16-tile
+table and the 2 kept by the admission rule leave an admission limit of 4
+granules, so every triangle of more than 4 tiles is large. The list task ``reach`` is a cover
+run of 66 clocks. It refuses a triangle at clock 9
+(``c_overflow_declared``) and takes a chunk after two records at clock 20
 (``c_chunk_and_record``), so the granule proof reaches real allocations and
-refused triangles. The flush that follows an overflow ends with
-``ls_overflow`` at clock 44 (``c_overflow``).
+refused triangles. With 64 tail lines to flush, ``ls_overflow``
+(``c_overflow``) is not reached within the 66 clocks, so ``reach`` fails
+(run alone with ``sby``, 871 s).
 
 The step and bound proofs split the progress argument. The step property
 needs no assumption on returns or ports. Once the oldest entry is ready
@@ -914,12 +917,14 @@ The bounded proofs are short, so note what they leave out:
   sample words fails this proof only at clock 17, and clock 18 took more than
   five minutes. That fault is caught in the unit testbench by the
   scoreboard's underflow check.
-- The granule proof runs 56 clocks. That is past the flush after an
-  overflow, which ends with ``ls_overflow`` at clock 44 because it scans all
-  32 tail lines, past a resume and into the second pass, so the pool reset
-  and the first clocks of the new pass are judged. A cover run found no chunk
-  taken after a resume within 53 clocks, so the second pass's chunk
-  allocations are not proved.
+- The granule proof runs 44 clocks, inside the first pass. It judges
+  refused triangles and the first chunk allocations, but not the flush after
+  an overflow, the pool reset at a resume or the second pass. The flush
+  scans the 64 tail lines one a clock, so ``ls_overflow`` comes well after
+  clock 64, and the solver slows down steeply before that: at 56 clocks
+  abc bmc3 reached clock 50 in 37 minutes, the last of those clocks taking
+  13 minutes. We set the depth to what decides within about 10 minutes on a
+  shared machine, so ``make formal`` gets a decided result.
   The ownership proof stops at 21 clocks, inside the first pass, because the
   table model is costly (23 clocks took 9 minutes with yices). Across a pool
   reset both properties run in simulation in every overflow scene

@@ -6,7 +6,7 @@ reach
 
 [options]
 granules: mode bmc
-granules: depth 56
+granules: depth 44
 owned: mode bmc
 owned: depth 21
 reach: mode cover

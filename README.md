@@ -217,11 +217,10 @@ counted in the unit's own line.
   return environment) is judged for quads accepted up to clock 12 of a
   36-clock run; unbounded runs did not finish. The list proofs stay within
   the first pass and run on a pool of 182 granules, the reserve of 176 and
-  6 more. Chunk ownership passes to 21 clocks. Chunk uniqueness is set to 56
-  clocks (past one overflow and resume but before any chunk of the second
-  pass), but since the tail cache grew to 64 paired lines the solver reached
-  only 42 clocks in 15 minutes, so that task fails `make formal`'s limit and
-  is open. Across a pool reset these rules are checked in simulation only.
+  6 more. Chunk ownership passes to 21 clocks (132 s) and chunk uniqueness
+  to 44 clocks (467 s). Neither reaches the flush after an overflow, which
+  scans all 64 paired tail lines, so across a pool reset these rules are
+  checked in simulation only.
 - The release watchdog in simulation (`a_release_progress`, 8,192 clocks)
   is set from a measured worst case, not a proof. A run of empty tiles in a
   reloading 4x render under AXI backpressure keeps the oldest queue entry
