@@ -53,11 +53,12 @@ module tn_order_sva (
     input logic [  5:0] ret_tag_q,
     input logic [  3:0] ret_discard_q,
     input logic         r1_advance,
-    input logic [ 74:0] rq_read,
+    input logic [ 75:0] rq_read,
     input logic [  3:0] r1_discard,
     input logic [  7:0] free_ptr_q,
     input logic         rs_sb_inc,
     input logic [  7:0] rs_sb_inc_pos,
+    input logic         tl_hand_done,
     input logic [  7:0] rs_sb_query_pos,
     input logic         od_sb_busy,
     input logic         tl_zo_valid
@@ -144,8 +145,8 @@ module tn_order_sva (
 
   // no return overwrites a color that c0 or c1 has still to read
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ret_hit |-> !(u_release.c0_valid_q && u_release.c0_seq_q == ret_seq)
-                            && !(u_release.c1_valid_q && u_release.c1_seq_q == ret_seq))
+                   ret_hit |-> !(u_release.od_valid_c0 && u_release.od_seq_c0 == ret_seq)
+                            && !(u_release.od_valid_c1 && u_release.od_seq_c1 == ret_seq))
   else $error("return written over a color still to be blended");
 
   assert property (@(posedge clk) disable iff (!rst_n) r0_fire |-> occupancy != 0 && ready_q[head_ptr_q[6:0]])
@@ -251,7 +252,7 @@ module tn_order_sva (
   localparam longint RELEASE_LIMIT = 4096;
 
   // pending late quads per position, and late depth words still to answer.
-  // A pending depth handover counts at position 0 until tn_tile takes it.
+  // A pending depth handover counts at position 0 until tn_tile makes it.
   int         late_pending [256];
   logic [8:0] words_waiting[  $];
   logic [8:0] words_asked  [  $];
@@ -295,9 +296,9 @@ module tn_order_sva (
       steer_match <= steer;
       late_there  <= late_pending[rs_sb_query_pos] != 0;
       if (shadow.size() != 0) begin
-        release_match <= rq_read[0] == shadow[0].tile && rq_read[8+:4] == shadow[0].qx
-            && rq_read[12+:4] == shadow[0].qy
-            && (shadow[0].tile || (rq_read[1] == shadow[0].late && rq_read[16+:16] == shadow[0].mask));
+        release_match <= rq_read[0] == shadow[0].tile && rq_read[9+:4] == shadow[0].qx
+            && rq_read[13+:4] == shadow[0].qy
+            && (shadow[0].tile || (rq_read[1] == shadow[0].late && rq_read[17+:16] == shadow[0].mask));
         release_returned <= shadow[0].tile || (shadow[0].returned && r1_discard == shadow[0].discard);
         head_in_time <= cycle - head_since < RELEASE_LIMIT;
         if (cycle - head_since > head_wait_max) head_wait_max <= cycle - head_since;
@@ -344,7 +345,7 @@ module tn_order_sva (
       if (od_zt_valid && tl_zo_ready && od_zt_kind == 1'b0 && words_waiting.size() != 0) begin
         words_asked.push_back(words_waiting.pop_front());
       end
-      if (od_zt_valid && tl_zo_ready && od_zt_kind == 1'b1) late_pending[0]--;
+      if (tl_hand_done) late_pending[0]--;
       if (tl_zo_valid && words_asked.size() != 0) begin
         automatic logic [8:0] answered = words_asked.pop_front();
         if (answered[8]) late_pending[answered[7:0]]--;
@@ -390,12 +391,14 @@ module tn_order_sva (
 
   // pending handovers leave in item order, each with the next tile it was given
   logic [35:0] hands_owed[$];
+  int hands_at_tile;
   wire hand_in = rs_od_valid && od_rs_ready && rs_od_kind == 2'd3 && rs_od_late;
   wire hand_out = od_zt_valid && tl_zo_ready && od_zt_kind;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hands_owed.delete();
+      hands_at_tile <= 0;
     end else begin
       if (hand_out) begin
         if (hands_owed.size() == 0) $error("depth handover with no pending TILE item");
@@ -403,18 +406,20 @@ module tn_order_sva (
           $error("depth handover names the wrong tile");
       end
       if (hand_in) hands_owed.push_back({rs_od_mask, rs_od_handle[19:0]});
+      hands_at_tile <= hands_at_tile + int'(hand_out) - int'(tl_hand_done);
     end
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) od_zt_valid && od_zt_kind |-> od_zt_mask == 4'd0)
   else $error("depth handover with lanes set");
 
-  // the count tn_rast keeps at position 0 covers every handover still owed
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(u_sb.g_pos[0].count_q) >= hands_owed.size())
-  else $error("position 0 released ahead of its depth handover");
+  // The count tn_rast keeps at position 0 covers every handover not yet made,
+  // and it leaves only when tn_tile makes one that release sent.
   assert property (@(posedge clk) disable iff (!rst_n)
-                   hand_out |-> u_release.sb_dec_drop && u_release.sb_dec_drop_pos == 8'd0)
-  else $error("depth handover taken without releasing position 0");
+                   32'(u_sb.g_pos[0].count_q) >= hands_owed.size() + hands_at_tile)
+  else $error("position 0 released ahead of its depth handover");
+  assert property (@(posedge clk) disable iff (!rst_n) tl_hand_done |-> hands_at_tile > 0)
+  else $error("depth handover made that release never sent");
 
   cover property (@(posedge clk) disable iff (!rst_n) hand_out);
   cover property (@(posedge clk) disable iff (!rst_n) od_zt_valid && od_zt_kind && !tl_zo_ready);
@@ -428,52 +433,115 @@ endmodule
 module tn_order_release_sva (
     input logic       clk,
     input logic       rst_n,
-    input logic [3:0] wr_ptr_q,
-    input logic [3:0] test_ptr_q,
-    input logic [3:0] rd_ptr_q,
-    input logic [3:0] used_q,
-    input logic [3:0] track_wr_q,
-    input logic [3:0] track_rd_q,
+    input logic [4:0] od_wb_write_q,
+    input logic [4:0] od_wb_test_q,
+    input logic [4:0] od_wb_read_q,
+    input logic [4:0] od_wb_used_q,
+    input logic [4:0] od_track_write_q,
+    input logic [4:0] od_track_read_q,
     input logic       tl_zo_valid,
-    input logic       head_to_color,
-    input logic       head_blends,
-    input logic [7:0] head_word,
-    input logic       c0_valid_q,
-    input logic [7:0] c0_word_q,
-    input logic       c1_valid_q,
-    input logic [7:0] c1_word_q,
+    input logic       od_to_color_head,
+    input logic       od_blends_head,
+    input logic [7:0] od_word_head,
+    input logic       od_valid_c0,
+    input logic [7:0] od_word_c0,
+    input logic       od_valid_c1,
+    input logic [7:0] od_word_c1,
     input logic       fill_valid,
     input logic       emit_valid,
-    input logic       wf_space
+    input logic       od_test_r2,
+    input logic       emit_token,
+    input logic       wf_space,
+    input logic       od_sent_test,
+    input logic       od_late_word_test,
+    input logic       od_pending_test,
+    input logic [3:0] od_zf_level_q,
+    input logic [3:0] od_zf_owed_q,
+    input logic [2:0] od_zf_write_q,
+    input logic [2:0] od_zf_read_q,
+    input logic [3:0] od_tf_write_q,
+    input logic [3:0] od_tf_test_q,
+    input logic [3:0] od_tf_read_q,
+    input logic       od_tok_taken,
+    input logic       od_advance_test,
+    input logic       od_token_test
 );
 
-  wire [3:0] tested = test_ptr_q - rd_ptr_q;
-  wire [3:0] stored = wr_ptr_q - rd_ptr_q;
-  wire [3:0] waiting = track_wr_q - track_rd_q;
+  wire [4:0] tested = od_wb_test_q - od_wb_read_q;
+  wire [4:0] stored = od_wb_write_q - od_wb_read_q;
+  wire [4:0] waiting = od_track_write_q - od_track_read_q;
+  wire [3:0] tokens = od_tf_write_q - od_tf_read_q;
+  wire [3:0] tokens_tested = od_tf_test_q - od_tf_read_q;
 
   // word buffer pointers stay in order
-  assert property (@(posedge clk) disable iff (!rst_n) stored <= 4'd8 && tested <= stored)
+  assert property (@(posedge clk) disable iff (!rst_n) stored <= 5'd16 && tested <= stored)
   else $error("word buffer pointers out of order");
-  assert property (@(posedge clk) disable iff (!rst_n) stored <= used_q)
+  assert property (@(posedge clk) disable iff (!rst_n) stored <= od_wb_used_q)
   else $error("word buffer holds more than it reserved");
   assert property (@(posedge clk) disable iff (!rst_n) emit_valid |-> wf_space)
   else $error("word emitted without a reserved slot");
 
   // every depth answer has a request
-  assert property (@(posedge clk) disable iff (!rst_n) tl_zo_valid |-> waiting != 4'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) tl_zo_valid |-> waiting != 5'd0)
   else $error("depth answer with no request in flight");
   assert property (@(posedge clk) disable iff (!rst_n) waiting <= tested)
   else $error("more depth requests in flight than tested words");
 
+  // Depth FIFO: never over or under, each late word finds its own depth at
+  // the head. The words owed a depth are those emitted and not yet sent, and
+  // the FIFO holds the ones the calculation has finished.
+  logic [2:0] in_calc;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) in_calc <= '0;
+    else in_calc <= 3'(in_calc + 3'(od_test_r2) - 3'(fill_valid));
+  end
+
+  a_depth_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) od_zf_owed_q <= 4'd5 && od_zf_level_q <= od_zf_owed_q)
+  else $error("depth FIFO over its five entries");
+  a_depth_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) 4'(in_calc) + od_zf_level_q == od_zf_owed_q)
+  else $error("depth FIFO count lost a late word");
+  a_depth_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (int'(od_zf_write_q) + 5 - int'(od_zf_read_q)) % 5 == int'(od_zf_level_q) % 5)
+  else $error("depth FIFO pointers disagree with its level");
+  a_depth_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> od_zf_level_q != 4'd5 || od_sent_test)
+  else $error("depth written into a full FIFO");
+  a_depth_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) od_sent_test |-> od_zf_level_q != 4'd0)
+  else $error("depth test sent with no depth");
+  a_depth_late_only :
+  assert property (@(posedge clk) disable iff (!rst_n) od_pending_test && !od_late_word_test |-> !od_sent_test)
+  else $error("depth taken for a word without a late test");
+
+  // token FIFO
+  a_token_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) tokens <= 4'd8 && tokens_tested <= tokens)
+  else $error("token FIFO pointers out of order");
+  a_token_space :
+  assert property (@(posedge clk) disable iff (!rst_n) emit_valid && emit_token |-> tokens != 4'd8)
+  else $error("token written into a full FIFO");
+  a_token_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) od_tok_taken |-> tokens_tested != 4'd0)
+  else $error("token taken before the test pointer passed it");
+  a_token_test :
+  assert property (@(posedge clk) disable iff (!rst_n) od_advance_test && od_token_test |-> tokens_tested != tokens)
+  else $error("test pointer passed a token that is not in the FIFO");
+
   // a blending word never starts behind an older write to the same word
   assert property (@(posedge clk) disable iff (!rst_n)
-                   head_to_color && head_blends |-> !(c0_valid_q && c0_word_q == head_word)
-                                                  && !(c1_valid_q && c1_word_q == head_word))
+                   od_to_color_head && od_blends_head |-> !(od_valid_c0 && od_word_c0 == od_word_head)
+                                                  && !(od_valid_c1 && od_word_c1 == od_word_head))
   else $error("blend read overtakes an older write");
 
-  cover property (@(posedge clk) disable iff (!rst_n) !head_to_color && head_blends
-                  && c0_valid_q && c0_word_q == head_word);
+  cover property (@(posedge clk) disable iff (!rst_n) !od_to_color_head && od_blends_head
+                  && od_valid_c0 && od_word_c0 == od_word_head);
   cover property (@(posedge clk) disable iff (!rst_n) fill_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) od_zf_owed_q == 4'd5);
+  cover property (@(posedge clk) disable iff (!rst_n) tokens == 4'd8);
+  cover property (@(posedge clk) disable iff (!rst_n) stored == 5'd16);
 
 endmodule
 
@@ -508,31 +576,54 @@ bind tn_order_sb tn_order_sb_sva u_sb_sva (.*);
 // Draw-state and gradient tables: loads only into free entries, counts never
 // drop below zero
 module tn_order_tables_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       state_load,
-    input logic [1:0] state_load_idx,
-    input logic       grad_load,
-    input logic [2:0] grad_load_idx,
-    input logic       hold_quad,
-    input logic       hold_late,
-    input logic [1:0] hold_state_idx,
-    input logic [2:0] hold_grad_idx,
-    input logic       state_drop,
-    input logic [1:0] state_drop_idx,
-    input logic       grad_drop,
-    input logic [2:0] grad_idx,
-    input logic [3:0] state_free,
-    input logic [7:0] grad_free
+    input logic        clk,
+    input logic        rst_n,
+    input logic        state_load,
+    input logic [ 1:0] state_load_idx,
+    input logic        hold_quad,
+    input logic        hold_late,
+    input logic [ 1:0] hold_state_idx,
+    input logic [ 2:0] hold_grad_name,
+    input logic [ 3:0] hold_grad_idx,
+    input logic        grad_new,
+    input logic [ 3:0] grad_pick,
+    input logic [15:0] grad_idle,
+    input logic [15:0] grad_unheld,
+    input logic        grad_cur_valid_q,
+    input logic [ 2:0] grad_name_q,
+    input logic [ 3:0] grad_cur_q,
+    input logic        grad_room,
+    input logic        state_drop,
+    input logic [ 1:0] state_drop_idx,
+    input logic        grad_drop,
+    input logic [ 3:0] grad_idx,
+    input logic [ 3:0] state_free,
+    input logic [ 7:0] grad_free
 );
 
   a_state_load_free :
   assert property (@(posedge clk) disable iff (!rst_n) state_load |-> state_free[state_load_idx])
   else $error("draw state %0d loaded while a quad still uses it", state_load_idx);
 
-  a_grad_load_free :
-  assert property (@(posedge clk) disable iff (!rst_n) grad_load |-> grad_free[grad_load_idx])
-  else $error("gradient %0d loaded while a quad still uses it", grad_load_idx);
+  // a new name takes an entry that no queued quad holds and that is not the
+  // current one, and the ready promised there would be one
+  a_grad_load_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) grad_new |-> grad_idle[grad_pick])
+  else $error("gradient entry %0d loaded while held or current", grad_pick);
+  a_grad_room :
+  assert property (@(posedge clk) disable iff (!rst_n) grad_room |=> grad_idle != 16'd0)
+  else $error("gradient room promised with no idle entry");
+
+  // the current entry follows the current name
+  a_grad_same_name :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   hold_quad && hold_late && grad_cur_valid_q && hold_grad_name == grad_name_q
+                   |-> !grad_new && hold_grad_idx == grad_cur_q)
+  else $error("late quad of the current name given another entry");
+  a_grad_name_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   grad_cur_valid_q |-> !grad_free[grad_name_q] && $countones(grad_free) == 7)
+  else $error("gradient names offered other than every one but the current");
 
   a_state_drop_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -542,12 +633,15 @@ module tn_order_tables_sva (
 
   a_grad_drop_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   grad_drop |-> !grad_free[grad_idx]
+                   grad_drop |-> !grad_unheld[grad_idx]
                                  || (hold_quad && hold_late && hold_grad_idx == grad_idx))
   else $error("gradient %0d let go more often than held", grad_idx);
 
   cover property (@(posedge clk) disable iff (!rst_n) state_drop && state_load);
   cover property (@(posedge clk) disable iff (!rst_n) state_free == 4'd0);
+  cover property (@(posedge clk) disable iff (!rst_n) !grad_room);
+  cover property (@(posedge clk) disable iff (!rst_n) grad_new && grad_cur_valid_q
+                  && grad_unheld[grad_cur_q]);
 
 endmodule
 
@@ -575,10 +669,13 @@ endmodule
 module tn_order_state_life_sva (
     input logic       clk,
     input logic       rst_n,
-    input logic [3:0] od_state_free
+    input logic [3:0] od_state_free,
+    input logic       r1_advance,
+    input logic       r1_late,
+    input logic [3:0] r1_grad_idx
 );
 
-  wire [1:0] test_state = u_release.slot_state_q[u_release.test_slot];
+  wire [1:0] test_state = u_release.od_wb_state_q[u_release.od_slot_test];
 
   a_state_held_at_test :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -586,9 +683,14 @@ module tn_order_state_life_sva (
                    |-> !od_state_free[test_state])
   else $error("late depth test reads a free draw state");
 
+  a_grad_held_at_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   r1_advance && r1_late |-> !u_tables.grad_unheld[r1_grad_idx])
+  else $error("late quad reads a gradient entry that no quad holds");
+
   a_state_held_at_blend :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   u_release.c1_valid_q |-> !od_state_free[u_release.blend_idx])
+                   u_release.od_valid_c1 |-> !od_state_free[u_release.blend_idx])
   else $error("blend reads a free draw state");
 
   // registered table reads hand over the entry of the word that uses them
@@ -600,7 +702,7 @@ module tn_order_state_life_sva (
 
   a_blend_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   u_release.c2_valid_q |-> u_release.blend == u_tables.blend_table_q[$past(
+                   u_release.od_valid_c2 |-> u_release.blend == u_tables.blend_table_q[$past(
                        u_release.blend_idx
                    )])
   else $error("blend reads another entry's fields");
@@ -608,7 +710,7 @@ module tn_order_state_life_sva (
   // the state of a word written into the slot the test pointer moves to
   c_zs_bypass :
   cover property (@(posedge clk) disable iff (!rst_n)
-                  u_release.test_next_fresh && u_release.emit_late && !u_release.emit_empty);
+                  u_release.od_next_fresh_test && u_release.emit_late && !u_release.emit_empty);
 
 endmodule
 

@@ -56,9 +56,9 @@ testbench and checkers are SystemVerilog.
   coverage test of two candidates per clock that passes on only covered quads,
   quads at 1x and one sample index per clock at 4x, the top-left rule,
   per-sample depth, and early or late depth and stencil decided per quad
-  against a per-position scoreboard. A new tile's quads run late while the
-  old tile's late quads drain, and the ordered queue hands the depth buffer
-  over.
+  against a per-position scoreboard and the depth owner and ready blocks that
+  tn_tile publishes. A new tile's quads run late until their blocks are
+  ready, and the blocks they need are named so that they are refilled first.
 - Ordered retirement after the ordered queues of "Imposing Coarse-Grained
   Reconfiguration to General Purpose Processors": a 64-tag pool
   freed at return, a 128-entry queue with sequence numbers, invalid-but-ready
@@ -81,16 +81,17 @@ blend), `microarchitecture.rst` (units and the interfaces between them),
 
 ## Build and test
 
-The test command is `make ci` (lint, elab, test and mutants), which
-`.ci/run` calls. Individual targets:
+The test command is `make ci` (lint, elab, test, coverage, formal and
+mutants), which `.ci/run` calls. Individual targets:
 
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the behavioral and the ASAP7 build; waivers in `rtl/tn_lint.vlt` and in the source, each with its reason |
 | `make elab` | Yosys elaboration of `tn_top`: no latch, no combinational loop, no undriven or multiply driven net |
 | `make test` | unit testbenches of tn_setup, tn_order, tn_tile and tn_rast (with the traversal's own quad rate), the reference model's own tests, the depth-accuracy measurement, then every top-level scene in Verilator against the reference model, bit for bit, with the bound checkers on; a scene runs one or several frames |
+| `make coverage` | merges the line, branch and cover-point data that the tests of `make test` wrote (they run on coverage builds; `COVERAGE=0` turns that off), reports it per unit and for the block, and fails below 90% of lines or branches or on a missed cover point of the test plan; exclusions with their reasons in `dv/coverage.vlt` |
 | `make mutants` | the deliberate test faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
-| `make formal` | the SymbiYosys proofs in `dv/formal/` (outside CI) |
+| `make formal` | the SymbiYosys proofs in `dv/formal/`, side by side (`FORMAL_JOBS`), each with its time limit, one result line per proof |
 | `make model` | the two Murphi protocol models (rumur, outside CI) |
 | `make synth` | synthesis of `tn_top` on ASAP7, then the report of `make synth-report`: cells, flops and area per unit and per submodule with the macros apart, and pre-placement timing at the slow corner after high-fanout buffering, with the worst path of every unit (outside CI); `SYNTH_TOP=tn_rast` synthesizes one unit alone |
 | `make pnr UNIT=tn_bin` | layout of one unit by the OpenROAD flow through routing and the final reports, from the same `syn/config.mk` and SDC, then its routed figures: cells, area, utilization, setup slack at the slow corner, hold slack at the fast corner, router DRC count and unrouted nets (outside CI; the whole block is too large for the flow) |
@@ -117,8 +118,8 @@ to its last quad of the frame; every such quad is retired.
 | at least 0.9 quads retired per clock, 8 to 16-pixel boxes, returns permuted across 64 tags, shader latency 20, memory latency 100 | `quad_rate` | 0.934 quads per clock | met |
 | (reported) smaller triangles | `quad_rate_small` | 0.412 quads per clock | |
 | (reported) rasterizer traversal alone on the `quad_rate` mix | `make test-unit`, tn_rast rate case | 0.918 quads per clock | |
-| at most 64 idle rasterizer clocks per tile change at 1x | `tile_change` | 6 clocks at most | met |
-| the same in resumed renders, where every tile saves and reloads | `overflow_tile_change` | 361 clocks at most | missed |
+| at most 64 idle rasterizer clocks per tile change at 1x | `tile_change` | 4 clocks at most | met |
+| the same in resumed renders, where every tile saves and reloads | `overflow_tile_change` | 256 clocks at most, 168 on average | missed |
 | depth within one 24-bit LSB of float64 | `python3 -m tnref.accuracy` in `make test` | worst error 1 LSB, against float64 and against the exact plane | met |
 
 Synthesis of the whole design with `make synth` (OpenROAD flow, ASAP7, slow
@@ -140,6 +141,13 @@ cells.
 | tn_tile | 45,447 | 5,545 | 5,747.5 | 12 (3,370.8) | +329.2 |
 | tn_axi | 8,143 | 1,371 | 1,124.8 | | +473.0 |
 | tn_top | 373,059 | 48,156 | 49,373.5 in cells, 56,489.5 with the macros | 27 (7,116.0) | +88.2 (target 0) |
+
+The depth handover by published owner and ready blocks came after this
+table. Synthesized alone with `make synth SYNTH_TOP=tn_tile` and
+`SYNTH_TOP=tn_rast`, the two units it changed measure 47,184 cells, 5,748
+flops, 5,964.1 um2 and +253.2 ps (tn_tile), and 83,483 cells, 8,262 flops,
+10,491.6 um2 and +107.0 ps (tn_rast). The whole design has not been
+synthesized again since.
 
 The total was 58,855 um2 with a worst slack of -482 ps after buffering
 (-545 ps before) ahead of the unit timing and area work.
@@ -174,14 +182,15 @@ counted in the unit's own line.
 ## Known issues
 
 - The tile-change target is missed in resumed renders: `overflow_tile_change`
-  measures up to 361 idle rasterizer clocks per 1x tile change against 64
-  (565 before the depth handover by block). The new tile's first quad tests
-  early and waits for its block: about 30 clocks until its first test, 16
-  to save the block, about 100 of memory latency and 16 beats of reload.
-  Running those quads late instead hides the reload but then holds the
-  release back, because the rasterizer stays late for the rest of the tile
-  and late quads release at about 0.8 per clock. Final renders meet the
-  target (`tile_change`, 6 clocks).
+  measures up to 256 idle or held rasterizer clocks per 1x tile change
+  against 64 (361 before the new tile's quads ran late on pending blocks,
+  565 before the depth handover by block). The new tile's quads now run late
+  and wait in the ordered queue, which fills before the first block is
+  back: 16 clocks of save, the memory latency (in-order reads of uniformly
+  random latency between 50 and 150 clocks, so nearer 150 than 100) and 16
+  beats. The queue is then held back further by the release word buffer,
+  because late quads release at about 0.8 per clock. Final renders meet the
+  target (`tile_change`, 4 clocks).
 - The binning rate misses 12 clocks per triangle on the scattered stream
   (12.33; the mesh bins at 11.99). Nearly all of the excess is the list
   unit's decision stage waiting on a full 40-entry pending-append queue
@@ -215,7 +224,8 @@ counted in the unit's own line.
   in the first clock after reset (Icarus, 164 s, 4 GB).
 - The formal proofs are bounded. The release bound (24 clocks under a fair
   return environment) is judged for quads accepted up to clock 12 of a
-  36-clock run; unbounded runs did not finish. The list proofs stay within
+  36-clock run; unbounded runs did not finish, and k-induction with
+  strengthening invariants did not close (Verification, Formal proofs). The list proofs stay within
   the first pass and run on a pool of 182 granules, the reserve of 176 and
   6 more. Chunk ownership passes to 21 clocks (132 s) and chunk uniqueness
   to 44 clocks (467 s). Neither reaches the flush after an overflow, which
@@ -235,4 +245,11 @@ counted in the unit's own line.
   through a corrupted chunk link, which the testbench cannot make), M44 (a
   compare in the list unit's combine buffer that changes no output seen so
   far) and M46 (a tail-cache victim choice that only slows binning).
-- No coverage run yet.
+- `make coverage` was run once locally on every unit testbench and scene:
+  99.2% of line and 99.5% of branch points of the RTL, with three cover
+  points of the test plan missed (two walker checks that need list memory
+  the block did not write, and a token cover that was too tight). The cover
+  files were changed after that run (those three points, and one point per
+  format, function and mode), and the changed files have been linted but
+  not run. A failing frame-start pool check has no scene, because the
+  reference model does not model it.
