@@ -230,7 +230,9 @@ counted in the unit's own line.
   6 more. Chunk ownership passes to 21 clocks (132 s) and chunk uniqueness
   to 44 clocks (467 s). Neither reaches the flush after an overflow, which
   scans all 64 paired tail lines, so across a pool reset these rules are
-  checked in simulation only.
+  checked in simulation only. For the same reason the list cover task
+  `reach` no longer sees `ls_overflow` within its 66 clocks, so it fails
+  `make formal`.
 - The release watchdog in simulation (`a_release_progress`, 8,192 clocks)
   is set from a measured worst case, not a proof. A run of empty tiles in a
   reloading 4x render under AXI backpressure keeps the oldest queue entry
