@@ -199,11 +199,10 @@ counted in the unit's own line.
   the probe's lead. The list checker prints these stalls by cause. The setup alone
   holds 12 clocks per small triangle, slivers and steep planes included
   (setup unit testbench, 12.00).
-- tn_list synthesized alone (`make synth SYNTH_TOP=tn_list`) misses
-  1.667 ns by 9.6 ps on the path from the tail-cache line states through the
-  lookup and the miss decision into the registered lookup match, which the
-  64 paired lines lengthened. Its cells take 10,519.0 um2 and its four
-  register-file macros 936.3 um2.
+- tn_list synthesized alone (`make synth SYNTH_TOP=tn_list`) meets
+  1.667 ns with 94.3 ps of slack, on the path from the tail cache's fill
+  request into the draw-state table of tn_list_mem. Its cells take
+  10,473.0 um2 and its four register-file macros 936.3 um2.
 - Layout goes unit by unit (`make pnr UNIT=...`), because the block is far
   past what the flow takes whole. This round the layouts of tn_bin, tn_axi
   and tn_walk were started; tn_setup, tn_list, tn_rast, tn_order and tn_tile change in this
@@ -228,11 +227,12 @@ counted in the unit's own line.
   36-clock run; unbounded runs did not finish, and k-induction with
   strengthening invariants did not close (Verification, Formal proofs). The list proofs stay within
   the first pass and run on a pool of 182 granules, the reserve of 176 and
-  6 more. Chunk ownership passes to 21 clocks. Chunk uniqueness is set to 56
-  clocks (past one overflow and resume but before any chunk of the second
-  pass), but since the tail cache grew to 64 paired lines the solver reached
-  only 42 clocks in 15 minutes, so that task fails `make formal`'s limit and
-  is open. Across a pool reset these rules are checked in simulation only.
+  6 more. Chunk ownership passes to 21 clocks (132 s) and chunk uniqueness
+  to 44 clocks (467 s). Neither reaches the flush after an overflow, which
+  scans all 64 paired tail lines, so across a pool reset these rules are
+  checked in simulation only. For the same reason the list cover task
+  `reach` no longer sees `ls_overflow` within its 66 clocks, so it fails
+  `make formal`.
 - The release watchdog in simulation (`a_release_progress`, 8,192 clocks)
   is set from a measured worst case, not a proof. A run of empty tiles in a
   reloading 4x render under AXI backpressure keeps the oldest queue entry
