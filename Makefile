@@ -104,8 +104,7 @@ coverage: test
 # the time limit of one run (seconds).
 SBY          ?= sby
 FORMAL_JOBS  ?= $(JOBS)
-FORMAL_LIMIT ?= 600
-FORMAL_LIMIT_list.granules ?= 1200
+FORMAL_LIMIT ?= 1800
 FORMAL_DIR   := $(abspath $(BUILD))/formal
 
 formal:

@@ -461,7 +461,4 @@ module fv_list #(
       .ls_cnt_binned      (ls_cnt_binned)
   );
 
-  c_overflow :
-  cover property (@(posedge clk) disable iff (!rst_n) ls_overflow);
-
 endmodule

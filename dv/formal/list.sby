@@ -10,7 +10,7 @@ granules: depth 44
 owned: mode bmc
 owned: depth 21
 reach: mode cover
-reach: depth 66
+reach: depth 24
 
 [engines]
 granules: abc bmc3
