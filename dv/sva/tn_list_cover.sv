@@ -76,13 +76,13 @@ module tn_list_cov #(
 
 endmodule
 
-// Tail-lookup bypass: a miss writes the tag of the tile that is being compared
+// Tail-lookup bypass: a miss writes the tag of the pair that is being compared
 module tn_list_tail_cov (
     input logic        clk,
     input logic        rst_n,
-    input logic [15:0] lt_lookup_next_tile,
+    input logic [14:0] lt_lookup_next_pair,
     input logic        lt_lookup_advance,
-    input logic [15:0] lt_probe_next_tile,
+    input logic [14:0] lt_probe_next_pair,
     input logic        lt_probe_advance,
     input logic        lt_miss_start,
     input logic [15:0] lt_op_tile
@@ -90,11 +90,11 @@ module tn_list_tail_cov (
 
   c_lookup_bypass :
   cover property (@(posedge clk) disable iff (!rst_n)
-      lt_miss_start && lt_lookup_advance && lt_lookup_next_tile == lt_op_tile);
+      lt_miss_start && lt_lookup_advance && lt_lookup_next_pair == lt_op_tile[15:1]);
 
   c_probe_bypass :
   cover property (@(posedge clk) disable iff (!rst_n)
-      lt_miss_start && lt_probe_advance && lt_probe_next_tile == lt_op_tile);
+      lt_miss_start && lt_probe_advance && lt_probe_next_pair == lt_op_tile[15:1]);
 
 endmodule
 
