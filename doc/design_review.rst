@@ -197,8 +197,9 @@ outcome.
        ahead.
      - ``overflow_tile_change`` (resumed renders, first triangles in each
        tile's bottom-right corner)
-     - 565 idle clocks before the fix, 361 now against 64; still open, listed
-       in the README
+     - 565 idle clocks before the fix, 361 with it, 273 now that a new
+       tile's quads run late on pending blocks, against 64; still open,
+       listed in the README
    * - 17
      - Small triangles at random places each touch tiles that miss in the
        tail cache. With 100-cycle memory, more appends wait than the pending
@@ -209,7 +210,7 @@ outcome.
        flight, probes queued instead of dropped. The 12-clock target now
        applies to the scattered stream too.
      - ``bin_rate_scattered``
-     - 18.6 clocks per triangle before, 12.85 with 48 lines, 12.33 now with
+     - 18.6 clocks per triangle before, 12.85 with 48 lines, 12.31 now with
        64 paired lines, 40 pending appends and fills and 128 outstanding
        bursts, against 12; still open, listed in the README
    * - 18
@@ -231,8 +232,7 @@ The revision after the first full build (empty tiles skipped in later partial
 renders, paired tail-cache lines, the depth handover without a wait at the
 port) was read again by working cases through the changes, and four faults
 were found and fixed in the plan before its RTL. The status column gives what
-the scenes showed with the walker's skip in place, and with the paired list
-unit added on top of it where that is said.
+the scenes show on the design with all of these changes.
 
 .. list-table::
    :header-rows: 1
@@ -258,9 +258,7 @@ unit added on top of it where that is said.
        middle one with triangles in top-row tiles only, or with triangles
        that reach no tile; frame-done, framebuffer and the visits of every
        render
-     - with the old reserve of 96 the pools overflow once, so both fail
-       their purpose check; with the reserve of 176 both pass with two
-       partial renders, visits included
+     - pass with two partial renders, visits included
    * - 20
      - With 64 paired lines, 128 tile tails can hold open runs. Full-screen
        triangles interleaved with small ones fill every tile's chunk, and
@@ -274,9 +272,8 @@ unit added on top of it where that is said.
      - ``overflow_full_screen_mix`` (512x256, admission stops after the 14th
        full-screen triangle), lists over passes against the reference; the
        reserve check of every overflow
-     - passes with the reserve of 176 (``dv/run_tests.py``); the chunk
-       ownership proof passes at 21 clocks and the granule proof at 44,
-       both inside the first pass
+     - passes; the chunk ownership proof passes at 21 clocks and the
+       granule proof at 44, both inside the first pass
    * - 21
      - With empty tiles skipped, the spare color buffer is loaded with the
        raster successor, which is never visited. The next visited tile's
@@ -289,8 +286,8 @@ unit added on top of it where that is said.
        before the current tile ends.
      - ``resumed_empty_tiles``: heavy and empty tiles alternate over three
        passes; its tile-change figure must stay at 64 or below
-     - 324 idle clocks per resumed tile change against 64 with the skip
-       and the reserve of 176; open
+     - 194 idle clocks per resumed tile change against 64; open, listed in
+       the README
    * - 22
      - The ready-block mask does not say which tile it describes. A TILE item
        that waits in the port's holding register while the previous reload
@@ -305,5 +302,6 @@ unit added on top of it where that is said.
        tn_rast never meets it.
      - ``handover_light_tile``: light tiles between heavy ones in resumed
        renders, the next tile's first quads on four blocks, at 1x and 4x
-     - passes bit for bit with the reserve of 176; the assertion that tn_rast
-       never meets a pending block is not in the checkers yet
+     - passes bit for bit; the assertion that tn_rast never meets a
+       pending block (``a_rast_never_pending`` in the top-level checker) runs
+       in every scene
