@@ -256,10 +256,12 @@ pass image) and the triangle that waited (record 0 of the next pass). The
 free count that refused it was at least ``F``, so ``F`` must be below
 ``176 + W``, or below 179 for a large triangle. A block that overflows with
 more room than that fails. For a large triangle there is a bound the other
-way: every tile whose list in a pass starts with large triangle ``k`` got its
-head chunk from one of ``k``'s appends, after ``k + 1`` records and the other
-head chunks, so at most ``G - 178 - (k + 1)`` tiles may start with it. Other
-admissions past the reserve are caught only by the lists and records, since
+way. When the last append of large triangle ``k`` is taken, ``k + 1`` records
+and some of the head chunks of the tiles whose list starts with ``k`` are out
+of the pool. The other heads are still owed to the work in flight, at most
+169 of them (the queued appends, the one being applied and the 128 runs that
+the tail cache holds open), so at most ``G - 178 - (k + 1) + 169`` tiles may
+start with ``k``. Other admissions past the reserve are caught only by the lists and records, since
 ``F`` at admission is not seen at the ports.
 
 The draw-split check reads, for every split between passes ``p`` and
@@ -411,7 +413,8 @@ tail_refill_race              1024x256   ``+mem_lat=100``  four sweeps over all
                                                            reversed) and one long
                                                            triangle per tile row,
                                                            so tails are evicted
-                                                           from the 48-line cache
+                                                           from the 64 paired
+                                                           lines of the cache
                                                            and appended again
 ============================  =========  ================  ======================
 
@@ -455,9 +458,14 @@ overflow_draw_boundary   128x64                        24 draws of one or two
 overflow_misses_pending  1024x64     ``+mem_lat=100``  overflow while many tiles
                                                        have tail-cache misses
                                                        pending
-overflow_large_triangle  512x256                       triangles larger than the
-                                                       pool after the reserve, split
-                                                       between tiles
+overflow_large_triangle  1024x256                      two screen-wide triangles
+                                                       larger than the pool after
+                                                       the reserve, split between
+                                                       tiles. The target has 256
+                                                       tiles, twice what the tail
+                                                       cache keeps open, so runs
+                                                       are evicted and take chunks
+                                                       while a triangle bins
 overflow_depth_split     128x64                        depth and stencil written
                                                        before a split and tested
                                                        after it
@@ -482,14 +490,14 @@ late_blend_4x_short      64x48, 4x                     short case of a depth-por
                                                        changed its draw-state field:
                                                        five triangles, the last
                                                        three late
-late_partial_1x_short    128x80                        short case of the same
+late_partial_1x_short    128x80,                       short case of the same
                                                        failure at 1x, 26 triangles
-                                                       of late draws reduced from
-                                                       ``random_frames_1x`` seed 5,
+                         RGB10A2,                      of late draws reduced from
+                         D16                           ``random_frames_1x`` seed 5,
                                                        failing in the first partial
                                                        render
-release_stall_4x_short   96x64, 4x   ``+bp=1``         19 packets reduced from
-                                                       ``random_frames`` seed 2, where
+release_stall_4x_short   96x64, 4x,  ``+bp=1``         19 packets reduced from
+                         RGB565                        ``random_frames`` seed 2, where
                                                        the oldest ordered-queue
                                                        entry waited more than
                                                        4,096 clocks in a partial
@@ -565,7 +573,6 @@ Errors, backpressure and resets. A reset scene names what must be in flight
 when the reset comes (quads at the shader model, open AXI bursts, packets
 taken), and fails when it was not:
 
-===================  =======  ==================  ===================================
 scene                target   plusargs            what it checks
 ===================  =======  ==================  ===================================
 axi_error_table      128x128  ``+err_id=1``       error responses on tile-table reads
@@ -589,6 +596,12 @@ chain_loop           64x32    ``+overwrite_*``    tile 1's head-chunk link rewri
 chain_pointer        64x32    ``+overwrite_*``    the same link rewritten to name
                                                   record 0, so the list ends after
                                                   that chunk (POINTER)
+chain_loop           64x32    ``+overwrite_*``      tile 1's head-chunk link rewritten
+                                                    to name that chunk, so it repeats
+                                                    until the chain bound (CHAIN)
+chain_pointer        64x32    ``+overwrite_*``      the same link rewritten to name
+                                                    record 0, so the list ends after
+                                                    that chunk (POINTER)
 backpressure_mesh    256x128  ``+bp=1``           random backpressure on every port
 returns_reversed     128x128  ``+sh_reverse=1``   every 64 returns newest first
 handover_empty_tile  256x64                       tiles ending on a late quad, each
@@ -607,6 +620,50 @@ reset_skipped_tiles  512x64   ``+reset_render=1`` reset 800 clocks into the seco
                                                   30 and 31 and skips the 28
                                                   between, with bursts open
 ===================  =======  ==================  ===================================
+=======
+===================  =======  ====================  ===================================
+scene                target   plusargs              what it checks
+===================  =======  ====================  ===================================
+axi_error_table      128x128  ``+err_id=1``         error responses on tile-table reads
+axi_error_records    128x128  ``+err_id=2``         error responses on record and
+                                                    draw-state reads
+axi_error_chunks     128x128  ``+err_id=1``         error responses on every chunk read
+                                                    after the tile table
+axi_error_writes     256x128  ``+err_id=0``         error responses on list-unit writes
+axi_error_writeback  64x64    ``+err_id=3``         error responses on framebuffer
+                                                    writes
+axi_error_reload     128x64   ``+err_id=3``         error responses on every tile-unit
+                                                    access of a frame that overflows,
+                                                    so save writes and reload reads
+                                                    fail
+register_readonly    64x64                          writes to ``ID`` and ``CNT_TRI_IN``
+                                                    during a frame, which change
+                                                    nothing
+backpressure_mesh    256x128  ``+bp=1``             random backpressure on every port
+                              ``+mem_lat=100``
+returns_reversed     128x128  ``+sh_reverse=1``     every 64 returns newest first
+                              ``+mem_lat=100``
+handover_empty_tile  256x64                         tiles ending on a late quad, each
+                                                    followed by an empty tile
+stray_return         128x128  ``+stray=1``          stray returns in the first cycle
+                                                    after reset and in mid-frame
+reset_in_flight      128x128  ``+reset_at=1500``    reset with quads at the shaders
+                                                    and bursts open
+reset_in_binning     256x128  ``+reset_at=2500``    reset in binning with packets
+                              ``+mem_lat=60``       taken and list writes open
+reset_second_frame   96x64    ``+reset_frame=1``    reset with quads and bursts in
+                              ``+reset_at=7200``    flight in the second of three
+                                                    frames. All three frames rerun
+reset_skipped_tiles  512x64   ``+reset_render=1``   reset 800 clocks into the second
+                              ``+reset_at=800``     render, which visits tiles 0, 1,
+                                                    30 and 31 and skips the 28
+                                                    between, with bursts open
+===================  =======  ====================  ===================================
+
+The AXI error scenes also limit the injected responses to an address range
+with ``+err_lo`` and ``+err_hi``: the first 4 KiB of the parameter buffer,
+which holds the tile table, in ``axi_error_table``, and the whole 4 MiB
+parameter buffer in ``axi_error_records`` and ``axi_error_writes``.
 
 Several frames per run. Every frame after the first starts from the
 registers the frame before left, and each frame's writes, lists and
@@ -620,14 +677,14 @@ frame_formats         12 at 64x48      every combination of sample mode, color
                                        flipping every frame, so the tile table
                                        changes size and must be cleared each time.
                                        Every other frame stores depth
-target_size_change    4, from 256x128  target sizes, sample modes and
-                      to 96x64         parameter-buffer bases that put each table on
-                                       valid entries that an earlier frame left.
+target_size_change    4: 256x128,      target sizes, sample modes and
+                      96x64, 128x128   parameter-buffer bases that put each table on
+                      4x, 200x72       valid entries that an earlier frame left.
                                        The later frames leave most tiles empty, so
                                        a stale entry would be followed
-register_write_busy   3 at 96x64,      ``TARGET``, ``FORMAT`` and ``PB_BASE``
-                      then 64x64 4x    written in binning, ``CLEAR_COLOR``,
-                                       ``CLEAR_DEPTH`` and START in rendering. They
+register_write_busy   3: two at        ``TARGET``, ``FORMAT`` and ``PB_BASE``
+                      96x64, then      written in binning, ``CLEAR_COLOR``,
+                      64x64 4x         ``CLEAR_DEPTH`` and START in rendering. They
                                        are ignored, ``ERROR.REG_BUSY`` is set and the
                                        frame is unchanged. The next frame writes
                                        only START, then ``INT_ENABLE`` and ZSTORE
@@ -694,9 +751,9 @@ resumed_empty_tiles   256x64      ``+mem_lat=100``          the same over three
 sparse_large_target   1024x256    ``+mem_lat=100``          render clocks per pass of
                                                             a frame of 150 small
                                                             triangles that overflows
-                                                            twice and skips about 160
-                                                            of 256 tiles in the middle
-                                                            pass
+                                                            three times, each middle
+                                                            pass skipping at least
+                                                            120 of 256 tiles
 ====================  ==========  ========================  ==========================
 
 A scene with a target fails when its figure crosses it: ``quad_rate`` and
@@ -745,8 +802,8 @@ injected faults. The render plan of a four-pass frame is worked by hand, and
 the visits check is fed the traffic of that plan and five faults: a skipped
 tile saved, tile (0, 0) skipped, a reload one beat short, a unit read twice
 and a read outside the save area. The admission rule is checked at its edges, the large-triangle bound flags a
-one-pass image of ``overflow_large_triangle`` at its pool and passes it on a
-big pool, and a frame whose pool fails the frame-start check must write
+one-pass image of ``overflow_large_triangle`` with 100 granules above the
+reserve and passes it with 400, and a frame whose pool fails the frame-start check must write
 nothing.
 
 ``test_scenes.py`` builds every scene, checks its docstring and plusargs and
@@ -974,9 +1031,9 @@ unit for the properties that need internal state. ``make formal`` is part of
 ``$(BUILD)/formal``, side by side on ``FORMAL_JOBS`` processes (``JOBS`` by
 default), and prints one line per run with its result (PASS, FAIL, UNKNOWN
 for an undecided proof, ERROR or TIMEOUT) and its time. Every run has a time
-limit of 600 seconds, except ``list.granules`` with 1,200 seconds
-(``FORMAL_LIMIT_<file>.<task>`` sets another one). Any result but PASS fails
-the target.
+limit of 1,800 seconds, above the longest run seen side by side on a loaded
+machine (``order``, 1,174 s), and ``FORMAL_LIMIT_<file>.<task>`` sets
+another one. Any result but PASS fails the target.
 
 The harnesses keep to these interface rules:
 
@@ -1039,10 +1096,10 @@ step           a ready queue head leaves within 20     tn_order        2 tags, 2
 scoreboard     no early depth write at P while an      tn_order and    2 tags, 2 entries,      BMC          16 clocks    pass    41 s
                older late quad at P is pending         an abstract     4 positions             (abc bmc3)
                                                        rasterizer
-granules       no granule handed out twice in a pass,  tn_list         102 granules, 16 tiles  BMC          56 clocks    pass    338 s
+granules       no granule handed out twice in a pass,  tn_list         182 granules, 16 tiles  BMC          44 clocks    pass    467 s
                records stay below the chunks and                                               (abc bmc3)
                draw-state records
-owned          list words are written only into        tn_list and     102 granules, 16 tiles  BMC          21 clocks    pass    59 s
+owned          list words are written only into        tn_list and     182 granules, 16 tiles  BMC          21 clocks    pass    132 s
                chunks taken in this pass               the tile table                          (yices)
 =============  ======================================  ==============  ======================  ===========  ===========  ======  ========
 
@@ -1057,14 +1114,21 @@ its longest proof, but that has not been measured. A second run with
 ``FORMAL_JOBS=3`` and limits of 2,400 s on the same machine passed
 ``owned`` (291 s), ``order`` (1,174 s), ``bound`` (16 s), ``step`` (23 s),
 ``scoreboard`` (28 s), ``reach`` (1,987 s) and ``tags`` (568 s), and
-``granules`` ran out of its 2,400 s. The list pool of 102 granules is the smallest that the
-frame-start check accepts, so the admission limit is 4 granules and every
-triangle of more than 4 tiles is large. The list task ``reach`` is a cover
-run of 46 clocks (151 s). It refuses a triangle at clock 8
-(``c_overflow_declared``) and takes a chunk after two records at clock 18
-(``c_chunk_and_record``), so the granule proof reaches real allocations and
-refused triangles. The flush that follows an overflow ends with
-``ls_overflow`` at clock 44 (``c_overflow``).
+``granules`` ran out of its 2,400 s. The list figures in the table come
+from a later run of each list task alone with ``sby``, at a load of about
+15, with the granule proof at 44 clocks and the 64 paired tail lines.
+
+The list pool of 182 granules is the reserve of 176 and 6 more. The 2
+granules of the 16-tile table and the 2 kept by the admission rule leave an
+admission limit of 4 granules, so every triangle of more than 4 tiles is
+large. The list task ``reach`` is a cover run of 24 clocks. It refuses a
+triangle at clock 9 (``c_overflow_declared``) and takes a chunk after two
+records at clock 20 (``c_chunk_and_record``), so the granule proof reaches
+real allocations and refused triangles. The overflow output itself comes
+only after the flush has scanned the 64 tail lines, which a cover run of 66
+clocks did not reach in 871 s, so the formal runs do not show it. Every
+overflow scene and the cover points of ``make coverage`` reach it in
+simulation.
 
 The step and bound proofs split the progress argument. The step property
 needs no assumption on returns or ports. Once the oldest entry is ready
@@ -1102,15 +1166,14 @@ The bounded proofs are short, so note what they leave out:
   clock, environments slower than the fair one (returns later than two
   clocks, stalls longer than one clock) and the full sizes of 64 tags and
   128 entries.
-  In simulation ``a_release_progress`` is a watchdog of 4,096 clocks on the
-  oldest entry, and ``a_release_step`` holds the step. The watchdog was 8,192
-  clocks while every tile of a later partial render paid a full save and
-  reload. With empty tiles skipped, the longest wait of the oldest entry
-  (``perf release_wait_max`` in ``sim.log``) is 2,173 clocks, in
-  ``random_frames`` at seed 2, over every scene at seed 1 and the seeded
-  scenes with ``random_frames``, ``release_stall_4x_short`` and
-  ``overflow_4x`` at seeds 2 and 3, so the bound leaves about twice that. The
-  figure is measured, not proved.
+  In simulation ``a_release_progress`` is a watchdog of 8,192 clocks on the
+  oldest entry, and ``a_release_step`` holds the step. With empty tiles
+  skipped the longest wait of the oldest entry (``perf release_wait_max`` in
+  ``sim.log``) fell to 2,173 clocks, but since a new tile's late quads wait
+  at release for their pending depth blocks it is 5,271 clocks, in
+  ``overflow_pair_fills`` and ``sparse_large_target``, where each such wait
+  sits behind the other saves and reloads on the AXI channels. The figure is
+  measured, not proved.
 - The scoreboard proof follows the first late quad at the watched position
   and assumes that no second late quad is decided there until the first one
   has its last depth answer. That is the case of the design review's first
@@ -1122,12 +1185,14 @@ The bounded proofs are short, so note what they leave out:
   sample words fails this proof only at clock 17, and clock 18 took more than
   five minutes. That fault is caught in the unit testbench by the
   scoreboard's underflow check.
-- The granule proof runs 56 clocks. That is past the flush after an
-  overflow, which ends with ``ls_overflow`` at clock 44 because it scans all
-  32 tail lines, past a resume and into the second pass, so the pool reset
-  and the first clocks of the new pass are judged. A cover run found no chunk
-  taken after a resume within 53 clocks, so the second pass's chunk
-  allocations are not proved.
+- The granule proof runs 44 clocks, inside the first pass. It judges
+  refused triangles and the first chunk allocations, but not the flush after
+  an overflow, the pool reset at a resume or the second pass. The flush
+  scans the 64 tail lines one a clock, so ``ls_overflow`` comes well after
+  clock 64, and the solver slows down steeply before that: at 56 clocks
+  abc bmc3 reached clock 50 in 37 minutes, the last of those clocks taking
+  13 minutes. We set the depth to what decides within about 10 minutes on a
+  shared machine, so ``make formal`` gets a decided result.
   The ownership proof stops at 21 clocks, inside the first pass, because the
   table model is costly (23 clocks took 9 minutes with yices). Across a pool
   reset both properties run in simulation in every overflow scene

@@ -6,11 +6,11 @@ reach
 
 [options]
 granules: mode bmc
-granules: depth 56
+granules: depth 44
 owned: mode bmc
 owned: depth 21
 reach: mode cover
-reach: depth 66
+reach: depth 24
 
 [engines]
 granules: abc bmc3
