@@ -573,54 +573,6 @@ Errors, backpressure and resets. A reset scene names what must be in flight
 when the reset comes (quads at the shader model, open AXI bursts, packets
 taken), and fails when it was not:
 
-scene                target   plusargs            what it checks
-===================  =======  ==================  ===================================
-axi_error_table      128x128  ``+err_id=1``       error responses on tile-table reads
-axi_error_records    128x128  ``+err_id=2``       error responses on record and
-                                                  draw-state reads
-axi_error_chunks     128x128  ``+err_id=1``       error responses on every chunk read
-                                                  after the tile table
-axi_error_writes     256x128  ``+err_id=0``       error responses on list-unit writes
-axi_error_writeback  64x64    ``+err_id=3``       error responses on framebuffer
-                                                  writes
-axi_error_reload     128x64   ``+err_id=3``       error responses on every tile-unit
-                                                  access of a frame that overflows,
-                                                  so save writes and reload reads
-                                                  fail
-register_readonly    64x64                        writes to ``ID`` and ``CNT_TRI_IN``
-                                                  during a frame, which change
-                                                  nothing
-chain_loop           64x32    ``+overwrite_*``    tile 1's head-chunk link rewritten
-                                                  to name that chunk, so it repeats
-                                                  until the chain bound (CHAIN)
-chain_pointer        64x32    ``+overwrite_*``    the same link rewritten to name
-                                                  record 0, so the list ends after
-                                                  that chunk (POINTER)
-chain_loop           64x32    ``+overwrite_*``      tile 1's head-chunk link rewritten
-                                                    to name that chunk, so it repeats
-                                                    until the chain bound (CHAIN)
-chain_pointer        64x32    ``+overwrite_*``      the same link rewritten to name
-                                                    record 0, so the list ends after
-                                                    that chunk (POINTER)
-backpressure_mesh    256x128  ``+bp=1``           random backpressure on every port
-returns_reversed     128x128  ``+sh_reverse=1``   every 64 returns newest first
-handover_empty_tile  256x64                       tiles ending on a late quad, each
-                                                  followed by an empty tile
-stray_return         128x128  ``+stray=1``        stray returns in the first cycle
-                                                  after reset and in mid-frame
-reset_in_flight      128x128  ``+reset_at=1500``  reset with quads at the shaders
-                                                  and bursts open
-reset_in_binning     256x128  ``+reset_at=2500``  reset in binning with packets
-                                                  taken and list writes open
-reset_second_frame   96x64    ``+reset_frame=1``  reset with quads and bursts in
-                                                  flight in the second of three
-                                                  frames. All three frames rerun
-reset_skipped_tiles  512x64   ``+reset_render=1`` reset 800 clocks into the second
-                              ``+reset_at=800``   render, which visits tiles 0, 1,
-                                                  30 and 31 and skips the 28
-                                                  between, with bursts open
-===================  =======  ==================  ===================================
-=======
 ===================  =======  ====================  ===================================
 scene                target   plusargs              what it checks
 ===================  =======  ====================  ===================================
@@ -639,6 +591,12 @@ axi_error_reload     128x64   ``+err_id=3``         error responses on every til
 register_readonly    64x64                          writes to ``ID`` and ``CNT_TRI_IN``
                                                     during a frame, which change
                                                     nothing
+chain_loop           64x32    ``+overwrite_*``      tile 1's head-chunk link rewritten
+                                                    to name that chunk, so it repeats
+                                                    until the chain bound (CHAIN)
+chain_pointer        64x32    ``+overwrite_*``      the same link rewritten to name
+                                                    record 0, so the list ends after
+                                                    that chunk (POINTER)
 backpressure_mesh    256x128  ``+bp=1``             random backpressure on every port
                               ``+mem_lat=100``
 returns_reversed     128x128  ``+sh_reverse=1``     every 64 returns newest first
@@ -1245,8 +1203,8 @@ tn_order and tn_tile that is the unit testbench (``unit_setup``,
 run on a top-level simulation built from the copy with the checkers of
 ``dv/sva`` but not the cover-point files, which can never fail a test. The
 copy is compiled without C++ optimization, because a build then takes about a
-quarter of the time and a scene runs in seconds either way. A fault is killed when the test
-fails, including by an assertion or the testbench's cycle watchdog. A build
+quarter of the time and a scene runs in seconds either way. A fault is killed
+when the test fails, including by an assertion or the testbench's cycle watchdog. A build
 error or a wall-clock time-out is not a kill. A scene listed in
 ``dv/tests/known_failures.txt`` cannot kill a fault, because the runner does
 not count it as failed.
@@ -1270,7 +1228,10 @@ M42 left it because their lines are gone (a block-skip branch in tn_bin that
 could never act, and the gradient load of tn_order that the late path no
 longer has), and M49 and M50 were drawn to replace them. The last run of
 ``make mutants JOBS=4`` killed 29 rows with the test each names, and M23 is
-waived as proved equivalent by eqy. No row is a known survivor. The chain
+waived as proved equivalent by eqy. No row is a known survivor. In that run
+the tile testbench could not build for M24 and M26, because its folder was
+missing, and M50 still named the tile testbench, which it survives. These
+three rows were run again alone with the fixed script and M50's new test. The chain
 bound (M31) is killed by ``chain_loop``, which rewrites a chunk link, and the
 list-unit rows M44 and M46 only slow binning, so ``bin_rate_mesh`` kills them
 on its figure: 12.007 and 12.189 clocks per triangle against 11.994
