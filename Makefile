@@ -257,7 +257,8 @@ clean:
 MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )))
 mutants:
 	@mkdir -p $(BUILD)/mutants
-	@cut -f1 dv/mutants/mutants.tsv | tail -n +2 | \
+	@bash dv/mutants/run.sh baseline $(BUILD)/mutants
+	@grep -v '^#' dv/mutants/mutants.tsv | tail -n +2 | cut -f1 | \
 	  xargs -P $(MUTANT_JOBS) -I{} bash dv/mutants/run.sh {} $(BUILD)/mutants \
 	  | sort | tee $(BUILD)/mutants/results.txt
 	@bash dv/mutants/summary.sh $(BUILD)/mutants/results.txt

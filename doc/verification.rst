@@ -139,6 +139,17 @@ rate tests), reorders responses across IDs, keeps order within an ID, and
 starts from random contents drawn from the run's seed. Error responses can be
 injected per ID and address range.
 
+A scene can also name one word that the model writes over each time the block
+writes it (``+overwrite_addr`` and ``+overwrite_data``, hex, byte address of
+the word). Later reads by the block return the scene's value, while
+``writes.hex`` keeps the block's own data, so the lists are still checked as
+written. The checker then walks every list by the List walk rules of the
+Interface specification, and a tile whose walked list differs from the
+reference list is drawn from the walked list alone. It takes ``T`` as the
+lowest granule above the records that the frame wrote, because the list
+encoding is free and so the model cannot count the chunks itself. The scene
+fails when no list walk reads the overwritten word.
+
 Reference model
 ---------------
 
@@ -580,6 +591,12 @@ axi_error_reload     128x64   ``+err_id=3``         error responses on every til
 register_readonly    64x64                          writes to ``ID`` and ``CNT_TRI_IN``
                                                     during a frame, which change
                                                     nothing
+chain_loop           64x32    ``+overwrite_*``      tile 1's head-chunk link rewritten
+                                                    to name that chunk, so it repeats
+                                                    until the chain bound (CHAIN)
+chain_pointer        64x32    ``+overwrite_*``      the same link rewritten to name
+                                                    record 0, so the list ends after
+                                                    that chunk (POINTER)
 backpressure_mesh    256x128  ``+bp=1``             random backpressure on every port
                               ``+mem_lat=100``
 returns_reversed     128x128  ``+sh_reverse=1``     every 64 returns newest first
@@ -1179,11 +1196,43 @@ datapath, and took each line's fault from a fixed list of operators. The table
 was committed before any run. A row leaves it only when its line is gone or it
 does not build, and later draws only add rows, with numbers never reused.
 
-``make mutants`` applies each fault to its own copy of the tree and runs its
-test: the unit testbench for tn_setup, tn_order and tn_tile, and ten
-top-level scenes for the other units. A fault is killed when the test fails,
-including by an assertion or the testbench's cycle watchdog. A build error or
-a wall-clock time-out is not a kill. A mutant that survives is either given a
-new test, proved equivalent, waived with a reason in ``waivers.tsv`` (at most
-two), or listed in ``known_survivors.txt`` as an open test gap until then.
+``make mutants`` applies each fault to its own copy of the tree and runs the
+test that the row names, which is the test found to kill it. For tn_setup,
+tn_order and tn_tile that is the unit testbench (``unit_setup``,
+``unit_order``, ``unit_tile``). For the other units it is one top-level scene,
+run on a top-level simulation built from the copy with the checkers of
+``dv/sva`` but not the cover-point files, which can never fail a test. The
+copy is compiled without C++ optimization, because a build then takes about a
+quarter of the time and a scene runs in seconds either way. A fault is killed
+when the test fails, including by an assertion or the testbench's cycle watchdog. A build
+error or a wall-clock time-out is not a kill. A scene listed in
+``dv/tests/known_failures.txt`` cannot kill a fault, because the runner does
+not count it as failed.
 
+Before the rows, ``make mutants`` runs every scene that the table names on
+one unmutated build and keeps each scene's longest frame in clocks. A row
+whose scene fails there is reported as such and fails the target, since its
+kill would mean nothing. The mutant's scene then runs with the cycle watchdog
+at four times that frame plus 20,000 clocks, so that a mutant that hangs the
+block is stopped after a few seconds instead of after the default two million
+clocks. A scene that sets its own watchdog (the rate scenes) keeps it.
+
+To find a row's killing scene, ``dv/mutants/run.sh ID BUILD_DIR SCENE...``
+runs the given scenes on the mutated copy in turn and names the first one that
+fails. A mutant that survives its test is given a new test, proved equivalent,
+waived with a reason in ``waivers.tsv`` (at most two), or listed in
+``known_survivors.txt`` as an open test gap until then.
+
+The table holds 30 rows, 15 in control logic and 15 in the datapath. M13 and
+M42 left it because their lines are gone (a block-skip branch in tn_bin that
+could never act, and the gradient load of tn_order that the late path no
+longer has), and M49 and M50 were drawn to replace them. The last run of
+``make mutants JOBS=4`` killed 29 rows with the test each names, and M23 is
+waived as proved equivalent by eqy. No row is a known survivor. In that run
+the tile testbench could not build for M24 and M26, because its folder was
+missing, and M50 still named the tile testbench, which it survives. These
+three rows were run again alone with the fixed script and M50's new test. The chain
+bound (M31) is killed by ``chain_loop``, which rewrites a chunk link, and the
+list-unit rows M44 and M46 only slow binning, so ``bin_rate_mesh`` kills them
+on its figure: 12.007 and 12.189 clocks per triangle against 11.994
+unmutated and the target of 12.0.
