@@ -548,34 +548,34 @@ one ID and the later one wins.
 Errors
 ------
 
-==========  ======  ============================================================
-ERROR bit   name    cause and effect
-==========  ======  ============================================================
-0           AXI_    an error response on a read. A tile-table or chunk read
-            READ    ends that list at that point; a record read drops that
-                    primitive; a reload read leaves those words at the clear
-                    value; a tail-cache fill treats the lists of both tiles in
-                    that beat as empty.
-1           AXI_    an error response on a write. The data may be lost; the
-            WRITE   frame goes on.
-2           PACKET  unknown packet type, or a triangle before any draw state;
-                    the packet is dropped.
-3           COORD   a coordinate at or above 8192.0; the triangle is dropped.
-4           POINTER a granule read from memory lies outside the pass's
-                    allocations; the list ends there or the record is dropped.
-                    For a chunk link see List walk.
-5           CHAIN   a list that reaches its ``(G - T)``-th chunk, and that
-                    chunk is not its tail (see List walk); the list ends
-                    after that chunk.
-6           REG_    a register write that would change a running frame; the
-            BUSY    write is ignored.
-7           STRAY   a shader return whose tag is not in flight; it is dropped.
-8           LATE_   a shader return whose late flag differs from its request.
+==========  ========  ============================================================
+ERROR bit   name      cause and effect
+==========  ========  ============================================================
+0           AXI\_     an error response on a read. A tile-table or chunk read
+            READ      ends that list at that point; a record read drops that
+                      primitive; a reload read leaves those words at the clear
+                      value; a tail-cache fill treats the lists of both tiles in
+                      that beat as empty.
+1           AXI\_     an error response on a write. The data may be lost; the
+            WRITE     frame goes on.
+2           PACKET    unknown packet type, or a triangle before any draw state;
+                      the packet is dropped.
+3           COORD     a coordinate at or above 8192.0; the triangle is dropped.
+4           POINTER   a granule read from memory lies outside the pass's
+                      allocations; the list ends there or the record is dropped.
+                      For a chunk link see List walk.
+5           CHAIN     a list that reaches its ``(G - T)``-th chunk, and that
+                      chunk is not its tail (see List walk); the list ends
+                      after that chunk.
+6           REG\_     a register write that would change a running frame; the
+            BUSY      write is ignored.
+7           STRAY     a shader return whose tag is not in flight; it is dropped.
+8           LATE\_    a shader return whose late flag differs from its request.
             FLAG
-9           POOL_   the pool cannot hold the table, the reserve and 6
-            SMALL   granules.
-10          ENTRY   an invalid list entry type; the list ends.
-==========  ======  ============================================================
+9           POOL\_    the pool cannot hold the table, the reserve and 6
+            SMALL     granules.
+10          ENTRY     an invalid list entry type; the list ends.
+==========  ========  ============================================================
 
 An AXI response is an error when ``resp[1]`` is set (SLVERR or DECERR). An
 error on a tile-table read gives every tile in that beat an empty list, and an
