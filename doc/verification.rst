@@ -863,52 +863,46 @@ free, the tests run on the coverage build instead of building and running
 everything twice, and ``COVERAGE=0`` builds without it, for example to
 debug one scene.
 
-One local run gave the figures below: the unit testbenches and every scene
-of ``make test`` on the coverage build (all scenes on seed 1 and the seeded
-scenes on seeds 2 and 3, started by hand in a different order, without the
-model's own tests), then ``make coverage`` on their data. The five exclusions were not
-yet in place, so their points count as missed here. ``verilator_coverage``
-itself, which counts every instance apart, reports 99.3% of 1,922 line
-points and 99.3% of 3,436 branch points for the same data.
+One full run of ``make test`` and ``make coverage`` on the coverage build
+(every unit testbench, every scene on seed 1 and the seeded scenes on seeds
+2 and 3) gave the figures below, with the five exclusions in place.
 
-========  ====================  ====================
-unit      line points           branch points
-========  ====================  ====================
-tn_setup  341 of 342 (99.7%)    280 of 280 (100%)
-tn_bin    39 of 42 (92.9%)      70 of 72 (97.2%)
-tn_list   129 of 129 (100%)     232 of 232 (100%)
-tn_walk   87 of 90 (96.7%)      150 of 154 (97.4%)
-tn_rast   119 of 119 (100%)     419 of 420 (99.8%)
-tn_order  132 of 132 (100%)     246 of 246 (100%)
-tn_tile   161 of 161 (100%)     395 of 396 (99.7%)
-tn_axi    66 of 68 (97.1%)      79 of 80 (98.8%)
-shared    10 of 10 (100%)       24 of 24 (100%)
-block     1084 of 1093 (99.2%)  1895 of 1904 (99.5%)
-========  ====================  ====================
+========  ======================  ======================
+unit      line points             branch points
+========  ======================  ======================
+tn_setup  350 of 350 (100%)       270 of 270 (100%)
+tn_bin    39 of 40 (97.5%)        71 of 72 (98.6%)
+tn_list   137 of 137 (100%)       264 of 264 (100%)
+tn_walk   93 of 95 (97.9%)        163 of 166 (98.2%)
+tn_rast   122 of 122 (100%)       441 of 442 (99.8%)
+tn_order  141 of 141 (100%)       270 of 270 (100%)
+tn_tile   174 of 174 (100%)       413 of 414 (99.8%)
+tn_axi    66 of 67 (98.5%)        79 of 80 (98.8%)
+shared    10 of 10 (100%)         24 of 24 (100%)
+block     1132 of 1136 (99.6%)    1995 of 2002 (99.7%)
+========  ======================  ======================
 
-Points that no test reached in that run, apart from the excluded defaults:
+The points that no test reached in that run, apart from the excluded
+defaults:
 
 - tn_axi_seq, a failing frame-start pool check (``ERROR.POOL_SMALL``). The
   reference model and checker do not model a frame that ends without taking
   its packets, so no scene has it yet.
-- tn_bin, four block-skip steps of the walk over large triangles (a skipped
-  block in the tile state, a skipped block row near the bottom edge).
-- tn_walk and tn_walk_list, a pool larger than the pointer range, the
-  chain bound, which needs list memory that the block did not write, and
-  the abort and two link-error branches (lines 377 to 632), which have not
-  been analysed further.
+- tn_bin, one branch and one line of the walk over large triangles (lines
+  437 and 483).
+- tn_walk and tn_walk_list, a pool larger than the pointer range (tn_walk
+  line 112) and the abort and link-error branches of the list walk (lines
+  486, 707, 715 and 729), which have not been analysed further.
 - tn_tile_wb, the case of no rows left to write (line 166), and
   tn_rast_block, the branch for a pending segment (line 309).
 
-Three test-plan cover points had no hit in that run. The walker's chain and
-entry checks (``wk_err_chain``, ``wk_err_entry``) need such foreign list
-memory as well, so they were dropped from the cover files. The token cover
-(``c_token_after_write``) asked for the token in the clock right after a
-color write, which the drain of the blend pipeline never allows, and now
-allows 32 clocks. The value covers of that build were generate loops, which
-Verilator counts as one point per loop, so formats, functions, operations,
-factors and cull modes were only seen in sum. The cover files now spell out
-one point per value. These changes were not built or run here.
+In that run 176 of the 178 test-plan cover points were hit. The two that
+were not, ``c_test_waits_pending`` and ``c_test_waits_fill``, watched a test
+held in stage 1 of the depth port on a pending word, which the new handover
+never lets happen: a release test on a pending block now waits in its
+holding register, and tests from tn_rast never meet one. Both now watch the
+holding register, and were checked on ``overflow_tile_change``,
+``handover_light_tile`` and ``resumed_empty_tiles`` alone.
 
 The cover points of the test plan sit in ``dv/sva/tn_*_cover.sv``, bound
 like the checkers, and mostly read unit and submodule ports so that they
@@ -926,7 +920,7 @@ cover points                       what is hit                                  
 ``c_overflow_large_triangle``      overflow while a large triangle holds its       design review 3
                                    record
 ``c_overflow_draw_boundary``       overflow right after a record of another draw   design review 4
-``c_test_waits_pending``,          a depth test waits on a pending block, also     design review 5, 18
+``c_test_waits_pending``,          a release test waits on a pending block, also   design review 5, 18
 ``c_test_waits_fill``              after the block's save
 ``c_error_*``,                     an error response to each AXI client (list      design review 7
 ``c_walk_pointer_error``           reads and writes, tile table, records, tile

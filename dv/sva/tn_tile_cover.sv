@@ -91,22 +91,23 @@ module tn_tile_cov (
 endmodule
 
 // A test that waits on a pending block, at the pending-bit unit's ports
-module tn_tile_pending_cov (
+module tn_tile_depth_cov (
     input logic clk,
     input logic rst_n,
-    input logic check_pending,
-    input logic demand_valid,
-    input logic save_busy,
-    input logic fill_busy
+    input logic order_wait,
+    input logic save_busy_int,
+    input logic fill_busy_int
 );
 
+  // A release test on a pending block waits in its holding register; tests
+  // from tn_rast never meet a pending block.
   c_test_waits_pending :
-  cover property (@(posedge clk) disable iff (!rst_n) demand_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) order_wait);
 
   c_test_waits_fill :
-  cover property (@(posedge clk) disable iff (!rst_n) demand_valid && !save_busy && fill_busy);
+  cover property (@(posedge clk) disable iff (!rst_n) order_wait && !save_busy_int && fill_busy_int);
 
 endmodule
 
 bind tn_tile tn_tile_cov u_points (.*);
-bind tn_tile_pending tn_tile_pending_cov u_points (.*);
+bind tn_tile_depth tn_tile_depth_cov u_points (.*);

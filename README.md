@@ -48,9 +48,13 @@ testbench and checkers are SystemVerilog.
   partial render with raw save of color and depth, pool reset and resume;
   triangles larger than the reserve are appended in tile order and split
   between tiles.
-- Raster-order tile walker with chunk prefetch, a 60-record ring and the
-  draw-state cache in the same register-file macros, pointer bounds checks and
-  bounded chain walks.
+- Raster-order tile walker with the tile table read ahead in bursts, chunk
+  prefetch, a 60-record ring and the draw-state cache in the same
+  register-file macros, pointer bounds checks and bounded chain walks. Every
+  render after the first partial render of a frame skips tiles whose list is
+  empty in that pass (their save area already holds them), except tile
+  (0, 0) and the last tile, and every tile descriptor names the next visited
+  tile.
 - Rasterizer with eight primitive slots, shift-and-add start values, traversal
   of two-row segments of 8x8-quad blocks with a sample-box quad mask, an exact
   coverage test of two candidates per clock that passes on only covered quads,
@@ -62,13 +66,17 @@ testbench and checkers are SystemVerilog.
 - Ordered retirement after the ordered queues of "Imposing Coarse-Grained
   Reconfiguration to General Purpose Processors": a 64-tag pool
   freed at return, a 128-entry queue with sequence numbers, invalid-but-ready
-  entries for discarded quads, late depth recomputed with adders only, and a
+  entries for discarded quads, late depth recomputed with adders only from
+  gradients that the first late quad of a primitive carries, a 16-slot
+  release word buffer that releases late words at one per clock, and a
   three-stage fixed-point blend in RGBA8, RGB10A2 and RGB565.
 - Tile buffers: two color buffers in ping-pong and one depth buffer (D24S8 or
   D16) behind the RAM wrapper, fast clear, every depth and stencil function
-  and operation, a depth handover by 8x8 block in the order that the new
-  tile's quads need the blocks, with block reloads ahead of color traffic,
-  4x box resolve, writeback with row swizzle, and depth store at frame end.
+  and operation, a depth owner and 16-block ready mask published in one
+  register, a save and refill by 8x8 block that takes the blocks the new
+  tile's late quads name first, the next visited tile's color loaded into the
+  spare buffer, 4x box resolve, writeback with row swizzle, and depth store
+  at frame end.
 - AXI4 master with per-client IDs and up to 128 outstanding bursts per ID
   each way, INCR bursts of up to 16 beats that never
   cross 4 KiB, APB registers, frame sequencer and level interrupts.
@@ -106,152 +114,150 @@ rumur from Debian's packages.
 
 The performance figures are printed by `make test` (lines starting with
 `figure`) from the top-level scenes named below, at the memory and shader
-latencies the requirements give. The binning figure is the steady state,
-from the first to the last triangle packet taken. The quad rate is the number
-of quads the rasterizer sends to the ordered queue per clock, from its first
-to its last quad of the frame; every such quad is retired.
+latencies the requirements give, and a scene fails when its figure crosses
+the target (those that miss today are listed in `dv/tests/known_failures.txt`).
+The binning figure is the steady state, from the first to the last triangle
+packet taken. The quad rate is the number of quads the rasterizer sends to
+the ordered queue per clock, from its first to its last quad of the frame;
+every such quad is retired.
 
 | target (requirements) | scene or target | measured | status |
 |---|---|---|---|
-| one triangle binned every 12 clocks, up to four tiles, 100-cycle memory | `bin_rate_mesh` (1920x1080 mesh and one-by-four-tile triangles) | 11.99 clocks per triangle | met |
-| the same, small triangles at random places | `bin_rate_scattered` | 12.33 clocks per triangle | missed by 3% |
-| at least 0.9 quads retired per clock, 8 to 16-pixel boxes, returns permuted across 64 tags, shader latency 20, memory latency 100 | `quad_rate` | 0.934 quads per clock | met |
-| (reported) smaller triangles | `quad_rate_small` | 0.412 quads per clock | |
+| one triangle binned every 12 clocks, up to four tiles, 100-cycle memory | `bin_rate_mesh` (1920x1080 mesh and one-by-four-tile triangles) | 11.994 clocks per triangle | met |
+| the same, small triangles at random places | `bin_rate_scattered` | 12.310 clocks per triangle | missed by 2.6% |
+| the same, setup alone, slivers and steep planes included | `make test-unit`, tn_setup random-depth stream | 12.00 clocks per triangle | met |
+| at least 0.9 quads retired per clock, 8 to 16-pixel boxes, returns permuted across 64 tags, shader latency 20, memory latency 100 | `quad_rate` | 0.933 quads per clock | met |
+| the same with early depth off in every draw | `quad_rate_late` | 0.923 quads per clock | met |
+| (reported) smaller triangles | `quad_rate_small` | 0.414 quads per clock | |
 | (reported) rasterizer traversal alone on the `quad_rate` mix | `make test-unit`, tn_rast rate case | 0.918 quads per clock | |
-| at most 64 idle rasterizer clocks per tile change at 1x | `tile_change` | 4 clocks at most | met |
-| the same in resumed renders, where every tile saves and reloads | `overflow_tile_change` | 256 clocks at most, 168 on average | missed |
+| at most 64 idle rasterizer clocks per tile change at 1x | `tile_change` | 3 clocks at most | met |
+| the same in resumed renders, where every visited tile saves and reloads | `overflow_tile_change` | 273 clocks at most | missed |
+| the same, heavy and empty tiles alternating in a resumed render | `resumed_empty_tiles` | 194 clocks at most | missed |
+| (reported) render clocks per pass of a sparse 1024x256 frame that overflows three times | `sparse_large_target` | 133,663, 56,428, 54,334 and 192,532 | |
 | depth within one 24-bit LSB of float64 | `python3 -m tnref.accuracy` in `make test` | worst error 1 LSB, against float64 and against the exact plane | met |
 
-Synthesis of the whole design with `make synth` (OpenROAD flow, ASAP7, slow
-corner, one clock of 1.667 ns). Timing is taken before placement, after the
-flow's high-fanout buffering (`repair_design` on the synthesized netlist), on
-data pins and outputs, with the reset tree left to placement. The register
-files (tile buffers, ordered-queue return data, walker record ring, tail-cache
-lines) are macros and counted apart; a unit's area is that of its standard
-cells.
+Verification figures:
 
-| unit | cells | flops | area (um2) | macros (um2) | worst slack (ps) |
-|---|---|---|---|---|---|
-| tn_setup | 64,097 | 8,885 | 8,742.0 | | +133.5 |
-| tn_bin | 11,828 | 1,800 | 1,675.1 | | +443.0 |
-| tn_list | 63,934 | 9,830 | 8,654.2 | 2 (468.2) | +114.3 |
-| tn_walk | 19,443 | 3,131 | 2,647.9 | 8 (1,872.6) | +338.6 |
-| tn_rast | 82,846 | 8,208 | 10,361.8 | | +88.2 |
-| tn_order | 76,701 | 9,384 | 10,364.1 | 5 (1,404.5) | +129.9 |
-| tn_tile | 45,447 | 5,545 | 5,747.5 | 12 (3,370.8) | +329.2 |
-| tn_axi | 8,143 | 1,371 | 1,124.8 | | +473.0 |
-| tn_top | 373,059 | 48,156 | 49,373.5 in cells, 56,489.5 with the macros | 27 (7,116.0) | +88.2 (target 0) |
+| check | make target | required | measured |
+|---|---|---|---|
+| line points of the RTL, block | `make coverage` | 90% | 99.6% (1,132 of 1,136) |
+| branch points of the RTL, block | `make coverage` | 90% | 99.7% (1,995 of 2,002) |
+| cover points of the test plan | `make coverage` | every one | 178 of 178 |
+| proofs at small sizes, bounds in the Verification document | `make formal` | every one | 8 of 8 pass |
+| deliberate test faults | `make mutants` | every one killed, at most two waived | 29 of 30 killed by the test named in their row, M23 proved equivalent by eqy and waived |
 
-The depth handover by published owner and ready blocks came after this
-table. Synthesized alone with `make synth SYNTH_TOP=tn_tile` and
-`SYNTH_TOP=tn_rast`, the two units it changed measure 47,184 cells, 5,748
-flops, 5,964.1 um2 and +253.2 ps (tn_tile), and 83,483 cells, 8,262 flops,
-10,491.6 um2 and +107.0 ps (tn_rast). The whole design has not been
-synthesized again since.
+Every unit has at least 97.5% of its line points and 98.2% of its branch
+points covered. The points no test reaches are listed in the Verification
+document with the reason each is hard to reach. The two cover points for a
+release test that waits on a pending depth block were moved to the signal
+that now holds such a test and checked on the resumed-render scenes alone;
+the other figures are from one full run of `make test` and `make coverage`.
 
-The total was 58,855 um2 with a worst slack of -482 ps after buffering
-(-545 ps before) ahead of the unit timing and area work.
+### Synthesis
 
-The same run split by submodule (`make synth-report`, lines `submodule`),
-for every submodule over 1,000 um2 of cells. Submodules that synthesis
-flattens into their unit keep only their flops' names, so their logic is
-counted in the unit's own line.
+Each unit synthesized alone after this round's change to it, with
+`make synth SYNTH_TOP=<unit>` (OpenROAD flow, ASAP7, slow corner, one clock
+of 1.667 ns). Timing is taken before placement, after the flow's high-fanout
+buffering, on data pins and outputs, with the reset tree left to placement.
+The register files are macros and counted apart; a unit's area is that of its
+standard cells. Where a unit was synthesized before the last change that
+touched it, the table says so.
 
-| submodule | cells | flops | area (um2) | macros (um2) |
-|---|---|---|---|---|
-| u_setup.u_core | 52,690 | 7,151 | 7,200.7 | |
-| u_order.u_release | 40,018 | 3,126 | 5,043.7 | |
-| u_list.u_mem | 20,962 | 3,709 | 2,950.2 | |
-| u_rast.u_block | 24,429 | 1,419 | 2,822.9 | |
-| u_rast.u_start | 20,899 | 3,154 | 2,789.1 | |
-| u_list.u_combine | 19,079 | 2,965 | 2,518.2 | |
-| u_tile.u_depth | 18,716 | 2,669 | 2,476.8 | 4 (1,123.6) |
-| u_order.u_sb | 14,009 | 2,145 | 2,080.6 | |
-| u_rast.u_cover | 17,287 | 870 | 2,065.9 | |
-| u_list (own) | 12,475 | 1,781 | 1,654.0 | |
-| u_setup (own) | 11,407 | 1,734 | 1,541.3 | |
-| u_walk.u_list | 11,048 | 1,862 | 1,518.2 | |
-| u_list.u_tail | 11,267 | 1,224 | 1,476.6 | 2 (468.2) |
-| u_bin (own) | 11,240 | 1,212 | 1,460.7 | |
-| u_rast.u_issue | 9,923 | 1,894 | 1,420.6 | |
-| u_tile.u_wb | 11,012 | 1,125 | 1,361.7 | |
-| u_tile.u_color | 11,680 | 1,083 | 1,335.8 | 8 (2,247.2) |
-| u_rast.u_quad | 10,308 | 871 | 1,263.3 | |
-| u_order.u_tables | 7,341 | 1,529 | 1,066.6 | |
+| unit | cells | flops | area (um2) | macros (um2) | worst slack (ps) | RTL |
+|---|---|---|---|---|---|---|
+| tn_setup | | | 9,205.7 | | +139.0 | four-bit-per-clock dividers |
+| tn_bin | 11,828 | 1,800 | 1,675.1 | | +443.0 | whole-design run before this round, before the dead block skip was removed |
+| tn_list | | | 10,473.0 | 4 (936.3) | +94.3 | paired tail lines |
+| tn_walk | | 4,227 | 3,447.6 | 8 (1,872.6) | +286.8 | empty-tile skip and table read-ahead |
+| tn_rast | 83,483 | 8,262 | 10,491.6 | | +107.0 | depth handover, before the wider tile descriptor |
+| tn_order | | 9,279 | 10,247.0 | 7 (1,872.6) | +167.5 | late path at full rate, before the handover count moved to tn_tile |
+| tn_tile | 47,184 | 5,748 | 5,964.1 | 12 (3,370.8) | +253.2 | depth handover, before the next tile's color prefetch |
+| tn_axi | | | 1,160.4 | | +110.7 | 128 outstanding bursts, before the sequencer's skip flag |
+
+The whole design was last synthesized (`make synth`) before this round, at
+373,059 cells, 48,156 flops, 49,373.5 um2 of cells and 56,489.5 um2 with the
+27 macros, and a worst slack of +88.2 ps. `make synth-report` also splits a
+run by submodule (lines `submodule`); in that run the largest were
+`u_setup.u_core` (7,200.7 um2), `u_order.u_release` (5,043.7 um2) and
+`u_list.u_mem` (2,950.2 um2). The microarchitecture document lists every
+array of 1 Kbit or more, whether it is flops or a macro, and why.
+
+### Layout
+
+`make pnr UNIT=<unit>` lays out one unit from the same `syn/config.mk` and
+SDC, and `make pnr-summary` prints the figures below from the flow's final
+reports (setup at the WC corner, hold at the BC corner). The block is about
+373,000 cells, far past what the flow takes whole, so it is laid out unit by
+unit. Both runs below are on the RTL from the start of this round (tn_bin
+with the block skip that was later removed as unreachable, tn_axi with 60
+outstanding write bursts rather than 128).
+
+| unit | cells | area (um2) | utilization | setup WC (ps) | hold BC (ps) | DRC | unrouted | result |
+|---|---|---|---|---|---|---|---|---|
+| tn_bin | 12,734 | 1,789.5 | 52.9% | +378.7 | +18.1 | 0 | 0 | pass |
+| tn_axi | 9,879 | 1,273.7 | 56.3% | +27.5 | +14.3 | 0 | 0 | pass |
+
+The register-file Liberty files have a single corner, which the flow reads
+for both WC and BC, so macro pins see the same figures at both corners.
+
+### Gate level
+
+`make gate-reset` passes: started from unknown values in Icarus on the
+ASAP7 cell models and the register-file models, the `make synth` netlist of
+`tn_top` leaves reset with every control output known and reads `ID` as
+0x544E0100 in the first clock after reset (164 s, 4 GB). The netlist is the
+one from before this round.
 
 ## Known issues
 
 - The tile-change target is missed in resumed renders: `overflow_tile_change`
-  measures up to 256 idle or held rasterizer clocks per 1x tile change
-  against 64 (361 before the new tile's quads ran late on pending blocks,
-  565 before the depth handover by block). The new tile's quads now run late
-  and wait in the ordered queue, which fills before the first block is
-  back: 16 clocks of save, the memory latency (in-order reads of uniformly
-  random latency between 50 and 150 clocks, so nearer 150 than 100) and 16
-  beats. The queue is then held back further by the release word buffer,
-  because late quads release at about 0.8 per clock. Final renders meet the
-  target (`tile_change`, 4 clocks).
+  measures up to 273 idle rasterizer clocks per 1x tile change against 64
+  (361 before this round) and `resumed_empty_tiles` 194. A new tile's quads
+  run late on pending depth blocks and wait in the ordered queue, which fills
+  in about 100 clocks while the first block is saved (16 clocks), read back
+  (in-order reads of 50 to 150 clocks of latency) and written (16 beats), so
+  it is ready 130 to 165 clocks after the handover. Measured over the
+  resumed changes of `overflow_tile_change` before the late path reached one
+  word per clock, the queue held up to 149 clocks behind a late test on a
+  pending block and up to 154 behind the release word buffer. Reaching 64
+  needs the first blocks back sooner than one memory round trip after the
+  handover. Final renders meet the target (`tile_change`, 3 clocks).
 - The binning rate misses 12 clocks per triangle on the scattered stream
-  (12.33; the mesh bins at 11.99). Nearly all of the excess is the list
+  (12.310; the mesh bins at 11.994). Nearly all of the excess is the list
   unit's decision stage waiting on a full 40-entry pending-append queue
   (987 clocks over 2,880 triangles, against about 950 clocks of excess),
   because appends to missed tiles wait about as long as a fill takes less
-  the probe's lead. The list checker prints these stalls by cause. The setup alone
-  holds 12 clocks per small triangle, slivers and steep planes included
-  (setup unit testbench, 12.00).
-- tn_list synthesized alone (`make synth SYNTH_TOP=tn_list`) meets
-  1.667 ns with 94.3 ps of slack, on the path from the tail cache's fill
-  request into the draw-state table of tn_list_mem. Its cells take
-  10,473.0 um2 and its four register-file macros 936.3 um2.
-- Layout goes unit by unit (`make pnr UNIT=...`), because the block is far
-  past what the flow takes whole. This round the layouts of tn_bin, tn_axi
-  and tn_walk were started; tn_setup, tn_list, tn_rast, tn_order and tn_tile change in this
-  round and are laid out after it. Detailed routing of the three was still in
-  its first iterations after about an hour on a shared machine (tn_axi had
-  2,209 router violations left after the first pass), so this round has no
-  routed figure yet. Up to global routing the stage reports of `make pnr` show
-  no negative setup slack, and its clock-tree repair found no hold
-  violation in tn_bin and tn_axi and 29 in tn_walk, fixed with 49 buffers.
-  The register-file Liberty files have a single corner, which the flow reads
-  for both WC and BC, so macro pins see the same figures at both corners.
-- `make gate-scene` has not run to the end. Verilator's conversion of the
-  flattened 373k-cell netlist had reached 7.5 GB after 7 minutes on a shared
-  machine with 2 GB left, and was stopped. On tn_axi alone (8k cells) the
-  build took 92 s with Liberty functions at -O0 and 261 s with the Verilog
-  cell models at -O1, so the whole netlist needs a machine of its own for an
-  hour or more. `make gate-reset` passes: from unknown values the netlist
-  leaves reset with every control output known and reads `ID` as 0x544E0100
-  in the first clock after reset (Icarus, 164 s, 4 GB).
+  the probe's lead. Paired tail lines (from 12.85), one-clock evictions and
+  a parked fill slot (reverted, because the mesh went over 12) were tried.
+  The list checker prints the stalls by cause.
+- Layout has been run for tn_bin and tn_axi only, on the RTL from the start
+  of this round. The other units changed in this round and are not laid
+  out, so routed timing and hold at the fast corner are open for them.
+- `make gate-scene` (the `full_screen` scene on the netlist) has not run to
+  the end. Verilator's conversion of the flattened 373k-cell netlist reached
+  7.5 GB after 7 minutes on a shared machine and was stopped.
+- The whole design has not been synthesized since this round's changes; the
+  synthesis table gives each unit alone.
+- tn_list's pending-append queue (40 entries of 32 bits) is a one-read,
+  one-write FIFO in flops, which belongs behind `tn_ram_1r1w`.
 - The formal proofs are bounded. The release bound (24 clocks under a fair
   return environment) is judged for quads accepted up to clock 12 of a
-  36-clock run; unbounded runs did not finish, and k-induction with
-  strengthening invariants did not close (Verification, Formal proofs). The list proofs stay within
-  the first pass and run on a pool of 182 granules, the reserve of 176 and
-  6 more. Chunk ownership passes to 21 clocks (132 s) and chunk uniqueness
-  to 44 clocks (467 s). Neither reaches the flush after an overflow, which
-  scans all 64 paired tail lines, so across a pool reset these rules are
-  checked in simulation only. For the same reason the list cover task
-  `reach` no longer sees `ls_overflow` within its 66 clocks, so it fails
-  `make formal`.
+  36-clock run. Unbounded runs did not finish, and k-induction with
+  strengthening invariants was tried twice and did not close (Verification
+  document, Formal proofs). The list proofs run on a pool of 182 granules
+  (the reserve of 176 and 6 more) and stay within the first pass: chunk
+  uniqueness to 44 clocks and chunk ownership to 21 clocks. The overflow
+  output, after the flush of 64 tail lines, is not reached formally. Across
+  an overflow and a pool reset these rules are checked in simulation only.
 - The release watchdog in simulation (`a_release_progress`, 8,192 clocks)
-  is set from a measured worst case, not a proof. A run of empty tiles in a
-  reloading 4x render under AXI backpressure keeps the oldest queue entry
-  for up to about 4,200 clocks, because an empty tile still pays a full raw
-  save and reload.
-- `make mutants JOBS=4`: of the 30 deliberate test faults, 29 are killed,
-  each by the one test named in its row, and M23 is proved equivalent by eqy
-  on the split core (`dv/mutants/m23_eqy.sh`, waived with that reason in
-  `dv/mutants/waivers.tsv`). None survives. M31 dies in `chain_loop`, M44
-  and M46 on the binning-rate check of `bin_rate_mesh` (12.007 and 12.189
-  clocks per triangle against 11.994 unmutated). The last full run built the
-  tile testbench into a missing folder for M24 and M26, so those two rows
-  and M50, whose test changed to `cull_and_drop`, were rerun alone with the
-  fixed `dv/mutants/run.sh`.
-- `make coverage` was run once locally on every unit testbench and scene:
-  99.2% of line and 99.5% of branch points of the RTL, with three cover
-  points of the test plan missed (two walker checks that need list memory
-  the block did not write, and a token cover that was too tight). The cover
-  files were changed after that run (those three points, and one point per
-  format, function and mode), and the changed files have been linted but
-  not run. A failing frame-start pool check has no scene, because the
-  reference model does not model it.
+  is set from a measured worst case, not a proof: late quads of a new tile
+  on pending depth blocks keep the oldest queue entry for up to 5,271 clocks
+  (`overflow_pair_fills`, `sparse_large_target`).
+- A frame whose pool fails the frame-start check has no scene, because the
+  reference model does not model a frame that ends without taking its
+  packets.
+- `make ci` took about an hour on the 8-core development machine with other
+  jobs running, against an aim of half an hour: lint, elab, test and coverage
+  about 32 minutes (the tests run on coverage builds), formal under 3
+  minutes with four proofs at a time, and mutants 23 minutes. It has not been
+  timed on an idle machine.
