@@ -155,7 +155,7 @@ the other figures are from one full run of `make test` and `make coverage`.
 
 ### Synthesis
 
-Each unit synthesized alone after this round's change to it, with
+Each unit synthesized alone after its latest change, with
 `make synth SYNTH_TOP=<unit>` (OpenROAD flow, ASAP7, slow corner, one clock
 of 1.667 ns). Timing is taken before placement, after the flow's high-fanout
 buffering, on data pins and outputs, with the reset tree left to placement.
@@ -166,7 +166,7 @@ touched it, the table says so.
 | unit | cells | flops | area (um2) | macros (um2) | worst slack (ps) | RTL |
 |---|---|---|---|---|---|---|
 | tn_setup | | | 9,205.7 | | +139.0 | four-bit-per-clock dividers |
-| tn_bin | 11,828 | 1,800 | 1,675.1 | | +443.0 | whole-design run before this round, before the dead block skip was removed |
+| tn_bin | 11,828 | 1,800 | 1,675.1 | | +443.0 | whole-design run before the latest changes, with the unreachable block skip still in |
 | tn_list | | | 10,473.0 | 4 (936.3) | +94.3 | paired tail lines |
 | tn_walk | | 4,227 | 3,447.6 | 8 (1,872.6) | +286.8 | empty-tile skip and table read-ahead |
 | tn_rast | 83,483 | 8,262 | 10,491.6 | | +107.0 | depth handover, before the wider tile descriptor |
@@ -174,7 +174,8 @@ touched it, the table says so.
 | tn_tile | 47,184 | 5,748 | 5,964.1 | 12 (3,370.8) | +253.2 | depth handover, before the next tile's color prefetch |
 | tn_axi | | | 1,160.4 | | +110.7 | 128 outstanding bursts, before the sequencer's skip flag |
 
-The whole design was last synthesized (`make synth`) before this round, at
+The whole design was last synthesized (`make synth`) before the latest
+changes (paired tail lines, depth handover, empty-tile skip, late path), at
 373,059 cells, 48,156 flops, 49,373.5 um2 of cells and 56,489.5 um2 with the
 27 macros, and a worst slack of +88.2 ps. `make synth-report` also splits a
 run by submodule (lines `submodule`); in that run the largest were
@@ -188,7 +189,7 @@ array of 1 Kbit or more, whether it is flops or a macro, and why.
 SDC, and `make pnr-summary` prints the figures below from the flow's final
 reports (setup at the WC corner, hold at the BC corner). The block is about
 373,000 cells, far past what the flow takes whole, so it is laid out unit by
-unit. Both runs below are on the RTL from the start of this round (tn_bin
+unit. Both runs below are on the RTL before those changes (tn_bin
 with the block skip that was later removed as unreachable, tn_axi with 60
 outstanding write bursts rather than 128).
 
@@ -206,13 +207,13 @@ for both WC and BC, so macro pins see the same figures at both corners.
 ASAP7 cell models and the register-file models, the `make synth` netlist of
 `tn_top` leaves reset with every control output known and reads `ID` as
 0x544E0100 in the first clock after reset (164 s, 4 GB). The netlist is the
-one from before this round.
+one from before those changes.
 
 ## Known issues
 
 - The tile-change target is missed in resumed renders: `overflow_tile_change`
   measures up to 273 idle rasterizer clocks per 1x tile change against 64
-  (361 before this round) and `resumed_empty_tiles` 194. A new tile's quads
+  (361 before late quads ran on pending blocks) and `resumed_empty_tiles` 194. A new tile's quads
   run late on pending depth blocks and wait in the ordered queue, which fills
   in about 100 clocks while the first block is saved (16 clocks), read back
   (in-order reads of 50 to 150 clocks of latency) and written (16 beats), so
@@ -230,13 +231,13 @@ one from before this round.
   the probe's lead. Paired tail lines (from 12.85), one-clock evictions and
   a parked fill slot (reverted, because the mesh went over 12) were tried.
   The list checker prints the stalls by cause.
-- Layout has been run for tn_bin and tn_axi only, on the RTL from the start
-  of this round. The other units changed in this round and are not laid
-  out, so routed timing and hold at the fast corner are open for them.
+- Layout has been run for tn_bin and tn_axi only, on the RTL before the
+  latest changes. The other units have changed since and are not laid out,
+  so routed timing and hold at the fast corner are open for them.
 - `make gate-scene` (the `full_screen` scene on the netlist) has not run to
   the end. Verilator's conversion of the flattened 373k-cell netlist reached
   7.5 GB after 7 minutes on a shared machine and was stopped.
-- The whole design has not been synthesized since this round's changes; the
+- The whole design has not been synthesized since the latest changes; the
   synthesis table gives each unit alone.
 - tn_list's pending-append queue (40 entries of 32 bits) is a one-read,
   one-write FIFO in flops, which belongs behind `tn_ram_1r1w`.
