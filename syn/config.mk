@@ -96,7 +96,7 @@ endif
 # tn_order_queue keeps the narrow one, because its five 128x64 register files
 # with a 5 um halo do not fit side by side in its core and the macro placer
 # finds no tiling.
-ifneq ($(filter tn_walk tn_tile tn_list_mem tn_order_tables,$(DESIGN_NAME)),)
+ifneq ($(filter tn_walk tn_tile tn_list_tail tn_order_tables,$(DESIGN_NAME)),)
 export MACRO_PLACE_HALO    = 5 5
 endif
 
