@@ -947,7 +947,9 @@ A scene with a target fails when its figure crosses it: ``quad_rate`` and
 ``overflow_tile_change`` and ``resumed_empty_tiles`` above 64 idle clocks. A
 figure that is missing from ``result.txt`` fails too. Scenes that miss their
 target today are listed in ``dv/tests/known_failures.txt`` with the figure,
-and a name there with ``.seedN`` covers that seed only. ``make test`` also
+and a name there with ``.seedN`` covers that seed only. The list waives the
+figure alone, so a listed scene that fails its reference-model check, an
+assertion or the cycle watchdog still fails. ``make test`` also
 runs the two binning-rate scenes on the seed that was slowest for each over
 seeds 1 and 4 to 8 (``RATE_RUNS`` in the Makefile): 6 for ``bin_rate_mesh``
 and 4 for ``bin_rate_scattered``.
@@ -1500,8 +1502,8 @@ the C++ it generates, and a path that differs per copy would defeat the
 cache. A fault is killed
 when the test fails, including by an assertion or the testbench's cycle watchdog. A build
 error or a wall-clock time-out is not a kill. A scene listed in
-``dv/tests/known_failures.txt`` cannot kill a fault, because the runner does
-not count it as failed.
+``dv/tests/known_failures.txt`` kills a fault only through a failure other
+than its figure, because the runner waives a missed figure there.
 
 Before the rows, ``make mutants`` runs every scene that the table names on
 one unmutated build and keeps each scene's longest frame in clocks. A row

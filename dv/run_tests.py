@@ -94,8 +94,13 @@ def run_scene(scene, sim, build_dir, env, args):
     (case_dir / "seconds.txt").write_text(f"{time.monotonic() - start:.1f}\n")
     if status != 0:
         return scene, "check"
-    if scene in FIGURES and figure_of(case_dir, scene)[1] is False:
-        return scene, "figure"
+    # A missed figure is the only failure that known_failures.txt waives
+    if scene in FIGURES:
+        met = figure_of(case_dir, scene)[1]
+        if met is UNREADABLE:
+            return scene, "result"
+        if met is False:
+            return scene, "figure"
     return scene, None
 
 
@@ -174,11 +179,11 @@ def main():
             passed += 1
             note = "  (listed as a known failure)" if scene in known else ""
             print(f"PASS  {name}{note}")
-        elif scene in known:
-            print(f"KNOWN {name}: failed in {stage}, {known[scene]}")
+        elif scene in known and stage == "figure":
+            print(f"KNOWN {name}: missed its figure, {known[scene]}")
         else:
             failed += 1
-            where = "result.txt" if stage == "figure" else f"{stage}.log"
+            where = "result.txt" if stage in ("figure", "result") else f"{stage}.log"
             print(f"FAIL  {name}: failed in {stage}, see {log_dir}/{where}")
     print_figures(build_dir, args.seed,
                   [scene for scene, stage in results if stage in (None, "figure")])
@@ -191,6 +196,7 @@ def main():
 # figure = numerator / (denominator - offset). A figure that crosses its target fails
 # the scene, and one that cannot be read fails it too.
 AT_LEAST, AT_MOST = ">=", "<="
+UNREADABLE = "unreadable"
 FIGURES = {
     "bin_rate_mesh": ("clocks per triangle binned, 1920x1080 mesh, steady state",
                       "bin_span_clocks", "bin_triangles", 1, (AT_MOST, 12.0)),
@@ -229,13 +235,13 @@ def read_values(case_dir):
 
 
 def figure_of(case_dir, scene):
-    """(text, met) of a scene's figure; met is None without a target, False when unreadable."""
+    """(text, met) of a scene's figure; met is None without a target, UNREADABLE without a figure."""
     label, top, bottom, offset, target = FIGURES[scene]
     values = read_values(case_dir)
     if top not in values or (bottom and bottom not in values):
-        return f"{label}: missing from result.txt", False
+        return f"{label}: missing from result.txt", UNREADABLE
     if bottom and values[bottom] - offset <= 0:
-        return f"{label}: no {bottom} to divide by", False
+        return f"{label}: no {bottom} to divide by", UNREADABLE
     figure = values[top] / (values[bottom] - offset) if bottom else values[top]
     text = f"{label}: {figure:.3f}"
     if target is None:
