@@ -18,7 +18,10 @@ two-flop synchronizer, so the first clock edge at which the logic leaves reset
 is the second rising edge after ``rst_n`` rises. While the logic is in reset
 no port accepts or starts a transfer: ``s_axis_tready``, ``pready``,
 ``sh_ret_ready``, ``sh_req_valid``, every AXI valid and every AXI ready are
-low.
+low. A transfer may start (``psel`` or ``s_axis_tvalid`` high) no earlier
+than the clock after the second rising edge after ``rst_n`` rises. For
+example, an APB read of ``ID`` whose setup phase comes one clock earlier
+completes with zero.
 
 A reset loses every frame in progress. The shader cluster and the AXI
 interconnect must be reset together with the block, because neither a 6-bit
@@ -122,31 +125,48 @@ offset  name            access  contents
 ======  ==============  ======  ===========================================
 
 Every register resets to zero except ``ID``. An address with bits 1:0 not
-zero is unmapped. A write of CONTROL with START set while BUSY is set
-ignores START, sets ``ERROR.REG_BUSY`` and still writes ZSTORE. The interrupt
-outputs are registered and follow ``INT_STATUS`` and ``INT_ENABLE`` one clock
-later. The counters are cleared when a
-frame starts. While ``STATUS.BUSY`` is set, a write to any register from
-``TARGET`` to ``CLEAR_DEPTH``, or a write of START, is ignored and sets
-``ERROR.REG_BUSY``. ``INT_STATUS``, ``INT_ENABLE``, ``ERROR`` and
-``CONTROL.ZSTORE`` may be written at any time; ZSTORE is sampled at frame
-start.
+zero is unmapped. Color format 3 is reserved and must not be used. A quad
+that fails its early test in every sample is never queued, so at frame end
+``CNT_RELEASED`` equals ``CNT_ISSUED``.
+
+While ``STATUS.BUSY`` is set, a write to any register from ``TARGET`` to
+``CLEAR_DEPTH``, or a write of START, is ignored and sets
+``ERROR.REG_BUSY``. A CONTROL write with START set during a frame still
+writes ZSTORE. ``INT_STATUS``, ``INT_ENABLE``, ``ERROR`` and
+``CONTROL.ZSTORE`` may be written at any time, and ZSTORE is sampled at
+frame start.
+
+STATUS reads BUSY alone while the frame-start check runs, in the first
+clocks after START. At frame end BUSY and RENDERING clear one clock before
+``INT_STATUS.FRAME_DONE`` is set, so a configuration write in the clock that
+sets FRAME_DONE is applied. The interrupt outputs are registered and follow
+``INT_STATUS`` and ``INT_ENABLE`` one clock later.
+
+``ERROR.STRAY`` and ``CNT_STRAY`` change two clocks after the stray return
+is taken. A set and a write-one-to-clear of one bit of ``INT_STATUS`` or
+``ERROR`` in the same clock leave it set. The counters are cleared in the
+clock that takes the START write, and a count that reaches a counter in that
+clock is lost. For example, a stray return taken two clocks before START is
+not counted.
 
 Frame sequence
 --------------
 
 Software programs the target, formats, buffers and clear values and writes
-START. The block sets BUSY and BINNING and clears the tile table of the
-parameter buffer with streaming writes. It then accepts packets until an
-end-of-frame packet, bins every triangle, writes the list state back to the
-parameter buffer and waits for every write response. ``s_axis_tready`` is low
-outside the binning phase, so packets sent early wait.
+START. The block sets BUSY and runs the frame-start check (see below). It
+then sets BINNING and clears the tile table of the parameter buffer with
+streaming writes. It bins every triangle up to the END_FRAME packet, writes
+the list state back to the parameter buffer and waits for every write
+response. Packets can be taken from the clock after BINNING is set, while
+the table is cleared, until the END_FRAME packet, partial renders included.
+``s_axis_tready`` is low at all other times, so packets sent early wait.
 
 The render phase then sets RENDERING, walks every tile in raster order (row by
 row from tile (0, 0)), renders it and writes it to the framebuffer. When the
-last tile's writeback has all its write responses, the block clears BUSY and
-RENDERING and sets ``INT_STATUS.FRAME_DONE``. A frame always ends with
-frame-done, whatever errors it met.
+last tile's writeback has all its write responses, the frame ends with
+``INT_STATUS.FRAME_DONE`` (see Registers for the clock at which BUSY and
+RENDERING clear). A frame always ends with frame-done, whatever errors it
+met.
 
 When the parameter buffer runs short during binning, the block declares an
 overflow at a triangle boundary (see Reserve and overflow), sets
@@ -233,11 +253,11 @@ bits       field
 
 A triangle with any coordinate at or above 8192.0 is dropped and sets
 ``ERROR.COORD``. A triangle that arrives before the frame's first DRAW_STATE
-packet is dropped and sets ``ERROR.PACKET``. Setup culls a triangle with zero
-area, one that faces the way the draw's cull mode removes, and one whose
-bounding box lies wholly off the target. Dropped and culled triangles count in
-``CNT_CULLED``. Every TRIANGLE packet counts in ``CNT_TRI_IN``, whether it
-is binned, culled or dropped.
+packet is dropped and sets ``ERROR.PACKET`` only, whatever its coordinates.
+Setup culls a triangle with zero area, one that faces the way the draw's cull
+mode removes, and one whose bounding box lies wholly off the target. Dropped
+and culled triangles count in ``CNT_CULLED``. Every TRIANGLE packet counts in
+``CNT_TRI_IN``, whether it is binned, culled or dropped.
 
 Draw-state packet (bits not listed are reserved and ignored):
 
@@ -345,7 +365,9 @@ numbers are 24 bits wide, so the bytes of a larger buffer past granule
 ``PB_SIZE`` of 0xB000_0000 with a 256-byte table would hold 46,137,340
 granules, so ``G`` is 16,777,215 and the block never touches the bytes from
 ``PB_BASE + 0x4000_00C0`` on. Primitive records take granules upward from 0,
-so record ``k`` is the ``k``-th triangle binned in the pass.
+so record ``k`` is the ``k``-th triangle binned in the pass. A triangle that
+setup keeps is binned (a record and a ``CNT_BINNED`` count) even when the
+overlap test passes for no tile.
 List chunks and draw-state records take granules downward from ``G - 1``,
 one at a time in binning order. A tile's entries are held on chip while its
 run of records is open, so its first chunk is taken only when that first run
@@ -444,8 +466,8 @@ The walk starts at the head chunk. A chunk whose granule equals the entry's
 tail granule is the last one: its first ``used`` entries are read and the list
 ends. Any other chunk has its 15 entries read, and then its link decides:
 
-1. A link that names a granule outside ``T`` to ``G - 1`` sets
-   ``ERROR.POINTER``, and the list ends.
+1. A link whose valid bit is clear, or that names a granule outside ``T`` to
+   ``G - 1``, sets ``ERROR.POINTER``, and the list ends.
 2. Otherwise, when this chunk was the ``(G - T)``-th of the list, the link is
    not followed. ``ERROR.CHAIN`` is set and the list ends.
 3. Otherwise the walk goes on at the named chunk.
@@ -532,7 +554,9 @@ A tile buffer holds 1,024 samples of 32 bits as 256 words of four samples. At
 lane ``p`` for pixel ``p``. At 4x, word ``64*s + 8*qy + qx`` holds sample
 ``s`` of that quad. A word is stored as 16 bytes, lane 0 first. Color lanes
 use the layouts of the Arithmetic document, depth lanes hold depth in bits
-23:0 and stencil in bits 31:24 (D24S8) or depth in bits 15:0 (D16).
+23:0 and stencil in bits 31:24 (D24S8) or depth in bits 15:0 (D16). Bits
+31:16 of an RGB565 color lane and of a D16 depth lane are undefined in the
+save area and ignored by the reload.
 
 Writeback
 ---------
@@ -581,19 +605,18 @@ Errors
 ==========  ========  ============================================================
 ERROR bit   name      cause and effect
 ==========  ========  ============================================================
-0           AXI\_     an error response on a read. A tile-table or chunk read
-            READ      ends that list at that point; a record read drops that
-                      primitive; a reload read leaves those words at the clear
-                      value; a tail-cache fill treats the lists of both tiles in
-                      that beat as empty.
+0           AXI\_     an error response on a read, with the effect given below
+            READ      for each kind of read.
 1           AXI\_     an error response on a write. The data may be lost; the
             WRITE     frame goes on.
 2           PACKET    unknown packet type, or a triangle before any draw state;
                       the packet is dropped.
 3           COORD     a coordinate at or above 8192.0; the triangle is dropped.
 4           POINTER   a granule read from memory lies outside the pass's
-                      allocations; the list ends there or the record is dropped.
-                      For a chunk link see List walk.
+                      allocations. A run that names records past the pass's
+                      records loses those records and the list goes on, and a
+                      head chunk, link (see List walk) or draw-state granule
+                      outside the allocations ends the list there.
 5           CHAIN     a list that reaches its ``(G - T)``-th chunk, and that
                       chunk is not its tail (see List walk); the list ends
                       after that chunk.
@@ -610,7 +633,21 @@ ERROR bit   name      cause and effect
 ==========  ========  ============================================================
 
 An AXI response is an error when ``resp[1]`` is set (SLVERR or DECERR). An
-error on a tile-table read gives every tile in that beat an empty list, and an
-error on a draw-state record read drops that state. Each error bit is set by
-the cause and cleared by writing one. No error stops
-a frame: frame-done always follows.
+error response on a read has this effect:
+
+=================  ============================================================
+read               effect
+=================  ============================================================
+tile-table entry   every tile in that beat gets an empty list
+list chunk         an error on any beat of a chunk read ends the list before
+                   that chunk's entries
+primitive record   the primitive is dropped
+draw-state record  the state is dropped, so the primitives after it are drawn
+                   with the state before it in the list, or with an undefined
+                   state when it is the list's first draw-state entry
+reload             those words are left at the clear value
+tail-cache fill    the lists of both tiles in that beat are treated as empty
+=================  ============================================================
+
+Each error bit is set by the cause and cleared by writing one. No error stops
+a frame, and frame-done always follows.

@@ -43,10 +43,11 @@ scene issues during the frame, and ``frame_end``. Every frame after the first
 begins by clearing ``INT_STATUS`` and ``ERROR``. A scene may leave setup
 registers out of a later frame, which then runs on the values already in the
 block. The packets of all frames go out as one stream, because the block
-takes none outside a binning phase. A frame takes the packets from the first
-one not yet taken up to its END_FRAME, so the packets of a frame that fails
-the frame-start pool check wait in the stream for the next frame that passes
-it (``Scene.taken`` in the model).
+takes none from a frame's END_FRAME packet until the next frame sets BINNING
+(Interface specification, Frame sequence). A frame takes the packets from the
+first one not yet taken up to its END_FRAME, so the packets of a frame that
+fails the frame-start pool check wait in the stream for the next frame that
+passes it (``Scene.taken`` in the model).
 
 The testbench writes ``writes.hex``, one line per 16-byte beat that the block
 wrote to memory (``ADDR DATA STROBE`` in hex, last value written), and
