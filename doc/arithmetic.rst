@@ -82,10 +82,14 @@ gets a bias of one::
   bias_k = 0 for a top-left edge, else 1
   E_k(X, Y) = F_k(X, Y) - bias_k
 
-A sample at ``(X, Y)`` is covered exactly when ``E_k(X, Y) >= 0`` for all three
-edges. Two triangles that share an edge see it with opposite orientation, so
-exactly one of them treats it as top-left, and a sample on the shared edge is
-covered once.
+A sample at ``(X, Y)`` of a pixel inside the target is covered exactly when
+``E_k(X, Y) >= 0`` for all three edges. Two triangles that share an edge see
+it with opposite orientation, so exactly one of them treats it as top-left,
+and a sample on the shared edge is covered once.
+
+A sample of a pixel outside the target is never covered. Its bit in
+``sh_req_mask`` stays clear, and its words in the save area keep the clear
+values.
 
 Bounding box and anchor
 ^^^^^^^^^^^^^^^^^^^^^^^
