@@ -137,7 +137,9 @@ writes ZSTORE. ``INT_STATUS``, ``INT_ENABLE``, ``ERROR`` and
 frame start.
 
 STATUS reads BUSY alone while the frame-start check runs, in the first
-clocks after START. At frame end BUSY and RENDERING clear one clock before
+clocks after START. BUSY is set in the clock after the START write, and read
+data is taken in the setup phase, so a STATUS read whose setup phase directly
+follows the START write still returns zero. At frame end BUSY and RENDERING clear one clock before
 ``INT_STATUS.FRAME_DONE`` is set, so a configuration write in the clock that
 sets FRAME_DONE is applied. The interrupt outputs are registered and follow
 ``INT_STATUS`` and ``INT_ENABLE`` one clock later.
