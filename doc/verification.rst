@@ -1129,7 +1129,7 @@ unreached in the run above, for the reasons given after the table.
 ====================  =====================================  ========================
 point                 situation                              reached by
 ====================  =====================================  ========================
-tn_axi_seq line 121,  the frame-start check fails           ``pool_small_start``,
+tn_axi_seq line 121,  the frame-start check fails            ``pool_small_start``,
 else arm                                                     ``pb_range_start``
 tn_bin line 437       no block of the last block row of a    ``bin_empty_block_row``
                       box wider than one block passes
