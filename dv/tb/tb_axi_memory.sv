@@ -67,6 +67,7 @@ module tb_axi_memory
 
   int unsigned seed;
   int unsigned mean_latency;
+  bit fixed_latency;
   bit backpressure;
   int unsigned error_id;
   logic [31:0] error_lo;
@@ -87,6 +88,7 @@ module tb_axi_memory
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("mem_lat=%d", mean_latency)) mean_latency = 20;
+    if (!$value$plusargs("mem_fixed=%d", fixed_latency)) fixed_latency = 0;
     if (!$value$plusargs("bp=%d", backpressure)) backpressure = 0;
     error_enable = $value$plusargs("err_id=%d", error_id);
     if (!$value$plusargs("err_lo=%h", error_lo)) error_lo = 32'h0000_0000;
@@ -143,8 +145,11 @@ module tb_axi_memory
     return count;
   endfunction
 
+  // With +mem_fixed=1 a read's first beat or a write response is due exactly
+  // mem_lat clocks after the AR or the last W beat, if the channel is free.
   function automatic longint draw_due();
     int unsigned low;
+    if (fixed_latency) return cycle + longint'(mean_latency) - 1;
     low = mean_latency / 2;
     if (low == 0) low = 1;
     return cycle + longint'(low) + longint'(rng.below(mean_latency + 1));

@@ -45,6 +45,7 @@ module tb_shader_model
   int unsigned seed;
   int unsigned mean_latency;
   bit backpressure;
+  bit fixed_latency;
   bit reverse_mode;
   bit stray_mode;
   int unsigned late_flip;
@@ -54,6 +55,7 @@ module tb_shader_model
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("sh_lat=%d", mean_latency)) mean_latency = 20;
     if (!$value$plusargs("bp=%d", backpressure)) backpressure = 0;
+    if (!$value$plusargs("sh_fixed=%d", fixed_latency)) fixed_latency = 0;
     if (!$value$plusargs("sh_reverse=%d", reverse_mode)) reverse_mode = 0;
     if (!$value$plusargs("stray=%d", stray_mode)) stray_mode = 0;
     if (!$value$plusargs("late_flip=%d", late_flip)) late_flip = 0;
@@ -143,7 +145,9 @@ module tb_shader_model
         if (pending[sh_req_tag])
           $error("shader model: tag %0d requested while in flight", sh_req_tag);
         pending[sh_req_tag] = 1'b1;
-        due[sh_req_tag] = cycle + longint'(spread_latency(rng, mean_latency));
+        // A fixed latency of L lets the block take the return L clocks after its request
+        if (fixed_latency) due[sh_req_tag] = cycle + longint'(mean_latency) - 1;
+        else due[sh_req_tag] = cycle + longint'(spread_latency(rng, mean_latency));
         pending_color[sh_req_tag] = shade_colors(sh_req_handle, sh_req_x, sh_req_y);
         pending_discard[sh_req_tag] = shade_discards(sh_req_handle, sh_req_x, sh_req_y);
         pending_late[sh_req_tag] = sh_req_late;

@@ -1,0 +1,27 @@
+"""Tile-change idle time at 1x in a first partial render, which saves color and depth: the tile_change_zstore layers, then two triangles over the target that overflow the pool."""
+
+from tnref import arith, cases
+from tnref.passes import RESERVE
+from tnref.scene import Scene
+
+PLUSARGS = "+sh_lat=20 +sh_fixed=1 +mem_lat=100 +mem_fixed=1"
+
+# The 64 layer triangles take 65 granules (64 records and the draw state)
+# and, on each tile's first run, a chunk. The room above the reserve admits
+# all of them but not the first triangle over the whole target, whose
+# worst case is 10 granules.
+ROOM = 75
+
+
+def build(seed):
+    scene = Scene("tile_change_partial", 128, 64, clear_color=0xFF203010, expect_overflow=True)
+    scene.pb_size = scene.table_bytes + 64 * (RESERVE + ROOM)
+    scene.state(depth_test=1, depth_write=1, depth_func=arith.CMP_LEQUAL)
+    cases.module("tile_change_zstore").layers(scene, 0x800000, 0x72000)
+
+    z = 0x700000
+    width, height = scene.width, scene.height
+    scene.tri([(0, 0, z), (width, 0, z), (0, height, z)], 0x72800)
+    scene.tri([(width, 0, z), (width, height, z), (0, height, z)], 0x72801)
+    scene.end()
+    return scene
