@@ -210,11 +210,18 @@ FIGURES = {
                         "raster_clocks", 0, None),
     "tile_change": ("most idle rasterizer clocks at a 1x tile change", "tile_change_idle_max",
                     None, 0, (AT_MOST, 64)),
-    "overflow_tile_change": ("most idle rasterizer clocks at a 1x tile change, resumed renders",
-                             "resumed_tile_change_idle_max", None, 0, (AT_MOST, 64)),
-    "resumed_empty_tiles": ("most idle rasterizer clocks at a 1x tile change, resumed renders "
-                            "with empty tiles skipped", "resumed_tile_change_idle_max", None, 0,
+    "tile_change_zstore": ("most idle rasterizer clocks at a 1x tile change, ZSTORE",
+                           "tile_change_idle_max", None, 0, (AT_MOST, 64)),
+    "tile_change_partial": ("most idle rasterizer clocks at a 1x tile change, first partial "
+                            "render", "tile_change_first_partial_idle_max", None, 0,
                             (AT_MOST, 64)),
+    "overflow_tile_change": ("most idle rasterizer clocks at a 1x tile change, every render",
+                             "tile_change_idle_max", None, 0, (AT_MOST, 64)),
+    "resumed_empty_tiles": ("most idle rasterizer clocks at a 1x tile change, every render, "
+                            "empty tiles between", "tile_change_idle_max", None, 0,
+                            (AT_MOST, 64)),
+    "resumed_reload_runs": ("most idle rasterizer clocks at a 1x tile change, every render, "
+                            "seven passes", "tile_change_idle_max", None, 0, (AT_MOST, 64)),
 }
 
 # Scenes whose render clocks are printed per pass

@@ -1,129 +1,291 @@
-// Rasterizer idle clocks per tile change and quad rate, bound into tn_top
+// Rasterizer idle clocks per tile change, quad rate and binning rate, bound into tn_top
 
 // The monitor keeps plain counters with blocking updates, as the other models do.
 /* verilator lint_off BLKSEQ */
 
 module tb_perf_monitor (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       cfg_msaa,
+    input logic clk,
+    input logic rst_n,
+
+    // ports of the block
+    input logic        psel,
+    input logic        penable,
+    input logic        pwrite,
+    input logic [ 7:0] paddr,
+    input logic [31:0] pwdata,
+    input logic [31:0] prdata,
+    input logic        pready,
+    input logic        sh_req_valid,
+    input logic        sh_req_ready,
+    input logic [11:0] sh_req_x,
+    input logic [11:0] sh_req_y,
+    input logic [ 3:0] m_axi_awid,
+    input logic        m_axi_awvalid,
+    input logic        m_axi_awready,
+    input logic [ 3:0] m_axi_arid,
+    input logic        m_axi_arvalid,
+    input logic        m_axi_arready,
+    input logic        s_axis_tvalid,
+    input logic        s_axis_tready,
+    input logic [ 3:0] s_axis_type,
+
+    // inside the block, for the quad rate and the render spans
     input logic       ax_render_start,
-    input logic [1:0] ax_render_mode,
     input logic       tl_render_done,
     input logic       rs_od_valid,
     input logic       od_rs_ready,
     input logic [1:0] rs_od_kind,
-    input logic       od_cnt_released,
-    input logic       s_axis_tvalid,
-    input logic       s_axis_tready,
-    input logic [3:0] s_axis_type
+    input logic       od_cnt_released
 );
 
-  // Only the item kinds of the rast-to-order stream are needed here.
+  // Only the register map and the item kinds are needed here.
   /* verilator lint_off UNUSEDPARAM */
   `include "tn_defs.vh"
+  `include "tn_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam longint IDLE_BUDGET = 64;
-  localparam int RESUMED_QUADS = 256;
 
   string out_dir;
   initial if (!$value$plusargs("out_dir=%s", out_dir)) out_dir = ".";
 
+  // Tile changes
+  // A change runs from the last quad request of one tile that has quads to
+  // the last request of the next such tile in the same render, and counts
+  // the clocks in it with sh_req_ready high and sh_req_valid low. Visited
+  // tiles without quads in between leave no trace at the shader port, so
+  // the change over them is one change. Frames, renders and the sample mode
+  // are read at the ports as well. A frame starts with a START write while
+  // the last STATUS read showed BUSY clear, and ends at the first STATUS
+  // read that shows BUSY clear again. BUSY reads clear for a few clocks
+  // after START, so until the block has shown it set, another START counts
+  // as a new frame. A render starts with the first walker read (ID 1) after
+  // list-unit writes (ID 0). The first render of a frame is its only render
+  // unless another follows, and every later render reloads.
+  localparam int KINDS = 3;
+  localparam int ONLY = 0;
+  localparam int FIRST_PARTIAL = 1;
+  localparam int RELOADING = 2;
+
+  function automatic string kind_name(input int kind);
+    case (kind)
+      ONLY: return "only";
+      FIRST_PARTIAL: return "first_partial";
+      default: return "reloading";
+    endcase
+  endfunction
+
+  wire apb_done = psel && penable && pready;
+  wire start_write = apb_done && pwrite && paddr == TN_REG_CONTROL && pwdata[TN_CTRL_START];
+  wire status_read = apb_done && !pwrite && paddr == TN_REG_STATUS;
+  wire list_write = m_axi_awvalid && m_axi_awready && m_axi_awid == 4'd0;
+  wire walk_read = m_axi_arvalid && m_axi_arready && m_axi_arid == 4'd1;
+  wire request = sh_req_valid && sh_req_ready;
+  wire request_idle = sh_req_ready && !sh_req_valid;
+
+  longint port_cycle;
+  logic   format_msaa;
+  int     target_width;
+  logic   busy_read;
+  logic   frame_msaa;
+  int     frame_tiles_x;
+  logic   list_written;
+  logic   render_open;
+  int     render_number;
+
+  logic   tile_seen;
+  logic   previous_seen;
+  int     tile_x;
+  int     tile_y;
+  int     previous_index;
+  longint idle_since_previous;
+  longint idle_since_request;
+  longint tile_quads;
+  longint tile_first;
+  longint tile_last;
+
+  longint render_quads;
+  longint render_changes;
+  longint render_crossing;
+  longint render_sum;
+  longint render_max;
+
+  longint kind_changes[KINDS];
+  longint kind_crossing[KINDS];
+  longint kind_sum[KINDS];
+  longint kind_max[KINDS];
+
+  function automatic longint mean_of(input longint sum, input longint count);
+    return (count != 0) ? (sum + count / 2) / count : 0;
+  endfunction
+
+  function automatic void record_change();
+    longint idle;
+    int index;
+    idle  = idle_since_previous - idle_since_request;
+    index = tile_y * frame_tiles_x + tile_x;
+    render_changes++;
+    render_sum += idle;
+    if (idle > render_max) render_max = idle;
+    if (index - previous_index > 1) render_crossing++;
+    if (idle > IDLE_BUDGET && !frame_msaa)
+      $display(
+          "perf cycle %0d: render %0d, tile %0d to tile %0d, %0d idle clocks, %0d quads over %0d clocks",
+          tile_last,
+          render_number,
+          previous_index,
+          index,
+          idle,
+          tile_quads,
+          tile_last - tile_first + 1
+      );
+  endfunction
+
+  function automatic void close_render(input bit last);
+    int kind;
+    if (render_open) begin
+      if (tile_seen && previous_seen) record_change();
+      kind = (render_number > 0) ? RELOADING : last ? ONLY : FIRST_PARTIAL;
+      $display("perf render %0d (%s, %0s): %0d quads, %0d tile changes, idle max %0d, mean %0d",
+               render_number, kind_name(kind), frame_msaa ? "4x" : "1x", render_quads,
+               render_changes, render_max, mean_of(render_sum, render_changes));
+      // the target is for 1x
+      if (!frame_msaa) begin
+        kind_changes[kind] += render_changes;
+        kind_crossing[kind] += render_crossing;
+        kind_sum[kind] += render_sum;
+        if (render_max > kind_max[kind]) kind_max[kind] = render_max;
+      end
+    end
+    render_open = 1'b0;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    int x;
+    int y;
+    if (!rst_n) begin
+      port_cycle = 0;
+      format_msaa = 1'b0;
+      target_width = 1;
+      busy_read = 1'b0;
+      frame_msaa = 1'b0;
+      frame_tiles_x = 1;
+      list_written = 1'b0;
+      render_open = 1'b0;
+      render_number = 0;
+      tile_seen = 1'b0;
+      previous_seen = 1'b0;
+      for (int k = 0; k < KINDS; k++) begin
+        kind_changes[k] = 0;
+        kind_crossing[k] = 0;
+        kind_sum[k] = 0;
+        kind_max[k] = 0;
+      end
+    end else begin
+      port_cycle++;
+
+      // idle clocks and requests of the open render
+      if (render_open) begin
+        if (request_idle) begin
+          idle_since_previous++;
+          idle_since_request++;
+        end
+        if (request) begin
+          x = int'(sh_req_x) >> (frame_msaa ? 4 : 5);
+          y = int'(sh_req_y) >> (frame_msaa ? 4 : 5);
+          if (tile_seen && (x != tile_x || y != tile_y)) begin
+            if (previous_seen) record_change();
+            previous_seen = 1'b1;
+            previous_index = tile_y * frame_tiles_x + tile_x;
+            idle_since_previous = idle_since_request;
+            tile_quads = 0;
+            tile_first = port_cycle;
+          end
+          if (!tile_seen) tile_first = port_cycle;
+          tile_seen = 1'b1;
+          tile_x = x;
+          tile_y = y;
+          tile_quads++;
+          tile_last = port_cycle;
+          render_quads++;
+          idle_since_request = 0;
+        end
+      end
+
+      // frames and their settings
+      if (status_read) begin
+        if (busy_read && !prdata[TN_STAT_BUSY]) close_render(1'b1);
+        busy_read = prdata[TN_STAT_BUSY];
+      end
+      if (apb_done && pwrite && !busy_read) begin
+        if (paddr == TN_REG_FORMAT) format_msaa = pwdata[TN_FMT_MSAA];
+        if (paddr == TN_REG_TARGET) target_width = int'(pwdata[11:0]) + 1;
+      end
+      if (start_write && !busy_read) begin
+        close_render(1'b1);
+        frame_msaa = format_msaa;
+        frame_tiles_x = (target_width + (frame_msaa ? 15 : 31)) >> (frame_msaa ? 4 : 5);
+        render_number = -1;
+        list_written = 1'b0;
+      end
+
+      // renders
+      if (list_write) list_written = 1'b1;
+      if (walk_read && list_written) begin
+        close_render(1'b0);
+        render_open = 1'b1;
+        render_number++;
+        list_written = 1'b0;
+        tile_seen = 1'b0;
+        previous_seen = 1'b0;
+        tile_quads = 0;
+        idle_since_previous = 0;
+        idle_since_request = 0;
+        render_quads = 0;
+        render_changes = 0;
+        render_crossing = 0;
+        render_sum = 0;
+        render_max = 0;
+      end
+    end
+  end
+
+  // Quad rate and render spans
   wire quad_offered = rs_od_valid && rs_od_kind == TN_RO_QUAD;
   wire quad_sent = quad_offered && od_rs_ready;
-  wire tile_sent = rs_od_valid && od_rs_ready && rs_od_kind == TN_RO_TILE;
 
   logic rendering;
-  logic resumed;
-  logic held_open;
-  int held_quads;
   logic seen_quad;
-  int tiles_crossed;
   longint cycle;
-  longint idle_run;
   longint render_clocks;
   longint released;
   longint quads;
   longint first_quad;
   longint last_quad;
   longint raster_clocks;
-  longint changes;
-  longint changes_1x;
-  longint idle_at_end;
-  longint idle_max;
-  longint idle_sum;
-  longint after_end_max;
-  longint empty_runs;
-  longint held_idle;
-  longint resumed_changes;
-  longint resumed_max;
-  longint resumed_sum;
   longint render_started;
   longint render_spans[$];
-
-  // Tile changes
-  // A change runs from the last quad of one tile to the first quad of the
-  // next. Clocks in it where the rasterizer offers no quad count as idle,
-  // while a quad held back by the order unit does not. A gap that crosses
-  // empty tiles is paced by their writebacks, so we report it apart.
-  //
-  // In a resumed render a reload that lags can also stall the new tile
-  // after its first quad, at the depth port or in the ordered queue. There a
-  // change also counts, up to the tile's 256th quad, every clock in which
-  // the rasterizer offers no quad or the order unit holds one back, so the
-  // resumed figure is an upper bound that includes the tile's own gaps.
-  function automatic void close_resumed();
-    if (held_open) begin
-      resumed_changes++;
-      resumed_sum += held_idle;
-      if (held_idle > resumed_max) resumed_max = held_idle;
-      if (held_idle > IDLE_BUDGET)
-        $display("perf cycle %0d: resumed tile change with %0d idle or held clocks", cycle,
-                 held_idle);
-    end
-    held_open = 1'b0;
-  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rendering = 1'b0;
       seen_quad = 1'b0;
-      tiles_crossed = 0;
       cycle = 0;
-      idle_run = 0;
       render_clocks = 0;
       released = 0;
       quads = 0;
       first_quad = 0;
       last_quad = 0;
       raster_clocks = 0;
-      changes = 0;
-      changes_1x = 0;
-      idle_at_end = 0;
-      idle_max = 0;
-      idle_sum = 0;
-      after_end_max = 0;
-      empty_runs = 0;
-      resumed = 1'b0;
-      held_open = 1'b0;
-      held_quads = 0;
-      held_idle = 0;
-      resumed_changes = 0;
-      resumed_max = 0;
-      resumed_sum = 0;
       render_started = 0;
       render_spans.delete();
     end else begin
       cycle++;
 
       if (ax_render_start) begin
-        close_resumed();
         rendering = 1'b1;
         render_started = cycle;
-        resumed = ax_render_mode[1];
         seen_quad = 1'b0;
-        tiles_crossed = 0;
       end
 
       if (rendering) begin
@@ -131,62 +293,21 @@ module tb_perf_monitor (
         if (od_cnt_released) released++;
       end
 
-      if (seen_quad && !quad_offered) idle_run++;
-      if (held_open && (!quad_offered || !od_rs_ready)) held_idle++;
-      if (tile_sent) begin
-        close_resumed();
-        if (tiles_crossed == 0) idle_at_end = idle_run;
-        tiles_crossed++;
-      end
-
       if (quad_sent) begin
-        if (seen_quad && tiles_crossed > 1) begin
-          empty_runs++;
-          $display("perf cycle %0d: %0d idle clocks across %0d empty tiles", cycle, idle_run,
-                   tiles_crossed - 1);
-        end else if (seen_quad && tiles_crossed == 1) begin
-          changes++;
-          if (!cfg_msaa) begin
-            changes_1x++;
-            idle_sum += idle_run;
-            if (idle_run > idle_max) idle_max = idle_run;
-            if (idle_run - idle_at_end > after_end_max) after_end_max = idle_run - idle_at_end;
-            if (resumed) begin
-              held_open  = 1'b1;
-              held_quads = 0;
-              held_idle  = idle_run;
-            end
-            if (idle_run > IDLE_BUDGET)
-              $display(
-                  "perf cycle %0d: tile change with %0d idle clocks, %0d of them after the tile end",
-                  cycle,
-                  idle_run,
-                  idle_run - idle_at_end
-              );
-          end
-        end
         if (!seen_quad) first_quad = cycle;
         seen_quad = 1'b1;
-        tiles_crossed = 0;
-        idle_run = 0;
         last_quad = cycle;
         quads++;
-        if (held_open && ++held_quads == RESUMED_QUADS) close_resumed();
       end
 
       // Each render adds its own span from first to last quad.
       if (rendering && tl_render_done) begin
-        close_resumed();
         rendering = 1'b0;
         render_spans.push_back(cycle - render_started + 1);
         if (seen_quad) raster_clocks += last_quad - first_quad + 1;
       end
     end
   end
-
-  function automatic longint idle_mean();
-    return (changes_1x != 0) ? (idle_sum + changes_1x / 2) / changes_1x : 0;
-  endfunction
 
   function automatic real ratio(input longint top, input longint bottom);
     return (bottom != 0) ? real'(top) / real'(bottom) : 0.0;
@@ -213,17 +334,27 @@ module tb_perf_monitor (
   // Summary
   // The APB driver has written result.txt before the simulation ends, so
   // the figures are appended to it. A run that never got that far gets none.
+  // A maximum and a mean are written only where there was a change.
   final begin
     int fd;
-    $display("perf tile_changes %0d (%0d at 1x)", changes, changes_1x);
-    $display("perf tile_change_idle_max %0d", idle_max);
-    $display("perf tile_change_idle_mean %0d", idle_mean());
-    $display("perf tile_change_idle_after_end_max %0d", after_end_max);
-    $display("perf gaps_across_empty_tiles %0d", empty_runs);
-    $display("perf resumed_tile_changes %0d at 1x", resumed_changes);
-    $display("perf resumed_tile_change_idle_max %0d", resumed_max);
-    $display("perf resumed_tile_change_idle_mean %0d",
-             (resumed_changes != 0) ? (resumed_sum + resumed_changes / 2) / resumed_changes : 0);
+    longint changes;
+    longint crossing;
+    longint sum;
+    longint most;
+    changes = 0;
+    crossing = 0;
+    sum = 0;
+    most = 0;
+    for (int k = 0; k < KINDS; k++) begin
+      changes += kind_changes[k];
+      crossing += kind_crossing[k];
+      sum += kind_sum[k];
+      if (kind_max[k] > most) most = kind_max[k];
+      $display("perf tile_changes %s %0d, idle max %0d, mean %0d", kind_name(k), kind_changes[k],
+               kind_max[k], mean_of(kind_sum[k], kind_changes[k]));
+    end
+    $display("perf tile_changes %0d at 1x, %0d past tiles without quads, idle max %0d, mean %0d",
+             changes, crossing, most, mean_of(sum, changes));
     $display("perf quads_issued %0d over %0d raster clocks, %.3f per clock", quads, raster_clocks,
              ratio(quads, raster_clocks));
     $display("perf quads_released %0d over %0d render clocks, %.3f per clock", released,
@@ -232,13 +363,19 @@ module tb_perf_monitor (
     if (fd != 0) begin
       $fclose(fd);
       fd = $fopen({out_dir, "/result.txt"}, "a");
-      $fdisplay(fd, "tile_change_count %0d", changes_1x);
-      $fdisplay(fd, "tile_change_idle_max %0d", idle_max);
-      $fdisplay(fd, "tile_change_idle_mean %0d", idle_mean());
-      // no resumed change, no figure
-      if (resumed_changes != 0) begin
-        $fdisplay(fd, "resumed_tile_change_count %0d", resumed_changes);
-        $fdisplay(fd, "resumed_tile_change_idle_max %0d", resumed_max);
+      $fdisplay(fd, "tile_change_count %0d", changes);
+      $fdisplay(fd, "tile_change_crossing_count %0d", crossing);
+      if (changes != 0) begin
+        $fdisplay(fd, "tile_change_idle_max %0d", most);
+        $fdisplay(fd, "tile_change_idle_mean %0d", mean_of(sum, changes));
+      end
+      for (int k = 0; k < KINDS; k++) begin
+        $fdisplay(fd, "tile_change_%s_count %0d", kind_name(k), kind_changes[k]);
+        if (kind_changes[k] != 0) begin
+          $fdisplay(fd, "tile_change_%s_idle_max %0d", kind_name(k), kind_max[k]);
+          $fdisplay(fd, "tile_change_%s_idle_mean %0d", kind_name(k),
+                    mean_of(kind_sum[k], kind_changes[k]));
+        end
       end
       $fdisplay(fd, "raster_quads %0d", quads);
       $fdisplay(fd, "raster_clocks %0d", raster_clocks);
@@ -254,15 +391,30 @@ endmodule
 bind tn_top tb_perf_monitor u_perf_monitor (
     .clk(clk),
     .rst_n(rst_sync_n),
-    .cfg_msaa(cfg_msaa),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .paddr(paddr),
+    .pwdata(pwdata),
+    .prdata(prdata),
+    .pready(pready),
+    .sh_req_valid(sh_req_valid),
+    .sh_req_ready(sh_req_ready),
+    .sh_req_x(sh_req_x),
+    .sh_req_y(sh_req_y),
+    .m_axi_awid(m_axi_awid),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_arid(m_axi_arid),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tready(s_axis_tready),
+    .s_axis_type(s_axis_tdata[3:0]),
     .ax_render_start(ax_render_start),
-    .ax_render_mode(ax_render_mode),
     .tl_render_done(tl_render_done),
     .rs_od_valid(rs_od_valid),
     .od_rs_ready(od_rs_ready),
     .rs_od_kind(rs_od_kind),
-    .od_cnt_released(od_cnt_released),
-    .s_axis_tvalid(s_axis_tvalid),
-    .s_axis_tready(s_axis_tready),
-    .s_axis_type(s_axis_tdata[3:0])
+    .od_cnt_released(od_cnt_released)
 );
