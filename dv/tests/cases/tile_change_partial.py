@@ -6,11 +6,10 @@ from tnref.scene import Scene
 
 PLUSARGS = "+sh_lat=20 +sh_fixed=1 +mem_lat=100 +mem_fixed=1"
 
-# The 64 layer triangles take 65 granules (64 records and the draw state)
-# and, on each tile's first run, a chunk. The room above the reserve admits
-# all of them but not the first triangle over the whole target, whose
-# worst case is 10 granules.
-ROOM = 75
+# The first pass must hold the 64 layer triangles and nothing more. On seed 1
+# the block took them all with 68 to 74 granules above the reserve, and the
+# first triangle over the target as well with 75, so 71 leaves room both ways.
+ROOM = 71
 
 
 def build(seed):
