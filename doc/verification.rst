@@ -136,9 +136,11 @@ arithmetic modulo 2**32::
   channel c = v(c) >> 22                          10-bit unorm
   discarded = h[31] == 1 and (v(4) >> 30) == 0    one pixel in four
 
-Latency per quad is random with mean 20 clocks, drawn so that returns
-reorder across all 64 tags. ``sh_req_ready`` is randomly deasserted in
-backpressure runs.
+Latency per quad is random with mean 20 clocks (``+sh_lat=N`` sets another
+mean), drawn so that returns reorder across all 64 tags. With
+``+sh_fixed=1`` every return can instead be taken exactly ``N`` clocks after
+its request was, so returns come back in request order. ``sh_req_ready`` is
+randomly deasserted in backpressure runs.
 With ``+late_flip=N`` every ``N``-th return carries the inverse of its
 request's late flag.
 
@@ -148,7 +150,11 @@ Memory model
 The AXI memory model answers with a configurable latency (100 clocks in the
 rate tests), reorders responses across IDs, keeps order within an ID, and
 starts from random contents drawn from the run's seed. Error responses can be
-injected per ID and address range.
+injected per ID and address range. The latency of ``+mem_lat=N`` is drawn
+from ``N/2`` to ``3N/2`` clocks per burst. With ``+mem_fixed=1`` it is
+exactly ``N``: a read's first beat can be taken ``N`` clocks after its AR and
+a write response ``N`` clocks after the last W beat, when no other burst holds
+the channel.
 
 A scene can also name one word that the model writes over each time the block
 writes it (``+overwrite_addr`` and ``+overwrite_data``, hex, byte address of
@@ -920,19 +926,47 @@ tile_change           128x128     ``+mem_lat=100``          idle rasterizer cloc
                                                             (about 1,000 quads, more
                                                             than a 256-beat
                                                             writeback)
+tile_change_zstore    128x64      ``+sh_lat=20``,           the same in a render that
+                                  ``+sh_fixed=1``,          stores depth (ZSTORE).
+                                  ``+mem_lat=100``,         Each tile gets four layers
+                                  ``+mem_fixed=1``          of two triangles that fill
+                                                            it exactly (1,088 quads),
+                                                            at constant depths 0x10000
+                                                            apart from 0x800000 under
+                                                            LEQUAL
+tile_change_partial   128x64      as tile_change_zstore     the same layers without
+                                                            ZSTORE in the first
+                                                            partial render of a frame,
+                                                            which saves color and
+                                                            depth. Two triangles over
+                                                            the target follow them and
+                                                            overflow a pool of 71
+                                                            granules above the reserve
 overflow_tile_change  128x64      ``+mem_lat=100``          idle rasterizer clocks per
-                                                            1x tile change in resumed
-                                                            renders, where every tile
-                                                            saves and reloads, with
-                                                            each tile's first
-                                                            triangles in its
-                                                            bottom-right corner
+                                                            1x tile change in the
+                                                            renders of a frame that
+                                                            overflows, where every
+                                                            tile saves and later
+                                                            renders reload, with each
+                                                            tile's first triangles in
+                                                            its bottom-right corner
 resumed_empty_tiles   256x64      ``+mem_lat=100``          the same over three
                                                             passes with heavy and
                                                             empty tiles alternating,
                                                             so the later partial
                                                             render skips every other
                                                             tile
+resumed_reload_runs   128x64      as tile_change_zstore     the tile_change_zstore
+                                                            layers without ZSTORE
+                                                            three times over, each
+                                                            copy 0x40000 nearer,
+                                                            on a pool of 232 granules.
+                                                            The frame renders in seven
+                                                            passes, the middle ones
+                                                            skip tiles, and tiles of
+                                                            1,088 and of 136 quads
+                                                            follow each other in
+                                                            reloading renders
 sparse_large_target   1024x256    ``+mem_lat=100``          render clocks per pass of
                                                             a frame of 150 small
                                                             triangles that overflows
@@ -941,11 +975,59 @@ sparse_large_target   1024x256    ``+mem_lat=100``          render clocks per pa
                                                             120 of 256 tiles
 ====================  ==========  ========================  ==========================
 
+The tile-change figure is measured at the ports of the block, in every kind
+of render. A quad request at 1x belongs to tile ``(sh_req_x >> 5, sh_req_y >>
+5)``, and the requests of one tile come together because the block renders
+one tile at a time. A tile change runs from the last quad request of one tile
+to the last quad request of the next tile with quads in the same render, and
+its figure is the number of clocks in it with ``sh_req_ready`` high and
+``sh_req_valid`` low. It therefore includes the new tile's own gaps up to its
+last quad, not only the wait for its first. Tiles without quads between the
+two leave nothing at the shader port, whether the render visits them or
+skips them, so the clocks across them make one change that is not divided
+among the tiles. For example, when a render requests quads in tile 1, visits
+tile 2 without a quad and skips tiles 3 and 4, the next change runs from the
+last quad of tile 1 to the last quad of tile 5. Clocks with ``sh_req_ready``
+low do not count, and neither do those before the first quad of a render or
+after its last. A 4x render is measured in the same way on 16-pixel tiles but
+left out of the figures, because the target is for 1x.
+
+The perf monitor reads frames and renders at the ports as well. A frame
+starts with a START write while the last ``STATUS`` read showed BUSY clear,
+and ends at the first ``STATUS`` read that shows it clear again. The
+Interface specification does not say how soon BUSY reads set after START, so
+a START before the block has shown BUSY set starts another frame. The sample
+mode and the tiles per
+row come from the last ``FORMAT`` and ``TARGET`` writes before START. A
+render starts with the first walker read (AXI ID 1) after list-unit writes
+(ID 0). The first render of a frame is its only render, or its first partial
+render when another render follows, and every later render reloads. The
+monitor appends to ``result.txt``:
+
+==============================  ==================================================
+name                            value
+==============================  ==================================================
+``tile_change_count``           tile changes over every 1x render
+``tile_change_crossing_count``  those of them that pass tiles without quads
+``tile_change_idle_max``        worst figure over every 1x render
+``tile_change_idle_mean``       mean figure over every 1x render, rounded
+``tile_change_KIND_count``,     the same for one kind of render, ``KIND`` being
+``tile_change_KIND_idle_max``,  ``only``, ``first_partial`` or ``reloading``
+``tile_change_KIND_idle_mean``
+==============================  ==================================================
+
+A worst or mean value is written only where a change was counted, so a scene
+whose renders had none fails as unreadable. ``sim.log`` has a line for every
+render and one for every change of more than 64 clocks, with its tiles, the
+new tile's quads and the clocks over which they were requested.
+``tile_change_partial`` is judged on its first partial render, and the other
+tile-change scenes on every render.
+
 A scene with a target fails when its figure crosses it: ``quad_rate`` and
 ``quad_rate_late`` below 0.9 quads per clock, ``bin_rate_mesh`` and
-``bin_rate_scattered`` above 12.0 clocks per triangle, and ``tile_change``,
-``overflow_tile_change`` and ``resumed_empty_tiles`` above 64 idle clocks. A
-figure that is missing from ``result.txt`` fails too. Scenes that miss their
+``bin_rate_scattered`` above 12.0 clocks per triangle, and the six
+tile-change scenes above 64 idle clocks. A figure that is missing from
+``result.txt`` fails too. Scenes that miss their
 target today are listed in ``dv/tests/known_failures.txt`` with the figure,
 and a name there with ``.seedN`` covers that seed only. The list waives the
 figure alone, so a listed scene that fails its reference-model check, an
