@@ -49,19 +49,10 @@ module tb_perf_monitor (
   string out_dir;
   initial if (!$value$plusargs("out_dir=%s", out_dir)) out_dir = ".";
 
-  // Tile changes
-  // A change runs from the last quad request of one tile that has quads to
-  // the last request of the next such tile in the same render, and counts
-  // the clocks in it with sh_req_ready high and sh_req_valid low. Visited
-  // tiles without quads in between leave no trace at the shader port, so
-  // the change over them is one change. Frames, renders and the sample mode
-  // are read at the ports as well. A frame starts with a START write while
-  // the last STATUS read showed BUSY clear, and ends at the first STATUS
-  // read that shows BUSY clear again. BUSY reads clear for a few clocks
-  // after START, so until the block has shown it set, another START counts
-  // as a new frame. A render starts with the first walker read (ID 1) after
-  // list-unit writes (ID 0). The first render of a frame is its only render
-  // unless another follows, and every later render reloads.
+  // Tile changes, measured at the ports
+  // A change runs from the last quad request of one tile to the last
+  // request of the next tile with quads, so tiles without quads between
+  // them make one change.
   localparam int KINDS = 3;
   localparam int ONLY = 0;
   localparam int FIRST_PARTIAL = 1;
@@ -84,20 +75,20 @@ module tb_perf_monitor (
   wire request_idle = sh_req_ready && !sh_req_valid;
 
   longint port_cycle;
-  logic   format_msaa;
-  int     target_width;
-  logic   busy_read;
-  logic   frame_msaa;
-  int     frame_tiles_x;
-  logic   list_written;
-  logic   render_open;
-  int     render_number;
+  logic format_msaa;
+  int target_width;
+  logic busy_read;
+  logic frame_msaa;
+  int frame_tiles_x;
+  logic list_written;
+  logic render_open;
+  int render_number;
 
-  logic   tile_seen;
-  logic   previous_seen;
-  int     tile_x;
-  int     tile_y;
-  int     previous_index;
+  logic tile_seen;
+  logic previous_seen;
+  int tile_x;
+  int tile_y;
+  int previous_index;
   longint idle_since_previous;
   longint idle_since_request;
   longint tile_quads;
@@ -212,7 +203,8 @@ module tb_perf_monitor (
         end
       end
 
-      // frames and their settings
+      // Frames and their settings. BUSY reads clear for a few clocks after
+      // START, so until the block has shown it set, a START opens a new frame.
       if (status_read) begin
         if (busy_read && !prdata[TN_STAT_BUSY]) close_render(1'b1);
         busy_read = prdata[TN_STAT_BUSY];
@@ -229,7 +221,7 @@ module tb_perf_monitor (
         list_written = 1'b0;
       end
 
-      // renders
+      // A render starts with the walker's first read after list-unit writes.
       if (list_write) list_written = 1'b1;
       if (walk_read && list_written) begin
         close_render(1'b0);
@@ -373,8 +365,8 @@ module tb_perf_monitor (
         $fdisplay(fd, "tile_change_%s_count %0d", kind_name(k), kind_changes[k]);
         if (kind_changes[k] != 0) begin
           $fdisplay(fd, "tile_change_%s_idle_max %0d", kind_name(k), kind_max[k]);
-          $fdisplay(fd, "tile_change_%s_idle_mean %0d", kind_name(k),
-                    mean_of(kind_sum[k], kind_changes[k]));
+          $fdisplay(fd, "tile_change_%s_idle_mean %0d", kind_name(k), mean_of(kind_sum[k],
+                                                                              kind_changes[k]));
         end
       end
       $fdisplay(fd, "raster_quads %0d", quads);
