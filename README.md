@@ -259,6 +259,7 @@ macros include its blocks.
 | `make pnr UNIT=tn_order_sb` (block) | 15,934 | 2,209.1 | 41.1% | +39.4 | +22.0 | 0 | 0 | pass |
 | `make pnr UNIT=tn_order_tags` (block) | 5,258 | 763.1 | 40.2% | +16.6 | +19.6 | 0 | 0 | pass |
 | `make pnr UNIT=tn_order_tables` (block) | 5,178 | 1,187.1 | 40.7% | +123.6 | -9.0 | 0 | 0 | fail |
+| `make pnr UNIT=tn_list_tail` (block) | 19,049 | 3,367.7 | 40.7% | -153.1 | -2.1 | 0 | 0 | fail |
 | `make pnr UNIT=tn_setup_round` (block) | 3,233 | 432.0 | 41.5% | +338.3 | +17.9 | 0 | 0 | pass |
 | `make pnr UNIT=tn_setup_sched` (block) | 18,344 | 2,367.6 | 39.9% | +235.7 | +20.9 | 0 | 0 | pass |
 | `make pnr UNIT=tn_rast_cover` (alone, six layers, 50%) | 16,968 | 2,047.0 | 52.4% | +42.5 | +26.2 | 0 | 0 | pass |
@@ -313,6 +314,18 @@ input ports to the write port of the gradient register file
 `grad_read` follow within 2.4 ps. The macro's clock arrives 16 ps after that
 of the block's flops, behind the delay buffers that clock tree synthesis put
 in to balance it, and its hold time is 50 ps.
+
+tn_list_tail misses setup at the WC corner by 153.1 ps on the path from
+the fill-request flop `lt_fill_req_line` through about twenty levels of the
+victim choice to the output port `lt_victim_entry`, which tn_list's combine
+logic takes before any flop. The path has 0.70 of the period inside the
+block under the block-port budget, and the same path through tn_list was
+timed at +0.1 ps before placement in the whole-design run, so the block
+boundary sits in the middle of one near-critical path. It misses hold at
+the BC corner by 2.1 ps from the input port `lt_op_line[4]` to the read
+address of a tail-line register file, whose clock arrives 25 ps after that
+of the reference flop. The run took 40 minutes in detailed routing on three
+cores and 7.4 GB.
 
 The register-file Liberty files have a single corner, which the flow reads
 for both WC and BC, so macro pins see the same figures at both corners.
