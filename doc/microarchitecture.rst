@@ -596,7 +596,8 @@ then cleared or reloaded. The buffer is handed over in sixteen blocks of
 16 words (an 8x8-pixel block of the tile, at 4x of one sample index), and a
 block stays pending until it has been saved and refilled (see Tile unit).
 tn_rast tests only blocks that are ready, so only tn_order's late tests can
-meet a pending block, and they wait for it. A tn_rast test that met one
+meet a pending block, and they wait until their own word has been saved and
+its block refilled. A tn_rast test that met one
 would wait in stage 1 as well, and the checker bound into the top level
 (``a_rast_never_pending``) fails if that ever happens. A
 ``TILE`` request gets no response. One for the tile that already owns the
@@ -622,9 +623,11 @@ signal                width   meaning
 ====================  ======  ==============================================
 
 The owner and the ready mask change in the same clock. At a handover the
-mask becomes zero, or all ones when nothing is saved or reloaded, and a
-block's bit is set one clock after the block has been saved and refilled. The mask
-is cleared again when the last tile's depth is stored.
+mask becomes zero, or all ones when nothing is saved or reloaded. After a
+save or reload every bit is set together, one clock after the last block has
+been saved and refilled, so tn_rast runs the whole new tile late until then
+(see Tile unit for why). The mask is cleared again when the last tile's depth
+is stored.
 
 tn_rast names each pending block that a late quad of its current tile needs,
 once per tile. While an earlier name still waits for ``tl_zn_ready``, no
@@ -816,18 +819,46 @@ save (``tn_tile_wb``), the order of the depth save and refill
 clock of ``ax_render_start`` and follow the register block between renders,
 so a change during a render takes effect at the next one.
 
+Depth handover
+^^^^^^^^^^^^^^
+
 At a handover we keep three sets of block bits: blocks still holding the old
 tile's words (save), blocks waiting for reload data (fill, one bit per bank),
 and blocks whose refill has not been asked for yet (fetch). The save engine
 reads one block at a time, one word per clock on a bank the pipeline leaves
-free, and chooses the next block in the clock of its last read.
-tn_tile_move issues four 4-beat write bursts per block. A block's refill is
-asked for in the clock its save starts, and when nothing is saved every
-block is due for refill at the handover. tn_tile_move takes at most one
+free, in offset order, and chooses the next block in the clock of its last
+read. tn_tile_move issues four 4-beat write bursts per block. A block's
+refill is asked for in the clock its save starts, and when nothing is saved
+every block is due for refill at the handover. tn_tile_move takes at most one
 block fetch every 16 clocks, which is the rate at which the read channel
 returns blocks, so a fetch sent earlier would gain nothing. The spacing
 matters when nothing is saved, because the names that tn_rast makes in the
 meantime still choose the later blocks.
+
+A test waits while its word is pending. A word is pending while its block is
+still to be saved and the save has not read that word yet, or while its bank
+of the block still waits for reload data. Once the save has read a word, the
+old tile's value has left the buffer and the word's clear bit belongs to the
+new tile, so a test of that word can go ahead while the rest of its block is
+still being saved, and the save never reads the word again. For example, a
+late 1x test of word 0x25 (block 1, offset 9) waits while the save of block
+1 is at offsets 0 to 9 and enters the pipeline in the clock after the save
+has read offset 9. It then reads the clear depth. The refill is tracked per
+block and bank only, so in a reloading render the test also waits until its
+half of the block has landed.
+
+The owner's ready mask is all zeros from a handover that saves or reloads
+until every block has been saved and refilled, and then becomes all ones in
+one clock. tn_rast therefore runs every quad of the new tile late until the
+handover is complete, even in blocks that are already done. We do this
+because a late quad is tested at its release, about one shader latency after
+it was issued, while an early quad is tested at once. A full tile keeps the
+depth port busy at one test a clock. If the rasterizer moved from a ready
+block into a pending one, the port would wait a shader latency for the first
+late test, and that time is never made up. With every quad late, the tests
+reach the port as one ordered stream that only waits where the save or the
+refill is behind it. A handover with nothing to save or reload makes every
+block ready at once, as before.
 
 A fetched block is read back in four 4-beat bursts, one per run of four
 words, and the save reads the block's words in the same order. The save
@@ -855,6 +886,21 @@ order:
 A name leaves the list once its block's refill has been asked for, or once
 its save has started when nothing is reloaded.
 
+Take the handover from tile (1, 0) to tile (2, 0) in ``tile_change_zstore``,
+where every tile is four layers of two triangles with depth stored, the
+shaders answer after 20 clocks and the memory after 100. tn_rast sends the
+``TILE`` request right behind the last test of tile (1, 0), and the handover
+takes effect in clock C. The save starts on block 0 in the same clock and
+reads one word a clock. The first quads of tile (2, 0) reach the shaders
+from C+3, all late, and their tests reach the port from about C+30, when
+block 0 has been saved and the save is on block 1. From then on the port
+takes one late test a clock. A test waits only when it needs a word that the
+save has not read yet, as for the first quads of the upper-left triangle
+that reach block 12. The save ends about 270 clocks after C, when the mask
+turns ready and the rasterizer goes back to early tests. The change costs
+the rasterizer the 30 clocks before the first test and the few clocks that
+tests wait for the save.
+
 Depth blocks and color bursts share one AXI ID, so their data returns in the
 order the reads were issued. Up to 16 reads (a depth block or a color burst
 each) are tracked, and at most eight of them are color bursts. A handover
@@ -865,48 +911,67 @@ mean memory latency of 100, so color still reads at about one beat per
 clock. Four bursts would halve that, and in ``sparse_large_target`` (``make
 test``), where light tiles wait for the next tile's color, the final render
 took 234,228 clocks with four, 180,177 with eight and 172,495 without a
-limit. Color reads
-also wait until every block of the owner has been asked for, because a
-16-beat color burst issued between two blocks delays the second by 16
-clocks.
-Writeback waits while any block is left to save.
+limit. Color reads also wait until every block of the owner has been asked
+for, because a 16-beat color burst issued between two blocks delays the
+second by 16 clocks. They do not wait for a save that is itself waiting for
+the write channel (see below), since no block is fetched meanwhile.
 
-The first block is ready about one memory latency and 20 clocks after the
-handover, or up to 128 clocks later behind color reads, and the blocks follow
-each other every 16 clocks, which is the rate at which the rasterizer needs
-them on a full tile.
+In a reloading render the first block is ready for the release tests about
+one memory latency and 20 clocks after the handover, or up to 128 clocks
+later behind color reads, and the blocks follow each other every 16 clocks,
+which is the rate at which the rasterizer needs them on a full tile. The
+memory latency before the first block is not hidden, so such a tile change
+costs more than one without a reload.
 
-For example, take a resumed partial render at 1x whose next tile starts with
-a triangle in its bottom-right corner and then covers the tile from the top,
-as tile (3, 0) does in the second pass of ``overflow_tile_change``. The
-first quads of the new tile are decided before the handover takes effect,
-so they run late, and tn_rast names block 15 (words 204 to 207, 220 to 223,
-236 to 239 and 252 to 255) for the new tile. The name waits for the
-handover, which takes effect six clocks after tn_rast has begun the tile.
-Block 15 is then saved first and its refill is asked for in the next clock.
-Meanwhile the rasterizer goes on with late quads in blocks 0, 1, 2 and so on,
-which are named in that order, and each is saved and fetched 16 clocks after
-the one before. In ``make test`` block 15 was ready 174 clocks after the
-handover, while the ordered queue was full of late quads after 131 clocks,
-so the rasterizer waited 43 clocks. From then on a block arrives every 16
-clocks, and the release follows the blocks as the rasterizer's rows need
-them. A quad in a ready block whose position has no pending late quad runs
-early again. This tile change cost 111 idle clocks in all, of them 2 for the
-tile item itself, 43 waiting for the first block and 66 while the release
-followed the blocks.
+Write channel
+^^^^^^^^^^^^^
 
-Color moves by tile. The first tile of a reloading render, always (0, 0),
-loads into the current buffer while its handover waits. After that,
-tn_tile_move reads the color of the next tile the walker visits, named in the
-owner's descriptor, into the spare buffer as soon as writeback has read that
-buffer out, and the token of the owner's tile waits until the spare holds the
-next owner's color. A handover to a tile other than the named one reads that
-tile again, and the beats of the abandoned read still land in the spare but
-are not counted. At the top level the walker always hands over the tile it
-named, so this only happens in the unit testbench. The next tile's save-area
-base is the owner's plus 8 KiB when it is the raster successor. Any other
-tile's base takes eight clocks of shift and add, which start as soon as the
-owner is known and so finish long before the spare is free.
+The depth save of a handover and the writeback (or raw color save) of a
+token share the write channel, and they take it in the order they begin. A
+handover normally comes before the old tile's token, so its depth save goes
+first and a test waiting on a block does not wait behind color beats. After
+a short tile, though, the next handover can come while the previous tile's
+writeback is still running. Its save then waits until the writeback has
+issued its last burst, and while it waits no block is fetched. Both jobs are
+needed before the tile after the short one can run: its quads need the
+depth, and the token of the short tile needs that tile's color, which is
+read into the buffer that this writeback empties. Letting the save cut in
+would delay the color by a whole depth save, while the save only waits for
+the rest of one writeback. A writeback that begins while a save is running
+waits for the save, as before.
+
+Color reload
+^^^^^^^^^^^^
+
+The first tile of a reloading render, always (0, 0), loads into the current
+buffer while its handover waits. After that, tn_tile_move reads the color of
+the next tile the walker visits, named in the owner's descriptor, into the
+spare buffer, and the token of the owner's tile waits until the spare holds
+the next owner's color. The spare is still being read out by writeback, so
+each color burst is issued only once writeback has read every word that the
+burst writes. tn_tile_wb reports how many leading words, in word order, it
+has read. For a raw save that is every word below its read index. At 1x
+writeback reads each quad row twice, for its two pixel rows, so it reports
+whole quad rows of 16 words once both are done. At 4x the sample indices
+interleave, so it reports the finished quad rows of sample index 0 (eight
+words each) and everything at the end. When the reader has finished, all 256
+words count as read. For example, at 1x a burst for words 16 to 31 (quad row
+1) is issued once the reader has moved on to pixel row 4. A beat is only
+asked for after its word has been read, so it can never overwrite a word
+that writeback still needs, whatever the memory latency.
+
+In a reloading render the spare is not cleared at the end of its writeback.
+Every word gets a reload beat before the next token can be taken, and a
+clear at that point would wipe the beats that have already landed. In the
+other renders the spare is cleared when writeback has read it, as before.
+
+A handover to a tile other than the named one reads that tile again, and the
+beats of the abandoned read still land in the spare but are not counted. At
+the top level the walker always hands over the tile it named, so this only
+happens in the unit testbench. The next tile's save-area base is the owner's
+plus 8 KiB when it is the raster successor. Any other tile's base takes eight
+clocks of shift and add, which start as soon as the owner is known and so
+finish long before the spare is free.
 
 A render ends when every write response and every read beat has arrived,
 and the last tile's depth store waits until its reload is complete.
