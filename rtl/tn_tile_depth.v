@@ -7,7 +7,7 @@
 // When depth ownership passes to a new tile, tn_tile_pending keeps each 8x8
 // block pending until it has been saved and refilled. The owner and its mask
 // of ready blocks are published together for tn_rast's early decision. A
-// release test on a pending block waits in its holding register and lets
+// release test on a pending word waits in its holding register and lets
 // rasterizer tests pass, and a test of a pending word in stage 1 waits there.
 
 module tn_tile_depth (
@@ -291,15 +291,14 @@ module tn_tile_depth (
   wire rast_first = rast_held_q ? (!order_held_q || rast_older_q) :
       (!order_held_q && (!order_in || tie_rast));
 
-  // A release test on a pending block waits outside the pipeline, and a
+  // A release test on a pending word waits outside the pipeline, and a
   // rasterizer test of another word may pass it. The scoreboard keeps every
   // early test off the positions of pending late quads, so the two never
   // meet on one word in the block.
   wire [TN_WADDR_W-1:0] order_word = order_req[REQ_W-1-:TN_WADDR_W];
   wire [TN_WADDR_W-1:0] rast_word = rast_req[REQ_W-1-:TN_WADDR_W];
-  wire order_wait = order_cand && (order_kind == TN_ZT_TEST) && block_pending[block_of(
-      cfg_msaa, order_word
-  )];
+  wire order_pending;
+  wire order_wait = order_cand && (order_kind == TN_ZT_TEST) && order_pending;
   wire rast_pass = order_wait && (rast_kind == TN_ZT_TEST) && (rast_word != order_word);
 
   wire order_land_ok = (order_kind == TN_ZT_TEST) ? !land_busy[order_word[0]] : !land_stop;
@@ -349,10 +348,13 @@ module tn_tile_depth (
     end
   end
 
-  // Ownership. The owner and its ready mask change together, and a block
-  // turns ready a clock after its pending bits clear. A block only turns
-  // pending again with a new owner, or at the last tile's depth store after
-  // its token, so a copy of this register is never too optimistic.
+  // Ownership. The owner and its ready mask change together. After a save or
+  // reload every block turns ready a clock after the last pending bit
+  // clears, so that tn_rast runs the new tile late as one stream instead of
+  // leaving the depth port idle a shader latency at each block it reaches
+  // early. A block only turns pending again with a new owner, or at the last
+  // tile's depth store after its token, so a copy of this register is never
+  // too optimistic.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       own_valid_q <= 1'b0;
@@ -368,7 +370,7 @@ module tn_tile_depth (
     end else if (last_save) begin
       own_ready_q <= {NBLOCK{1'b0}};
     end else begin
-      own_ready_q <= ~block_pending;
+      own_ready_q <= {NBLOCK{block_pending == {NBLOCK{1'b0}}}};
     end
   end
 
@@ -405,6 +407,7 @@ module tn_tile_depth (
   wire hint_valid = order_test_held || (rast_held_q && (rast_held_kind_q == TN_ZT_TEST));
   wire [TN_WADDR_W-1:0] hint_word = order_test_held ? order_held_req_q[REQ_W-1-:TN_WADDR_W] :
       rast_held_req_q[REQ_W-1-:TN_WADDR_W];
+  wire [3:0] hint_block = block_of(cfg_msaa, hint_word);
 
   tn_tile_pending u_pending (
       .clk           (clk),
@@ -419,9 +422,11 @@ module tn_tile_depth (
       .last_save     (last_save),
       .check_word    (word_s1),
       .check_pending (check_pending),
+      .port_word     (order_word),
+      .port_pending  (order_pending),
       .demand_valid  (pending_s1),
       .hint_valid    (hint_valid),
-      .hint_word     (hint_word),
+      .hint_block    (hint_block),
       .name_valid    (rs_zn_valid),
       .name_ready    (tl_zn_ready),
       .name_block    (rs_zn_block),

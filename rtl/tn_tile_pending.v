@@ -6,7 +6,9 @@
 // one at a time, and a block's refill is asked for when its save starts.
 // Each run of four words is read back once the save has read it. A test
 // waiting on a pending block goes first, then the blocks that tn_rast names
-// for the owner in the order named, then the rest in index order.
+// for the owner in the order named, then the rest in index order. A test's
+// own word is free as soon as the save has read it, unless its bank of the
+// block still waits for reload data.
 
 module tn_tile_pending (
     input  wire        clk,
@@ -21,9 +23,11 @@ module tn_tile_pending (
     input  wire        last_save,
     input  wire [ 7:0] check_word,
     output wire        check_pending,
+    input  wire [ 7:0] port_word,
+    output wire        port_pending,
     input  wire        demand_valid,
     input  wire        hint_valid,
-    input  wire [ 7:0] hint_word,
+    input  wire [ 3:0] hint_block,
     input  wire        name_valid,
     output wire        name_ready,
     input  wire [ 3:0] name_block,
@@ -53,15 +57,23 @@ module tn_tile_pending (
   localparam integer NAME_DEPTH = 8;
   localparam integer NAME_AW = 3;
 
-  // block of a word and word of a block offset: 1x {by, r, bx, c},
-  // 4x {s, by, r, bx, c}
+  // block and offset of a word, and word of a block offset: 1x
+  // {by, r, bx, c}, 4x {s, by, r, bx, c}
   /* verilator lint_off UNUSEDSIGNAL */
-  // A block number leaves out the offset bits of the word.
+  // A block number and an offset each leave out the other's bits of the word.
   function [3:0] block_of;
     input mode;
     input [7:0] word;
     begin
       block_of = mode ? {word[7:6], word[5], word[2]} : {word[7:6], word[3:2]};
+    end
+  endfunction
+
+  function [3:0] offset_of;
+    input mode;
+    input [7:0] word;
+    begin
+      offset_of = mode ? {word[4:3], word[1:0]} : {word[5:4], word[1:0]};
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -90,21 +102,31 @@ module tn_tile_pending (
     end
   endfunction
 
-  reg  [NBLOCK-1:0] save_pend_q;
-  reg  [NBLOCK-1:0] fill_even_q;
-  reg  [NBLOCK-1:0] fill_odd_q;
-  reg  [NBLOCK-1:0] fetch_left_q;
-  reg               reload_q;
-  reg               demand_valid_q;
-  reg  [       3:0] demand_q;
-  reg               save_on_q;
-  reg  [       3:0] save_block_q;
-  reg  [       3:0] save_offset_q;
+  reg [NBLOCK-1:0] save_pend_q;
+  reg [NBLOCK-1:0] fill_even_q;
+  reg [NBLOCK-1:0] fill_odd_q;
+  reg [NBLOCK-1:0] fetch_left_q;
+  reg reload_q;
+  reg demand_valid_q;
+  reg [3:0] demand_q;
+  reg save_on_q;
+  reg [3:0] save_block_q;
+  reg [3:0] save_offset_q;
 
-  // pending lookup for the test in stage 1
-  wire [       3:0] check_block = block_of(msaa, check_word);
-  assign check_pending = save_pend_q[check_block] ||
+  // Pending lookup for the test in stage 1 and the release test at the
+  // port. The save reads a block in offset order, so every offset below its
+  // own has left the buffer.
+  wire [3:0] check_block = block_of(msaa, check_word);
+  wire [3:0] check_offset = offset_of(msaa, check_word);
+  wire check_read = save_on_q && (save_block_q == check_block) && (save_offset_q > check_offset);
+  assign check_pending = (save_pend_q[check_block] && !check_read) ||
       (check_word[0] ? fill_odd_q[check_block] : fill_even_q[check_block]);
+
+  wire [3:0] port_block = block_of(msaa, port_word);
+  wire [3:0] port_offset = offset_of(msaa, port_word);
+  wire port_read = save_on_q && (save_block_q == port_block) && (save_offset_q > port_offset);
+  assign port_pending = (save_pend_q[port_block] && !port_read) ||
+      (port_word[0] ? fill_odd_q[port_block] : fill_even_q[port_block]);
 
   // The block a held test waits on, or else the block of the test waiting
   // at a port, which is known in the clock of a handover.
@@ -117,7 +139,7 @@ module tn_tile_pending (
       demand_q       <= check_block;
     end else if (hint_valid) begin
       demand_valid_q <= 1'b1;
-      demand_q       <= block_of(msaa, hint_word);
+      demand_q       <= hint_block;
     end else if (commit) begin
       demand_valid_q <= 1'b0;
     end
@@ -231,9 +253,9 @@ module tn_tile_pending (
   // A refill run is read only once the save has read the run's last word.
   // Words of a block are saved in offset order, the order its beats arrive.
   wire [3:0] refill_block = block_of(msaa, refill_word);
-  wire [3:0] refill_offset = msaa ? {refill_word[4:3], refill_word[1:0]} :
-      {refill_word[5:4], refill_word[1:0]};
-  wire refill_read = save_on_q && (save_block_q == refill_block) && (save_offset_q > refill_offset);
+  wire refill_read = save_on_q && (save_block_q == refill_block) && (save_offset_q > offset_of(
+      msaa, refill_word
+  ));
   assign refill_wait = save_pend_q[refill_block] && !refill_read;
 
   // pending bits

@@ -92,11 +92,16 @@ endmodule
 
 // A test that waits on a pending block, at the pending-bit unit's ports
 module tn_tile_depth_cov (
-    input logic clk,
-    input logic rst_n,
-    input logic order_wait,
-    input logic save_busy_int,
-    input logic fill_busy_int
+    input logic        clk,
+    input logic        rst_n,
+    input logic        cfg_msaa,
+    input logic        order_wait,
+    input logic        take_order,
+    input logic        order_kind,
+    input logic [ 7:0] order_word,
+    input logic [15:0] block_pending,
+    input logic        save_busy_int,
+    input logic        fill_busy_int
 );
 
   // A release test on a pending block waits in its holding register; tests
@@ -106,6 +111,15 @@ module tn_tile_depth_cov (
 
   c_test_waits_fill :
   cover property (@(posedge clk) disable iff (!rst_n) order_wait && !save_busy_int && fill_busy_int);
+
+  // a release test enters once the save has read its word, before the rest
+  // of its block is saved
+  wire [3:0] order_block = cfg_msaa ? {order_word[7:6], order_word[5], order_word[2]} :
+      {order_word[7:6], order_word[3:2]};
+
+  c_test_in_saving_block :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      take_order && !order_kind && block_pending[order_block]);
 
 endmodule
 

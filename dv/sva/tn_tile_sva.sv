@@ -275,6 +275,10 @@ module tn_tile_depth_sva (
   a_ready_settled :
   assert property (own_valid_q |-> (own_ready_q & block_pending) == 16'd0);
 
+  // the whole mask turns ready at once
+  a_ready_whole :
+  assert property (own_ready_q == 16'd0 || own_ready_q == 16'hFFFF);
+
   // a handover without a save clears every word at once
   a_tile_clear :
   assert property (commit_go && !commit_save |=> &zt_clear_q);
