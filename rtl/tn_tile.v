@@ -138,6 +138,8 @@ module tn_tile (
   wire         tok_allow;
   wire         wb_busy;
   wire         wb_idle;
+  wire         wb_read_all;
+  wire [  7:0] wb_read_words;
 
   // writeback bursts on their way to the arbiter
   wire         wb_aw_valid;
@@ -291,6 +293,8 @@ module tn_tile (
       .wb_rd_data    (wb_rd_data),
       .wb_busy       (wb_busy),
       .wb_idle       (wb_idle),
+      .wb_read_all   (wb_read_all),
+      .wb_read_words (wb_read_words),
       .wb_aw_valid   (wb_aw_valid),
       .wb_aw_ready   (wb_aw_ready),
       .wb_aw_addr    (wb_aw_addr),
@@ -342,6 +346,8 @@ module tn_tile (
       .tok_allow      (tok_allow),
       .wb_busy        (wb_busy),
       .wb_idle        (wb_idle),
+      .wb_read_all    (wb_read_all),
+      .wb_read_words  (wb_read_words),
       .wb_aw_valid    (wb_aw_valid),
       .wb_aw_ready    (wb_aw_ready),
       .wb_aw_addr     (wb_aw_addr),

@@ -2,11 +2,12 @@
 //
 // In a reloading render the color of the tile that the walker visits after
 // the depth owner (named in the owner's descriptor) is read into the spare
-// buffer as soon as writeback has read that buffer out, so the token finds it
-// ready; a handover to another tile reads the right one again. Depth moves
-// block by block as tn_tile_pending asks, saves ahead of writeback on the
-// write channel and block fetches ahead of color on the read channel. Render
-// done waits for every write response.
+// buffer burst by burst behind writeback's reads of that buffer, so the token
+// finds it ready; a handover to another tile reads the right one again. Depth
+// moves block by block as tn_tile_pending asks. Depth saves and writeback
+// jobs take the write channel in the order they begin, and block fetches go
+// ahead of color on the read channel. Render done waits for every write
+// response.
 
 module tn_tile_move (
     input  wire         clk,
@@ -48,6 +49,8 @@ module tn_tile_move (
     output wire         tok_allow,
     input  wire         wb_busy,
     input  wire         wb_idle,
+    input  wire         wb_read_all,
+    input  wire [  7:0] wb_read_words,
     input  wire         wb_aw_valid,
     output wire         wb_aw_ready,
     input  wire [ 31:0] wb_aw_addr,
@@ -275,11 +278,15 @@ module tn_tile_move (
   // Depth block fetch, four bursts of four beats. Fetches go at most one
   // block per 16 clocks, the rate at which the read channel returns them, so
   // that a reload without a save still takes the blocks named meanwhile.
+  // No block is fetched while its save waits for the write channel, because
+  // the fetch would hold the read channel until the save reads its runs.
   reg dg_active_q;
   reg [3:0] dg_block_q;
   reg [1:0] dg_run_q;
   reg [3:0] fz_gap_q;
-  assign fz_ready = !dg_active_q && rt_room && own_base_ok && run_q && (fz_gap_q == 4'd0);
+  wire save_held;
+  assign fz_ready = !dg_active_q && rt_room && own_base_ok && run_q && (fz_gap_q == 4'd0) &&
+      !save_held;
   wire fz_take = fz_valid && fz_ready;
 
   always @(posedge clk or negedge rst_n) begin
@@ -305,11 +312,15 @@ module tn_tile_move (
   // because a color burst ahead of a block delays it by 16 beats, and at
   // most eight are in flight, so a handover waits behind 128 color beats at
   // most. A run of a block is read once the save has read its last word.
+  // A burst into the spare waits until writeback has read every word it
+  // writes. Sixteen words, the longest burst, keep the 4 KiB split off this
+  // compare.
   reg [3:0] color_out_q;
   wire ar_take = tl_ar_valid && ax_tl_ar_ready;
-  wire fetch_due = fz_valid || (own_reload && save_busy);
-  wire color_ok = cj_valid_q && !cj_word_q[8] && (cj_cur_q || !wb_busy) && rt_room && !fetch_due &&
-      (color_out_q != COLOR_MAX);
+  wire fetch_due = !save_held && (fz_valid || (own_reload && save_busy));
+  wire spare_read = wb_read_all || ({1'b0, cj_word_q[7:0]} + 9'd16 <= {1'b0, wb_read_words});
+  wire color_ok = cj_valid_q && !cj_word_q[8] && (cj_cur_q || spare_read) && rt_room &&
+      !fetch_due && (color_out_q != COLOR_MAX);
   assign refill_word = run_word(cfg_msaa, dg_block_q, dg_run_q) | 8'd3;
   wire ar_depth = dg_active_q && (!ar_valid_q || ar_take) && !refill_wait;
   wire ar_color = color_ok && !ar_valid_q && !dg_active_q;
@@ -488,13 +499,19 @@ module tn_tile_move (
   end
 
   wire save_all = save_busy || sa_busy;
+  reg  wb_first_q;
+  assign save_held = wb_first_q && save_all;
   wire [31:0] sa_addr = save_base_q + DEPTH_OFFSET + {20'd0, run_word(
       cfg_msaa, sa_head, sa_run_q
   ), 4'd0};
 
-  // Address arbitration. Writeback waits while any depth block is left to
-  // save, so a test waiting on a block never waits behind color beats. The
-  // choice is held while an address waits so that its payload stays stable.
+  // Address arbitration. A depth save and a writeback job take the channel
+  // in the order they begin. A save normally begins first, at the handover
+  // before the old tile's token, and then no test waits behind color beats.
+  // A save that begins during a writeback, after a short tile, waits for its
+  // last burst, because the next tile needs that color as much as its depth.
+  // The choice is held while an address waits so that its payload stays
+  // stable.
   reg [4:0] own_q[0:OWN_DEPTH-1];
   reg [OWN_AW-1:0] own_wr_q;
   reg [OWN_AW-1:0] own_rd_q;
@@ -502,7 +519,7 @@ module tn_tile_move (
   reg aw_lock_q;
   reg aw_sel_q;
   wire own_full = (own_count_q == OWN_DEPTH[OWN_AW:0]);
-  wire aw_sel = aw_lock_q ? aw_sel_q : save_all;
+  wire aw_sel = aw_lock_q ? aw_sel_q : (save_all && !wb_first_q);
   wire aw_take = tl_aw_valid && ax_tl_aw_ready;
 
   assign tl_aw_valid = (aw_sel ? sa_busy : wb_aw_valid) && !own_full;
@@ -513,11 +530,13 @@ module tn_tile_move (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aw_lock_q <= 1'b0;
-      aw_sel_q  <= 1'b0;
+      aw_lock_q  <= 1'b0;
+      aw_sel_q   <= 1'b0;
+      wb_first_q <= 1'b0;
     end else begin
-      aw_lock_q <= tl_aw_valid && !ax_tl_aw_ready;
-      aw_sel_q  <= aw_sel;
+      aw_lock_q  <= tl_aw_valid && !ax_tl_aw_ready;
+      aw_sel_q   <= aw_sel;
+      wb_first_q <= wb_busy && (wb_first_q || !save_all);
     end
   end
 

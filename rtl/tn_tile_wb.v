@@ -7,7 +7,8 @@
 // samples and packs RGB565. Beats wait in a small FIFO and each burst length
 // is queued at its address handshake, which sets wlast on the data side. The
 // token waits for tok_allow, which says the spare buffer is ready for the
-// next tile.
+// next tile, and the reader reports how far it has read the spare so that a
+// reload can follow it.
 
 module tn_tile_wb (
     input  wire         clk,
@@ -31,6 +32,8 @@ module tn_tile_wb (
     input  wire [255:0] wb_rd_data,
     output wire         wb_busy,
     output wire         wb_idle,
+    output wire         wb_read_all,
+    output wire [  7:0] wb_read_words,
     output wire         wb_aw_valid,
     input  wire         wb_aw_ready,
     output wire [ 31:0] wb_aw_addr,
@@ -110,6 +113,18 @@ module tn_tile_wb (
   reg job_xnone_q;
   reg [5:0] job_rows_q;
   reg [4:0] job_nbeats_q;
+
+  // In a reloading render every word of the spare gets a reload beat before
+  // the next token, and beats already land while we read, so the spare is
+  // not cleared at the end.
+  reg job_reload_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_reload_q <= 1'b0;
+    end else if (tok_take) begin
+      job_reload_q <= od_tok_tile[TN_TD_RELOAD];
+    end
+  end
 
   always @(posedge clk) begin
     if (tok_take) begin
@@ -250,7 +265,7 @@ module tn_tile_wb (
   wire       rd_final = rd_go && (rd_index_q == 8'd255);
 
   assign wb_rd_en = rd_go;
-  assign spare_clear = rd_final;
+  assign spare_clear = rd_final && !job_reload_q;
 
   // The reader starts two clocks after the swap, because the color write
   // pipeline can still be landing the ended tile's last writes until then.
@@ -470,5 +485,13 @@ module tn_tile_wb (
   // job status for the handover control
   assign wb_busy = job_active;
   assign wb_idle = !job_active && (fifo_count_q == 3'd0) && (blen_count_q == 3'd0);
+
+  // Leading words of the spare, in word order, that every read has passed.
+  // Raw reads go in word order. At 1x each quad row is read for two pixel
+  // rows, so only finished quad rows count. At 4x the sample indices
+  // interleave, so only the finished quad rows of sample index 0 count.
+  assign wb_read_all = !rd_active_q && (rd_wait_q == 2'd0);
+  assign wb_read_words = job_raw_q ? rd_index_q : msaa ? {2'd0, rd_index_q[7:5], 3'd0} :
+      {rd_index_q[7:4], 4'd0};
 
 endmodule

@@ -123,15 +123,20 @@ module tn_tile_depth_cov (
 
 endmodule
 
-// A refill run waits for the save reads of its words, and color reads are
-// at their limit in flight
+// A refill run waits for the save reads of its words, color reads are at
+// their limit in flight, and the write and read channels overlap save,
+// writeback and reload
 module tn_tile_move_cov (
     input logic       clk,
     input logic       rst_n,
     input logic       dg_active_q,
     input logic       ar_valid_q,
     input logic       refill_wait,
-    input logic [3:0] color_out_q
+    input logic [3:0] color_out_q,
+    input logic       save_held,
+    input logic       rl_c_valid,
+    input logic       rl_c_cur,
+    input logic       wb_read_all
 );
 
   c_refill_waits_save :
@@ -139,6 +144,14 @@ module tn_tile_move_cov (
 
   c_color_reads_full :
   cover property (@(posedge clk) disable iff (!rst_n) color_out_q == 4'd8);
+
+  // a depth save waits behind a writeback that began first
+  c_save_held :
+  cover property (@(posedge clk) disable iff (!rst_n) save_held);
+
+  // a color beat lands in the spare while writeback still reads it
+  c_reload_behind_writeback :
+  cover property (@(posedge clk) disable iff (!rst_n) rl_c_valid && !rl_c_cur && !wb_read_all);
 
 endmodule
 

@@ -455,12 +455,20 @@ module tn_tile_move_sva (
     input logic        tl_w_last,
     input logic        rl_c_valid,
     input logic        rl_c_cur,
+    input logic [ 7:0] rl_c_word,
     input logic        wb_busy,
+    input logic        wb_read_all,
+    input logic [ 7:0] wb_read_words,
     input logic        cj_done,
     input logic        cj_cur_q,
     input logic [15:0] cj_tile_q,
     input logic [ 1:0] sa_count_q,
-    input logic [ 3:0] color_out_q
+    input logic [ 3:0] color_out_q,
+    input logic        wb_first_q,
+    input logic        save_held,
+    input logic        sa_take,
+    input logic        fz_valid,
+    input logic        fz_ready
 );
 
   `include "tn_defs.vh"
@@ -495,9 +503,16 @@ module tn_tile_move_sva (
   a_r_last :
   assert property (r_take && ax_tl_r_last |-> rt_beat_q[1:0] == 2'd3 || rt_beat_q == head_len);
 
-  // color reload into the spare never meets a writeback read
+  // a color reload beat lands in the spare only on a word that writeback has read
   a_color_spare :
-  assert property (rl_c_valid && !rl_c_cur |-> !wb_busy);
+  assert property (rl_c_valid && !rl_c_cur |-> wb_read_all || rl_c_word < wb_read_words);
+
+  // a depth save never cuts into a writeback that began first, and no block
+  // is fetched while its save waits
+  a_save_after_writeback :
+  assert property (sa_take |-> !wb_first_q);
+  a_fetch_not_held :
+  assert property (fz_valid && fz_ready |-> !save_held);
 
   // a token of a reloading render leaves the next owner's color in the spare
   a_token_color :
