@@ -597,7 +597,7 @@ then cleared or reloaded. The buffer is handed over in sixteen blocks of
 block stays pending until it has been saved and refilled (see Tile unit).
 tn_rast tests only blocks that are ready, so only tn_order's late tests can
 meet a pending block, and they wait until their own word has been saved and
-its block refilled. A tn_rast test that met one
+its bank of the block refilled. A tn_rast test that met one
 would wait in stage 1 as well, and the checker bound into the top level
 (``a_rast_never_pending``) fails if that ever happens. A
 ``TILE`` request gets no response. One for the tile that already owns the
@@ -858,7 +858,7 @@ block into a pending one, the port would wait a shader latency for the first
 late test, and that time is never made up. With every quad late, the tests
 reach the port as one ordered stream that only waits where the save or the
 refill is behind it. A handover with nothing to save or reload makes every
-block ready at once, as before.
+block ready at once.
 
 A fetched block is read back in four 4-beat bursts, one per run of four
 words, and the save reads the block's words in the same order. The save
@@ -892,14 +892,15 @@ shaders answer after 20 clocks and the memory after 100. tn_rast sends the
 ``TILE`` request right behind the last test of tile (1, 0), and the handover
 takes effect in clock C. The save starts on block 0 in the same clock and
 reads one word a clock. The first quads of tile (2, 0) reach the shaders
-from C+3, all late, and their tests reach the port from about C+30, when
-block 0 has been saved and the save is on block 1. From then on the port
-takes one late test a clock. A test waits only when it needs a word that the
-save has not read yet, as for the first quads of the upper-left triangle
-that reach block 12. The save ends about 270 clocks after C, when the mask
-turns ready and the rasterizer goes back to early tests. The change costs
-the rasterizer the 30 clocks before the first test and the few clocks that
-tests wait for the save.
+from C+3, all late, and their tests reach the port from C+32, when block 0
+has been saved and the save is on block 1. From then on the port takes one
+late test a clock, and a test waits only when it needs a word that the save
+has not read yet. The save reads its last word 271 clocks after C, the mask
+turns ready and the rasterizer goes back to early tests. The depth port has
+nothing to do in the 32 clocks before the first test, and the rasterizer
+pays for them when the mask turns ready. Its early tests then wait behind
+the late tests still on their way, because tn_order goes first at the port,
+and it stops issuing quads for about that long.
 
 Depth blocks and color bursts share one AXI ID, so their data returns in the
 order the reads were issued. Up to 16 reads (a depth block or a color burst
@@ -928,17 +929,29 @@ Write channel
 
 The depth save of a handover and the writeback (or raw color save) of a
 token share the write channel, and they take it in the order they begin. A
-handover normally comes before the old tile's token, so its depth save goes
-first and a test waiting on a block does not wait behind color beats. After
-a short tile, though, the next handover can come while the previous tile's
-writeback is still running. Its save then waits until the writeback has
-issued its last burst, and while it waits no block is fetched. Both jobs are
-needed before the tile after the short one can run: its quads need the
-depth, and the token of the short tile needs that tile's color, which is
-read into the buffer that this writeback empties. Letting the save cut in
-would delay the color by a whole depth save, while the save only waits for
-the rest of one writeback. A writeback that begins while a save is running
-waits for the save, as before.
+writeback job begins at its token and ends when its reader has read the
+whole spare and its last burst address has been taken. The next token is
+only accepted after that, so a writeback's claim on the channel never passes
+to the next writeback. A handover normally comes before the old tile's
+token, so its depth save goes first, and a writeback address waits while
+that save has blocks or bursts left. A test waiting on a block then never
+waits behind color beats. After a short tile, though, the next handover can
+come while the previous tile's writeback is still running. Its save
+addresses then wait until that writeback's last burst address has been
+taken, and while they wait no block is fetched. Both jobs are needed before the tile after the
+short one can run: its quads need the depth, and the token of the short
+tile needs the writeback to have emptied the spare (in a reloading render,
+also the next tile's color, which is read into that buffer). Letting the
+save cut in would delay the token by a whole depth save, while the save only
+waits for the rest of one writeback. Write data follows the address order
+in every case.
+
+In a render that saves depth, a tile change therefore costs more than 64
+idle clocks when the tile before it is short. Every tile moves 256 depth
+beats and, at 1x RGBA8 or in a partial render, 256 color beats on the write
+channel, and the tile after a short one cannot release its quads until the
+writeback of the tile before the short one and then the short tile's depth
+save have gone out.
 
 Color reload
 ^^^^^^^^^^^^
@@ -962,8 +975,12 @@ that writeback still needs, whatever the memory latency.
 
 In a reloading render the spare is not cleared at the end of its writeback.
 Every word gets a reload beat before the next token can be taken, and a
-clear at that point would wipe the beats that have already landed. In the
-other renders the spare is cleared when writeback has read it, as before.
+clear at that point would wipe the beats that have already landed. A beat
+with an error response sets its word's clear bit, so the word reads as the
+clear color whatever the buffer held before. In the other renders the spare
+is cleared when writeback has read it. ``ax_render_start`` clears both
+buffers, which covers the buffers that the last tiles of a reloading render
+leave behind.
 
 A handover to a tile other than the named one reads that tile again, and the
 beats of the abandoned read still land in the spare but are not counted. At
