@@ -92,11 +92,16 @@ endmodule
 
 // A test that waits on a pending block, at the pending-bit unit's ports
 module tn_tile_depth_cov (
-    input logic clk,
-    input logic rst_n,
-    input logic order_wait,
-    input logic save_busy_int,
-    input logic fill_busy_int
+    input logic        clk,
+    input logic        rst_n,
+    input logic        cfg_msaa,
+    input logic        order_wait,
+    input logic        take_order,
+    input logic        order_kind,
+    input logic [ 7:0] order_word,
+    input logic [15:0] block_pending,
+    input logic        save_busy_int,
+    input logic        fill_busy_int
 );
 
   // A release test on a pending block waits in its holding register; tests
@@ -107,17 +112,31 @@ module tn_tile_depth_cov (
   c_test_waits_fill :
   cover property (@(posedge clk) disable iff (!rst_n) order_wait && !save_busy_int && fill_busy_int);
 
+  // a release test enters once the save has read its word, before the rest
+  // of its block is saved
+  wire [3:0] order_block = cfg_msaa ? {order_word[7:6], order_word[5], order_word[2]} :
+      {order_word[7:6], order_word[3:2]};
+
+  c_test_in_saving_block :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      take_order && !order_kind && block_pending[order_block]);
+
 endmodule
 
-// A refill run waits for the save reads of its words, and color reads are
-// at their limit in flight
+// A refill run waits for the save reads of its words, color reads are at
+// their limit in flight, and the write and read channels overlap save,
+// writeback and reload
 module tn_tile_move_cov (
     input logic       clk,
     input logic       rst_n,
     input logic       dg_active_q,
     input logic       ar_valid_q,
     input logic       refill_wait,
-    input logic [3:0] color_out_q
+    input logic [3:0] color_out_q,
+    input logic       save_held,
+    input logic       rl_c_valid,
+    input logic       rl_c_cur,
+    input logic       wb_read_all
 );
 
   c_refill_waits_save :
@@ -125,6 +144,14 @@ module tn_tile_move_cov (
 
   c_color_reads_full :
   cover property (@(posedge clk) disable iff (!rst_n) color_out_q == 4'd8);
+
+  // a depth save waits behind a writeback that began first
+  c_save_held :
+  cover property (@(posedge clk) disable iff (!rst_n) save_held);
+
+  // a color beat lands in the spare while writeback still reads it
+  c_reload_behind_writeback :
+  cover property (@(posedge clk) disable iff (!rst_n) rl_c_valid && !rl_c_cur && !wb_read_all);
 
 endmodule
 
