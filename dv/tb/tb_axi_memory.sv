@@ -73,6 +73,7 @@ module tb_axi_memory
   logic [31:0] error_lo;
   logic [31:0] error_hi;
   bit error_enable;
+  bit error_reads_only;
   string out_dir;
   tb_random rng;
   bit overwrite_enable;
@@ -93,6 +94,7 @@ module tb_axi_memory
     error_enable = $value$plusargs("err_id=%d", error_id);
     if (!$value$plusargs("err_lo=%h", error_lo)) error_lo = 32'h0000_0000;
     if (!$value$plusargs("err_hi=%h", error_hi)) error_hi = 32'hFFFF_FFFF;
+    if (!$value$plusargs("err_reads_only=%d", error_reads_only)) error_reads_only = 0;
     if (!$value$plusargs("out_dir=%s", out_dir)) out_dir = ".";
     overwrite_enable = $value$plusargs("overwrite_addr=%h", overwrite_addr);
     if (!$value$plusargs("overwrite_data=%h", overwrite_data)) overwrite_data = '0;
@@ -155,11 +157,14 @@ module tb_axi_memory
     return cycle + longint'(low) + longint'(rng.below(mean_latency + 1));
   endfunction
 
-  function automatic bit burst_error(input logic [3:0] id, input logic [31:0] addr,
+  // With +err_reads_only=1 only reads get error responses, so the save of the
+  // range lands and only its reload fails.
+  function automatic bit burst_error(input bit read, input logic [3:0] id, input logic [31:0] addr,
                                      input logic [7:0] len);
     logic [31:0] last;
     last = addr + {20'd0, len, 4'hF};
-    return error_enable && (32'(id) == error_id) && (addr <= error_hi) && (last >= error_lo);
+    return error_enable && (read || !error_reads_only) && (32'(id) == error_id) &&
+        (addr <= error_hi) && (last >= error_lo);
   endfunction
 
   function automatic bit overlaps(input logic [31:0] a_addr, input logic [7:0] a_len,
@@ -471,7 +476,7 @@ module tb_axi_memory
             addr: m_axi_awaddr,
             len: m_axi_awlen,
             beat: 8'd0,
-            error: burst_error(m_axi_awid, m_axi_awaddr, m_axi_awlen),
+            error: burst_error(1'b0, m_axi_awid, m_axi_awaddr, m_axi_awlen),
             due: 0,
             serial: next_serial,
             bytes: '0
@@ -557,7 +562,7 @@ module tb_axi_memory
             addr: m_axi_araddr,
             len: m_axi_arlen,
             beat: 8'd0,
-            error: burst_error(m_axi_arid, m_axi_araddr, m_axi_arlen),
+            error: burst_error(1'b1, m_axi_arid, m_axi_araddr, m_axi_arlen),
             due: draw_due(),
             serial: 0,
             bytes: '0
