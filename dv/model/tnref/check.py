@@ -495,13 +495,15 @@ def read_tile_traffic(path):
     return frames
 
 
-def check_tile_traffic(scene, traffic, busy_per_pass, report):
+def check_tile_traffic(scene, traffic, busy_per_pass, report, failed=frozenset()):
     """Save-area reads and writes of every render against the render plan.
 
     A saved tile has every byte of its 8 KiB written in that render, a reloaded
     tile every byte read, exactly once in a later partial render, and any
     other tile none. With ZSTORE the final
-    render writes the depth half of every tile.
+    render writes the depth half of every tile. The memory model does not count
+    reads answered with an error, so the halves in failed, as (tile, half),
+    are left out of the reads.
     """
     tiles = scene.tiles_x * scene.tiles_y
     if scene.save_base % 512:
@@ -536,6 +538,11 @@ def check_tile_traffic(scene, traffic, busy_per_pass, report):
             for kind, wanted, text in (("R", tile in visit.reload, "reload"),
                                        ("W", tile in visit.save, "save")):
                 counts = [beats.get((number, kind, tile, part), 0) for part in range(16)]
+                if kind == "R":
+                    counts = [count for part, count in enumerate(counts)
+                              if (tile, part // 8) not in failed]
+                    if not counts:
+                        continue
                 if kind == "W" and final and scene.zstore:
                     if min(counts[8:]) < 32 or any(counts[:8]):
                         report.fail("tile visits", "%s: depth store writes %s beats per 512 "
@@ -727,6 +734,60 @@ ERROR_AXI_WRITE = 1 << 1
 ERROR_STRAY = 1 << 7
 
 
+def reload_error_of(words):
+    """The address range whose reads alone get error responses on the tile
+    unit's ID, from +err_id=3, +err_lo, +err_hi and +err_reads_only=1, as
+    (low, high) or None."""
+    values = dict(word[1:].split("=", 1) for word in words if "=" in word)
+    if values.get("err_id") != "3" or values.get("err_reads_only", "0") == "0":
+        return None
+    return int(values.get("err_lo", "0"), 16), int(values.get("err_hi", "ffffffff"), 16)
+
+
+def reload_error_halves(scene, error, report):
+    """Halves of the save area that the read error range covers, as (tile, 0)
+    for color and (tile, 1) for depth.
+
+    Every beat of a burst that meets the range gets an error response, and a
+    burst never crosses 4 KiB. So the failed words are known only when the
+    range is made of whole halves on 4 KiB boundaries.
+    """
+    low, high = error
+    halves = set()
+    for tile in range(scene.tiles_x * scene.tiles_y):
+        for half in (0, 1):
+            start = scene.save_base + 8192 * tile + 4096 * half
+            if start > high or start + 4095 < low:
+                continue
+            if start < low or start + 4095 > high or start % 4096:
+                report.fail("scene purpose", "the read error range %08X to %08X covers part "
+                            "of a 4 KiB half of tile %d's save area" % (low, high, tile))
+            halves.add((tile, half))
+    return halves
+
+
+def reload_resets(scene, busy_per_pass, images, halves):
+    """List positions at which a failed reload leaves a tile's color or depth at
+    the clear value, for render.render, and the error beats this takes.
+
+    Every render that reloads the tile fails on the halves in the range, so
+    the tile restarts from the clear value after the entries of the passes
+    before that render. A half is 256 beats.
+    """
+    plan = passes.plan_frame(scene.tiles_x * scene.tiles_y, busy_per_pass)
+    resets = {}
+    beats = 0
+    for tile, half in sorted(halves):
+        done = 0
+        for number, visit in enumerate(plan):
+            if tile in visit.reload:
+                color, depth = resets.setdefault(tile, {}).get(done, (False, False))
+                resets[tile][done] = (color or half == 0, depth or half == 1)
+                beats += 256
+            done += len(images[number][0].get(tile, []))
+    return resets, beats
+
+
 def stray_read_error(results):
     """AXI_READ when the memory sent a read beat with nothing outstanding on its ID.
 
@@ -736,7 +797,7 @@ def stray_read_error(results):
     return ERROR_AXI_READ if results.get("stray_read_beats", 0) else 0
 
 
-def check_registers(scene, binned, results, report, walk_errors=0):
+def check_registers(scene, binned, results, report, walk_errors=0, reads_only=False):
     strays = results.get("stray_returns", 0)
     expected = {
         "CNT_TRI_IN": binned.triangles_in,
@@ -745,7 +806,9 @@ def check_registers(scene, binned, results, report, walk_errors=0):
         "ERROR": (binned.errors | scene.expect_error | walk_errors
                   | (ERROR_STRAY if strays else 0) | stray_read_error(results)),
     }
-    if results.get("error_responses", 0):
+    if results.get("error_responses", 0) and reads_only:
+        expected["ERROR"] |= ERROR_AXI_READ
+    elif results.get("error_responses", 0):
         # injected AXI errors: the frame must still end, flagged; its contents are not defined
         del expected["ERROR"]
         if not results.get("ERROR", 0) & (ERROR_AXI_READ | ERROR_AXI_WRITE):
@@ -778,9 +841,15 @@ def check_registers(scene, binned, results, report, walk_errors=0):
 
 
 def check_frame(scene, frame, outdir, results, memory, traffic, packet_offset, report,
-                overwrite=None):
+                overwrite=None, reload_error=None):
     binned = binning.bin_scene(frame)
     partial = results.get("CNT_PARTIAL", 0)
+    injected = results.get("error_responses", 0)
+    halves = set()
+    if reload_error is not None:
+        halves = reload_error_halves(frame, reload_error, report)
+    # reload errors alone leave the frame's outcome defined
+    defined = not injected or reload_error is not None
     walk_errors = 0
     if overwrite is None:
         rendered = render.render(frame, binned)
@@ -794,7 +863,7 @@ def check_frame(scene, frame, outdir, results, memory, traffic, packet_offset, r
         if results.get(name, 0) < least:
             report.fail("scene purpose", "%s: at least %d expected, seen %d"
                         % (name, least, results.get(name, 0)))
-    check_registers(frame, binned, results, report, walk_errors)
+    check_registers(frame, binned, results, report, walk_errors, reload_error is not None)
     if binned.start_failed:
         written = sum(1 for _ in memory.written_bytes())
         if written:
@@ -808,21 +877,34 @@ def check_frame(scene, frame, outdir, results, memory, traffic, packet_offset, r
         return
     check_regions(frame, memory, partial > 0 or frame.zstore, report)
     check_pool_ends(frame, memory, report)
-    injected = results.get("error_responses", 0)
+    split = None
+    if defined and partial and frame.expect_overflow is not False:
+        split = check_passes(frame, outdir, binned, partial, report)
+    if halves and split is not None:
+        resets, beats = reload_resets(frame, split[1], split[0], halves)
+        rendered = render.render(frame, binned, resets=resets)
+        report.note("reloads fail on %s, %d error beats expected, %d seen" % (
+            ", ".join("the %s of tile %d" % ("depth" if half else "color", tile)
+                      for tile, half in sorted(halves)), beats, injected))
+        if injected < beats:
+            report.fail("reload errors", "%d error responses expected at least, %d seen"
+                        % (beats, injected))
+    elif reload_error is not None and injected:
+        report.fail("reload errors", "%d error responses, but the frame reloads nothing in "
+                    "the range" % injected)
     # a write answered with an error may be lost, so then no pixel has to have landed
     if not results.get("ERROR", 0) & ERROR_AXI_WRITE:
-        check_framebuffer(frame, memory, rendered, report, values=not injected)
-        if frame.zstore and not injected:
+        check_framebuffer(frame, memory, rendered, report, values=defined)
+        if frame.zstore and defined:
             check_depth_store(frame, memory, rendered, report)
-    if injected:
+    if not defined:
         report.note("%d AXI error responses injected, lists, records and pixel values not checked"
                     % injected)
     elif partial and frame.expect_overflow is not False:
-        split = check_passes(frame, outdir, binned, partial, report)
         if split is not None:
             if frame.expect_draw_split:
                 check_draw_split(frame, binned, split[0], packet_offset, report)
-            check_tile_traffic(frame, traffic, split[1], report)
+            check_tile_traffic(frame, traffic, split[1], report, halves)
     else:
         lists = decode_lists(frame, memory, binned, report)
         check_large_appends(frame, memory, lists, "", report)
@@ -913,11 +995,12 @@ def run(name, outdir, seed=None):
     traffic += [{}] * (len(frames) - len(traffic))
 
     overwrite = overwrite_of(cases.plusargs(name).split())
+    reload_error = reload_error_of(cases.plusargs(name).split())
     for frame, values, memory, seen in zip(frames, results, memories, traffic):
         prefix = "frame %d: " % frame.index if len(frames) > 1 else ""
         _, packet_offset = frame.taken()
         check_frame(scene, frame, outdir, values, memory, seen, packet_offset,
-                    FrameReport(report, prefix), overwrite)
+                    FrameReport(report, prefix), overwrite, reload_error)
     return report.print(name)
 
 

@@ -20,10 +20,16 @@ def clear_depth_value(scene):
     return scene.clear_depth
 
 
-def render(scene, binned, tile_lists=None):
+def render(scene, binned, tile_lists=None, resets=None):
     """Every triangle in submission order. A tile whose entry in tile_lists
     differs from the reference list is drawn again from that list alone, as
-    the render reads it from memory."""
+    the render reads it from memory.
+
+    resets gives, per tile, the list positions at which the tile's color or
+    depth goes back to the clear value, as {tile: {position: (color, depth)}}.
+    Such a tile is drawn again too, and a position equal to the list length
+    resets the tile after its last entry.
+    """
     count = len(arith.sample_offsets(scene.msaa))
     shape = (count, scene.height, scene.width)
     color = np.full(shape, scene.clear_color & 0xFFFFFFFF, dtype=np.int64)
@@ -40,16 +46,29 @@ def render(scene, binned, tile_lists=None):
         _draw(scene, rec, decoded[packet], color, depth, stencil, has_stencil)
 
     size = arith.tile_size(scene.msaa)
-    for tile, entries in (tile_lists or {}).items():
-        if entries == binned.tile_lists.get(tile, []):
-            continue
+    clear_color = scene.clear_color & (0xFFFF if scene.color_format == arith.CFMT_RGB565
+                                       else 0xFFFFFFFF)
+    redrawn = {tile: entries for tile, entries in (tile_lists or {}).items()
+               if entries != binned.tile_lists.get(tile, [])}
+    for tile in resets or {}:
+        redrawn.setdefault(tile, (tile_lists or {}).get(tile, binned.tile_lists.get(tile, [])))
+    for tile, entries in redrawn.items():
         ty, tx = divmod(tile, scene.tiles_x)
         area = (slice(None), slice(ty * size, (ty + 1) * size), slice(tx * size, (tx + 1) * size))
-        color[area] = scene.clear_color & (0xFFFF if scene.color_format == arith.CFMT_RGB565
-                                           else 0xFFFFFFFF)
+        color[area] = clear_color
         depth[area] = clear_depth_value(scene)
         stencil[area] = scene.clear_stencil & 0xFF
-        for index, packet in entries:
+        marks = (resets or {}).get(tile, {})
+        for position in range(len(entries) + 1):
+            reset_color, reset_depth = marks.get(position, (False, False))
+            if reset_color:
+                color[area] = clear_color
+            if reset_depth:
+                depth[area] = clear_depth_value(scene)
+                stencil[area] = scene.clear_stencil & 0xFF
+            if position == len(entries):
+                break
+            index, packet = entries[position]
             if packet not in decoded:
                 decoded[packet] = arith.decode_draw_state(packet)
             _draw(scene, binned.records[index], decoded[packet], color, depth, stencil,
