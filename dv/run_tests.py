@@ -215,6 +215,12 @@ FIGURES = {
     "tile_change_partial": ("most idle rasterizer clocks at a 1x tile change, first partial "
                             "render", "tile_change_first_partial_idle_max", None, 0,
                             (AT_MOST, 64)),
+    "tile_change_zstore_short": ("most idle rasterizer clocks at a 1x tile change, ZSTORE, "
+                                 "short tiles between full ones", "tile_change_idle_max", None,
+                                 0, (AT_MOST, 64)),
+    "tile_change_partial_short": ("most idle rasterizer clocks at a 1x tile change, first "
+                                  "partial render, short tiles between full ones",
+                                  "tile_change_first_partial_idle_max", None, 0, (AT_MOST, 64)),
     "overflow_tile_change": ("most idle rasterizer clocks at a 1x tile change, every render",
                              "tile_change_idle_max", None, 0, (AT_MOST, 64)),
     "resumed_empty_tiles": ("most idle rasterizer clocks at a 1x tile change, every render, "

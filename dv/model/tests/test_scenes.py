@@ -10,7 +10,7 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), ".."))
 sys.path.insert(0, os.path.dirname(__file__))
 
-from tnref import arith, binning, cases, passes, render  # noqa: E402
+from tnref import arith, binning, cases, check, passes, render  # noqa: E402
 from tnref.scene import Scene  # noqa: E402
 from test_check import fake_run  # noqa: E402
 from test_render import compare  # noqa: E402
@@ -546,6 +546,134 @@ def test_large_triangles_outgrow_the_tail_cache():
     # 64 lines of two tiles keep 128 runs open
     assert len(large) == 2 and all(reached[index] > 128 for index in large)
     assert len(passes.estimate_passes(scene, binned)) > 2
+
+
+def split_at(frame, binned, first):
+    """Per-pass lists and busy tiles of a frame whose second pass starts with record first."""
+    images = [({}, None), ({}, None)]
+    for tile, entries in binned.tile_lists.items():
+        for index, state in entries:
+            images[index >= first][0].setdefault(tile, []).append((index, state))
+    return images, [set(lists) for lists, _ in images]
+
+
+def first_overflow(frame, reserve):
+    """The first record of the second pass by the admission estimate."""
+    whole = frame.packets
+    for count in range(1, len(whole)):
+        frame.packets = whole[:count] + [whole[-1]]
+        binned = binning.bin_scene(frame)
+        if len(passes.estimate_passes(frame, binned, reserve)) > 1:
+            frame.packets = whole
+            return len(binned.records) - 1
+    frame.packets = whole
+    return None
+
+
+def tile_area(frame, tile):
+    ty, tx = divmod(tile, frame.tiles_x)
+    size = frame.tile
+    return slice(ty * size, (ty + 1) * size), slice(tx * size, (tx + 1) * size)
+
+
+def test_color_reload_error_fails_one_color_half():
+    """Each frame overflows once, its read errors cover exactly the color half
+    of the named tile, and wherever the final pass may start, that tile has
+    pixels that no triangle of the final pass covers. There the failed reload
+    must show the clear color, which differs from the tile's own saved color
+    and, for tile 2, from the color of tile 0 that its buffer held before."""
+    module = cases.module("color_reload_error")
+    error = check.reload_error_of(cases.plusargs("color_reload_error").split())
+    scene = load("color_reload_error")
+    assert [frame.msaa for frame in scene.frames] == [arith.MSAA_1X] * 2
+    for frame, tile in zip(scene.frames, module.TILES.values()):
+        report = check.Report()
+        assert check.reload_error_halves(frame, error, report) == {(tile, 0)}
+        assert not report.failures
+        binned = binning.bin_scene(frame)
+        for busy in estimated("color_reload_error")[frame.index]:
+            assert len(busy) == 2, busy
+        plain = render.render(frame, binned)
+        rows, columns = tile_area(frame, tile)
+        for reserve in (passes.RESERVE - 30, passes.RESERVE):
+            first = first_overflow(frame, reserve)
+            assert first is not None and first > 2, first
+            images, busy = split_at(frame, binned, first)
+            resets, beats = check.reload_resets(frame, busy, images, {(tile, 0)})
+            assert resets == {tile: {len(images[0][0][tile]): (True, False)}} and beats == 256
+            failed = render.render(frame, binned, resets=resets)
+            covered = np.zeros((frame.height, frame.width), dtype=bool)
+            for index in range(first, len(binned.records)):
+                rec = binned.records[index]
+                for y in range(rec["ymin"], rec["ymax"] + 1):
+                    for x in range(rec["xmin"], rec["xmax"] + 1):
+                        covered[y, x] |= any(
+                            arith.covered(rec, 256 * x + ox, 256 * y + oy, frame.msaa)
+                            for ox, oy in arith.sample_offsets(frame.msaa))
+            open_pixels = ~covered[rows, columns]
+            assert open_pixels.sum() >= 512, open_pixels.sum()
+            shown = failed.pixels[rows, columns][open_pixels]
+            assert (shown == frame.clear_color).all()
+            assert (plain.pixels[rows, columns][open_pixels] != frame.clear_color).all()
+            if tile:
+                older = plain.pixels[tile_area(frame, tile - 2)]
+                assert (older[open_pixels] != frame.clear_color).all()
+            outside = np.ones((frame.height, frame.width), dtype=bool)
+            outside[rows, columns] = False
+            assert (failed.pixels[outside] == plain.pixels[outside]).all()
+
+
+def test_overflow_then_plain_shows_stale_buffers():
+    """An overflowing frame and a plain frame at 1x, then at 4x, two tiles each
+    and a clear color each. Every plain frame leaves pixels of both tiles at its
+    clear color, and the frame before has no sample of that color there."""
+    scene = load("overflow_then_plain")
+    frames = scene.frames
+    assert [frame.expect_overflow for frame in frames] == [True, False, True, False]
+    assert [frame.msaa for frame in frames] == [arith.MSAA_1X] * 2 + [arith.MSAA_4X] * 2
+    assert all(frame.tiles_x * frame.tiles_y == 2 and not frame.zstore for frame in frames)
+    assert len({frame.clear_color for frame in frames}) == len(frames)
+    estimates = estimated("overflow_then_plain")
+    for number in (0, 2):
+        assert all(len(busy) == 2 for busy in estimates[number])
+        assert all(len(busy) == 1 for busy in estimates[number + 1])
+        before, after = frames[number], frames[number + 1]
+        old = render.render(before, binning.bin_scene(before))
+        new = render.render(after, binning.bin_scene(after))
+        for tile in range(2):
+            area = tile_area(after, tile)
+            open_pixels = new.pixels[area] == after.clear_color
+            assert open_pixels.sum() >= after.tile ** 2 // 2, (number, tile)
+            stale = old.color[(slice(None),) + area][:, open_pixels]
+            assert (stale != after.clear_color).all(), (number, tile)
+
+
+def test_short_tile_scenes_put_short_tiles_between_full_ones():
+    """Tiles in walk order have 1,088, 136 and 1,088 quads, repeated, in the
+    ZSTORE render and in the first pass of the partial scene, whose last two
+    triangles cover the target."""
+    full, short = 1088, 136
+    scene = load("tile_change_zstore_short")
+    assert scene.zstore and scene.msaa == arith.MSAA_1X and not scene.expect_overflow
+    counts = [trace(scene).quads.get(tile, 0) for tile in range(scene.tiles_x * scene.tiles_y)]
+    assert counts == [short if tile % 3 == 1 else full for tile in range(len(counts))], counts
+    assert counts.count(short) >= 2
+    for tile, count in enumerate(counts):
+        if count == short:
+            assert counts[tile - 1] == full
+            assert tile + 1 == len(counts) or counts[tile + 1] == full
+
+    partial = load("tile_change_partial_short")
+    assert partial.expect_overflow and not partial.zstore
+    binned = binning.bin_scene(partial)
+    layers = len(binning.bin_scene(scene).records)
+    assert len(binned.records) == layers + 2
+    for index in (layers, layers + 1):
+        assert passes.worst_case(binned.records[index], partial.msaa) == 2 + len(counts)
+    partial.packets = partial.packets[:-3] + partial.packets[-1:]
+    assert [trace(partial).quads.get(tile, 0) for tile in range(len(counts))] == counts
+    for name in ("tile_change_zstore_short", "tile_change_partial_short"):
+        assert cases.plusargs(name) == cases.plusargs("tile_change_zstore")
 
 
 if __name__ == "__main__":
