@@ -151,11 +151,12 @@ Memory model
 The AXI memory model answers with a configurable latency (100 clocks in the
 rate tests), reorders responses across IDs, keeps order within an ID, and
 starts from random contents drawn from the run's seed. Error responses can be
-injected per ID and address range. The latency of ``+mem_lat=N`` is drawn
-from ``N/2`` to ``3N/2`` clocks per burst. With ``+mem_fixed=1`` it is
-exactly ``N``: a read's first beat can be taken ``N`` clocks after its AR and
-a write response ``N`` clocks after the last W beat, when no other burst holds
-the channel.
+injected per ID and address range, and with ``+err_reads_only=1`` on reads
+alone, so a save to the range lands and only its reload fails. The latency
+of ``+mem_lat=N`` is drawn from ``N/2`` to ``3N/2`` clocks per burst. With
+``+mem_fixed=1`` it is exactly ``N``: a read's first beat can be taken ``N``
+clocks after its AR and a write response ``N`` clocks after the last W beat,
+when no other burst holds the channel.
 
 A scene can also name one word that the model writes over each time the block
 writes it (``+overwrite_addr`` and ``+overwrite_data``, hex, byte address of
@@ -311,6 +312,17 @@ A frame in which the memory model sent stray read beats must also set
 ``ERROR.AXI_READ``. Those beats carry OKAY responses, so unlike a frame with
 injected errors it is checked on every group, lists and pixels included.
 
+Failed reloads are the one kind of injected error whose outcome the checker
+predicts. With ``+err_id=3`` and ``+err_reads_only=1`` the Errors section of
+the Interface specification applies: the words of a failed reload read are
+left at the clear value. The range must cover whole 4 KiB halves of save
+areas (color or depth), because every beat of a burst that meets the range
+fails. In every render that reloads such a tile, the model restarts the
+failed half from the clear value after the tile's list entries of the earlier
+passes, and the frame is checked on every group. ``ERROR`` must be the
+model's value plus ``AXI_READ``, and at least 256 error beats must come for
+each failed half in each reload.
+
 The framebuffer rows are padded by 64 bytes beyond the target width by
 default, so a write past the right edge of the target shows up as a stray
 write. A frame that overflows is checked on its lists over all passes instead
@@ -329,8 +341,9 @@ reload must read all of it, so every 512-byte unit needs 32 beats, and in a
 later partial render exactly 32. A tile
 outside the plan gets no save-area beat, except that with ZSTORE the final
 render writes the depth half of every tile. A frame with injected AXI errors
-is not checked on visits. The check needs ``SAVE_BASE`` on a 512-byte boundary
-and fails otherwise.
+is not checked on visits, unless its only errors are failed reloads, whose
+halves are then left out of the reads. The check needs ``SAVE_BASE`` on a
+512-byte boundary and fails otherwise.
 
 The reserve check takes, for every overflow, the free count ``F`` left at the
 end of the pass (the pool granules less those holding a written byte in the
@@ -678,6 +691,17 @@ axi_error_reload       128x64   ``+err_id=3``         error responses on every t
                                                       access of a frame that overflows,
                                                       so save writes and reload reads
                                                       fail
+color_reload_error     96x64    ``+err_*``            two frames with one overflow each,
+                                                      whose final render fails the color
+                                                      reload of one tile. The error
+                                                      range stays put and ``SAVE_BASE``
+                                                      moves, so it hits tile 2, whose
+                                                      buffer last held tile 0, and then
+                                                      tile (0, 0), which loads into the
+                                                      current buffer. The final pass
+                                                      leaves the right half of every
+                                                      tile uncovered, where the clear
+                                                      color must show
 stray_read             128x128  ``+stray_read=100``   a read beat on each of IDs 0 to 3
                                                       with nothing outstanding on it, in
                                                       the render of the ``many_small``
@@ -887,6 +911,12 @@ random_mix_reset      5, as            the ``random_mix`` frames with
                       random_mix       ``+reset_frame=2 +reset_at=900``, so the
                                        block and the models reset in the third
                                        frame and every frame runs again
+overflow_then_plain   4: two at        a frame with one overflow, then a frame
+                      64x32, two at    without one that leaves most pixels of both
+                      32x16 4x         tiles uncovered, at 1x and again at 4x. Each
+                                       frame has its own clear color, so a tile
+                                       buffer left over from the reloading render
+                                       shows
 ====================  ===============  ==============================================
 
 ``make test`` runs the two ``random_mix`` scenes on seed 1. We also ran each
@@ -898,83 +928,100 @@ seed after it. All 80 runs passed, the longest in 118 s.
 
 Measurement scenes. Each is also checked bit for bit:
 
-====================  ==========  ========================  ==========================
-scene                 target      plusargs                  what it measures
-====================  ==========  ========================  ==========================
-bin_rate_mesh         1920x1080   ``+mem_lat=100``,         binning rate on 2,400
-                                  ``+max_cycles=4000000``   strip-mesh triangles of
-                                                            16-pixel cells (a row
-                                                            crosses 60 tiles) and 480
-                                                            triangles four tiles wide
-                                                            and one high
-bin_rate_scattered    1920x1080   as bin_rate_mesh          binning rate on 2,880
-                                                            triangles of 6 to 24
-                                                            pixels at random places
-quad_rate             128x128     ``+sh_lat=20``,           released quads per clock
-                                  ``+mem_lat=100``          on 1,536 overlapping
-                                                            triangles with 8 to
-                                                            16-pixel boxes under LESS,
-                                                            in bursts of eight per
-                                                            tile
-quad_rate_late        128x128     as quad_rate              the quad_rate scene with
-                                                            early depth off in its
-                                                            draw state
-quad_rate_small       128x128     as quad_rate              the same with 2,048
-                                                            triangles of 2 to 6 pixels
-tile_change           128x128     ``+mem_lat=100``          idle rasterizer clocks per
-                                                            tile change, with four
-                                                            full layers per tile
-                                                            (about 1,000 quads, more
-                                                            than a 256-beat
-                                                            writeback)
-tile_change_zstore    128x64      ``+sh_lat=20``,           the same in a render that
-                                  ``+sh_fixed=1``,          stores depth (ZSTORE).
-                                  ``+mem_lat=100``,         Each tile gets four layers
-                                  ``+mem_fixed=1``          of two triangles that fill
-                                                            it exactly (1,088 quads),
-                                                            at constant depths 0x10000
-                                                            apart from 0x800000 under
-                                                            LEQUAL
-tile_change_partial   128x64      as tile_change_zstore     the same layers without
-                                                            ZSTORE in the first
-                                                            partial render of a frame,
-                                                            which saves color and
-                                                            depth. Two triangles over
-                                                            the target follow them and
-                                                            overflow a pool of 71
-                                                            granules above the reserve
-overflow_tile_change  128x64      ``+mem_lat=100``          idle rasterizer clocks per
-                                                            1x tile change in the
-                                                            renders of a frame that
-                                                            overflows, where every
-                                                            tile saves and later
-                                                            renders reload, with each
-                                                            tile's first triangles in
-                                                            its bottom-right corner
-resumed_empty_tiles   256x64      ``+mem_lat=100``          the same over three
-                                                            passes with heavy and
-                                                            empty tiles alternating,
-                                                            so the later partial
-                                                            render skips every other
-                                                            tile
-resumed_reload_runs   128x64      as tile_change_zstore     the tile_change_zstore
-                                                            layers without ZSTORE
-                                                            three times over, each
-                                                            copy 0x40000 nearer,
-                                                            on a pool of 232 granules.
-                                                            The frame renders in seven
-                                                            passes, the middle ones
-                                                            skip tiles, and tiles of
-                                                            1,088 and of 136 quads
-                                                            follow each other in
-                                                            reloading renders
-sparse_large_target   1024x256    ``+mem_lat=100``          render clocks per pass of
-                                                            a frame of 150 small
-                                                            triangles that overflows
-                                                            three times, each middle
-                                                            pass skipping at least
-                                                            120 of 256 tiles
-====================  ==========  ========================  ==========================
+=========================  ==========  ========================  ==========================
+scene                      target      plusargs                  what it measures
+=========================  ==========  ========================  ==========================
+bin_rate_mesh              1920x1080   ``+mem_lat=100``,         binning rate on 2,400
+                                       ``+max_cycles=4000000``   strip-mesh triangles of
+                                                                 16-pixel cells (a row
+                                                                 crosses 60 tiles) and 480
+                                                                 triangles four tiles wide
+                                                                 and one high
+bin_rate_scattered         1920x1080   as bin_rate_mesh          binning rate on 2,880
+                                                                 triangles of 6 to 24
+                                                                 pixels at random places
+quad_rate                  128x128     ``+sh_lat=20``,           released quads per clock
+                                       ``+mem_lat=100``          on 1,536 overlapping
+                                                                 triangles with 8 to
+                                                                 16-pixel boxes under LESS,
+                                                                 in bursts of eight per
+                                                                 tile
+quad_rate_late             128x128     as quad_rate              the quad_rate scene with
+                                                                 early depth off in its
+                                                                 draw state
+quad_rate_small            128x128     as quad_rate              the same with 2,048
+                                                                 triangles of 2 to 6 pixels
+tile_change                128x128     ``+mem_lat=100``          idle rasterizer clocks per
+                                                                 tile change, with four
+                                                                 full layers per tile
+                                                                 (about 1,000 quads, more
+                                                                 than a 256-beat
+                                                                 writeback)
+tile_change_zstore         128x64      ``+sh_lat=20``,           the same in a render that
+                                       ``+sh_fixed=1``,          stores depth (ZSTORE).
+                                       ``+mem_lat=100``,         Each tile gets four layers
+                                       ``+mem_fixed=1``          of two triangles that fill
+                                                                 it exactly (1,088 quads),
+                                                                 at constant depths 0x10000
+                                                                 apart from 0x800000 under
+                                                                 LEQUAL
+tile_change_partial        128x64      as tile_change_zstore     the same layers without
+                                                                 ZSTORE in the first
+                                                                 partial render of a frame,
+                                                                 which saves color and
+                                                                 depth. Two triangles over
+                                                                 the target follow them and
+                                                                 overflow a pool of 71
+                                                                 granules above the reserve
+tile_change_zstore_short   128x64      as tile_change_zstore     the tile_change_zstore
+                                                                 render with tiles of
+                                                                 1,088, 136 and 1,088
+                                                                 quads repeating in walk
+                                                                 order. A short tile has
+                                                                 one triangle of the top
+                                                                 layer, which covers half
+                                                                 the tile
+tile_change_partial_short  128x64      as tile_change_zstore     the tiles of
+                                                                 tile_change_zstore_short
+                                                                 without ZSTORE in the
+                                                                 first partial render,
+                                                                 with the two triangles of
+                                                                 tile_change_partial after
+                                                                 them on a pool of 50
+                                                                 granules above the
+                                                                 reserve
+overflow_tile_change       128x64      ``+mem_lat=100``          idle rasterizer clocks per
+                                                                 1x tile change in the
+                                                                 renders of a frame that
+                                                                 overflows, where every
+                                                                 tile saves and later
+                                                                 renders reload, with each
+                                                                 tile's first triangles in
+                                                                 its bottom-right corner
+resumed_empty_tiles        256x64      ``+mem_lat=100``          the same over three
+                                                                 passes with heavy and
+                                                                 empty tiles alternating,
+                                                                 so the later partial
+                                                                 render skips every other
+                                                                 tile
+resumed_reload_runs        128x64      as tile_change_zstore     the tile_change_zstore
+                                                                 layers without ZSTORE
+                                                                 three times over, each
+                                                                 copy 0x40000 nearer,
+                                                                 on a pool of 232 granules.
+                                                                 The frame renders in seven
+                                                                 passes, the middle ones
+                                                                 skip tiles, and tiles of
+                                                                 1,088 and of 136 quads
+                                                                 follow each other in
+                                                                 reloading renders
+sparse_large_target        1024x256    ``+mem_lat=100``          render clocks per pass of
+                                                                 a frame of 150 small
+                                                                 triangles that overflows
+                                                                 three times, each middle
+                                                                 pass skipping at least
+                                                                 120 of 256 tiles
+=========================  ==========  ========================  ==========================
 
 The tile-change figure is measured at the ports of the block, in every kind
 of render. A quad request at 1x belongs to tile ``(sh_req_x >> 5, sh_req_y >>
@@ -1021,12 +1068,12 @@ A worst or mean value is written only where a change was counted, so a scene
 whose renders had none fails as unreadable. ``sim.log`` has a line for every
 render and one for every change of more than 64 clocks, with its tiles, the
 new tile's quads and the clocks over which they were requested.
-``tile_change_partial`` is judged on its first partial render, and the other
-tile-change scenes on every render.
+``tile_change_partial`` and ``tile_change_partial_short`` are judged on their
+first partial render, and the other tile-change scenes on every render.
 
 A scene with a target fails when its figure crosses it: ``quad_rate`` and
 ``quad_rate_late`` below 0.9 quads per clock, ``bin_rate_mesh`` and
-``bin_rate_scattered`` above 12.0 clocks per triangle, and the six
+``bin_rate_scattered`` above 12.0 clocks per triangle, and the eight
 tile-change scenes above 64 idle clocks. A figure that is missing from
 ``result.txt`` fails too. Scenes that miss their
 target today are listed in ``dv/tests/known_failures.txt`` with the figure,
@@ -1103,8 +1150,14 @@ tile whose table entry an earlier frame left valid, that the discard scenes
 put early discarding quads behind late quads at the same position (more than
 1,000 of them and at least 20 wholly discarded), that the tile-edge layers
 put edges through samples, and that every reset scene names the traffic it
-needs. The stand-in skips scenes that must overflow, because it writes one
-pass, and scenes with an overwritten list word, because it renders the
+needs. For ``color_reload_error`` it checks that the error range covers
+exactly the named color half in each frame and that, wherever the estimate
+puts the overflow, the final pass leaves pixels of that tile uncovered whose
+saved color, and for tile 2 the color of tile 0, differ from the clear color.
+Each plain frame of ``overflow_then_plain`` must leave pixels of both tiles
+where the frame before has no sample of its clear color, and the short-tile
+scenes must have 1,088, 136 and 1,088 quads per tile in walk order. The
+stand-in skips scenes that must overflow, because it writes one pass, and scenes with an overwritten list word, because it renders the
 reference lists. The stand-in writes exactly what the model expects, so it exercises neither shader reordering, backpressure nor
 random initial memory. Those need the top-level testbench.
 
