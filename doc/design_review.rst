@@ -402,3 +402,75 @@ or more. Three faults were found and fixed before the RTL.
      - ``pb_range_start`` (a buffer 64 bytes past the top, one both too small
        and past it, one ending exactly at 2**32); ``pool_clamped``
      - passes
+
+The tile unit's handover was then changed so that a tile change that saves
+depth stays within the idle budget: the ready mask turns ready only after
+the whole handover, a waiting test enters once the save has read its word,
+depth saves and writeback take the write channel in the order they begin,
+and the next tile's color is read into the spare buffer behind the
+writeback's reads instead of after a bulk clear. The plan was read again in
+the same way before its RTL. Two of the findings were faults of the plan's
+text rather than of the design, one was a missed target, and one was wording.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 26 18 8
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+     - status
+   * - 28
+     - The spare is no longer bulk-cleared after the writeback of a
+       reloading tile. A 1x frame overflows once, and the final render's
+       color reload of tile 2 gets SLVERR on every beat. Tile 2's buffer
+       last held tile 0, so if an error beat were only dropped, tile 2's
+       uncovered pixels would show tile 0's colors instead of
+       ``CLEAR_COLOR``.
+     - data corruption
+     - A reload beat sets its word's clear bit to the beat's error flag, so
+       an errored word reads as the clear color whatever the buffer held.
+       The Microarchitecture document now says so.
+     - ``color_reload_error`` (reads alone fail, on tile 2 after tile 0 and
+       on tile (0, 0)); ``axi_error_reload``
+     - passes
+   * - 29
+     - The plan named one buffer to clear at the next render start. Frame N
+       is 2x1 tiles with one overflow and frame N+1 has none. Tile (1, 0) of
+       frame N+1 would get the buffer that the last tile of frame N left,
+       and either wait for a clear that never comes or show frame N's
+       colors.
+     - data corruption, hang
+     - ``ax_render_start`` clears both color buffers, and the text says so.
+       Within a render the spare skips its clear only after a token whose
+       next tile reloads, since every word of it then gets a reload beat
+       before the next token.
+     - ``overflow_then_plain`` (four frames at 1x and 4x, each with its own
+       clear color); ``random_frames``
+     - passes
+   * - 30
+     - A render that saves depth, with a tile of 136 quads between two of
+       1,088. After the short tile the write channel carries the previous
+       tile's writeback and then the short tile's depth save, 512 beats,
+       before the next full tile's blocks are ready, while the ordered queue
+       is already full. The review estimated about 290 idle clocks against
+       64.
+     - missed target
+     - None within the area, because a second depth buffer or a deeper write
+       path would be needed. The job order cuts the cost from 637 to 450
+       idle clocks, and the case is listed in the README.
+     - ``tile_change_zstore_short``, ``tile_change_partial_short``
+     - fails its figure (README)
+   * - 31
+     - The plan kept "writeback waits while any block is left to save",
+       which read together with a save that waits for a running writeback
+       deadlocks when a handover comes during a writeback.
+     - hang (in the text)
+     - The writeback waits only for a save that began before it, a
+       writeback job ends when its reader is done and its last address has
+       been taken, and write data follows the address order.
+     - ``a_save_after_writeback``; ``tile_change_zstore``,
+       ``resumed_reload_runs``
+     - passes
