@@ -83,6 +83,16 @@ module tb_axi_memory
   int unsigned write_hold_max;
   int unsigned read_hold_max;
   tb_random mode_rng;
+  int unsigned aw_ready_percent;
+  int unsigned w_ready_percent;
+  int unsigned ar_ready_percent;
+  bit w_ahead;
+  bit aw_after_w;
+  int unsigned read_latency_max;
+  int unsigned read_latency_id0;
+  int unsigned write_latency_max;
+  int unsigned b_idle_percent;
+  tb_random channel_rng;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -99,8 +109,19 @@ module tb_axi_memory
     if (!$value$plusargs("stray_render=%d", stray_render)) stray_render = 0;
     if (!$value$plusargs("hold_writes=%d", write_hold_max)) write_hold_max = 0;
     if (!$value$plusargs("hold_reads=%d", read_hold_max)) read_hold_max = 0;
+    if (!$value$plusargs("aw_ready=%d", aw_ready_percent)) aw_ready_percent = 100;
+    if (!$value$plusargs("w_ready=%d", w_ready_percent)) w_ready_percent = 100;
+    if (!$value$plusargs("ar_ready=%d", ar_ready_percent)) ar_ready_percent = 100;
+    if (!$value$plusargs("w_ahead=%d", w_ahead)) w_ahead = 0;
+    if (!$value$plusargs("aw_after_w=%d", aw_after_w)) aw_after_w = 0;
+    if (aw_after_w) w_ahead = 1;
+    if (!$value$plusargs("read_lat=%d", read_latency_max)) read_latency_max = 0;
+    if (!$value$plusargs("read_lat_id0=%d", read_latency_id0)) read_latency_id0 = 0;
+    if (!$value$plusargs("write_lat=%d", write_latency_max)) write_latency_max = 0;
+    if (!$value$plusargs("b_idle=%d", b_idle_percent)) b_idle_percent = 0;
     rng = new({32'hA11E_0000, seed});
     mode_rng = new({32'h57A1_0000, seed});
+    channel_rng = new({32'h4EAD_0000, seed});
   end
 
   // Memory by 16-byte beat, and the cumulative strobe of every beat written since reset
@@ -148,6 +169,24 @@ module tb_axi_memory
     low = mean_latency / 2;
     if (low == 0) low = 1;
     return cycle + longint'(low) + longint'(rng.below(mean_latency + 1));
+  endfunction
+
+  // latency ranges of the channel modes, in place of the mean latency
+  function automatic longint read_due(input logic [3:0] id);
+    longint extra;
+    if (read_latency_max == 0) return draw_due();
+    extra = (id == 4'd0) ? longint'(read_latency_id0) : 0;
+    return cycle + 1 + longint'(channel_rng.below(read_latency_max)) + extra;
+  endfunction
+
+  function automatic longint write_due();
+    if (write_latency_max == 0) return draw_due();
+    return cycle + 1 + longint'(channel_rng.below(write_latency_max));
+  endfunction
+
+  function automatic logic channel_ready(input int unsigned percent);
+    if (percent >= 100) return 1'b1;
+    return channel_rng.below(100) < percent;
   endfunction
 
   function automatic bit burst_error(input logic [3:0] id, input logic [31:0] addr,
@@ -391,8 +430,68 @@ module tb_axi_memory
     beats_against_hold = 0;
   endtask
 
+  // Write data ahead of its address (+w_ahead=1). AXI lets a slave take W
+  // beats before the burst's AW, so the model keeps them in order and lands
+  // them once the address is known. With +aw_after_w=1 awready is also held
+  // low until the first W beat of the next burst has been taken.
+  typedef struct packed {
+    logic [127:0] data;
+    logic [15:0]  strobe;
+    logic         last;
+  } beat_t;
+
+  beat_t early_beats[$];
+  bit w_burst_open;
+  longint w_bursts_begun;
+  longint aw_bursts_taken;
+  int unsigned w_ahead_bursts;
+
+  task automatic check_w_ahead();
+    if (!w_ahead) return;
+    $display("memory model: frame %0d: %0d bursts with write data ahead of the address",
+             frame_index - 1, w_ahead_bursts);
+    if (w_ahead_bursts == 0)
+      $error("memory model: frame %0d took no write data ahead of its address", frame_index - 1);
+    w_ahead_bursts = 0;
+  endtask
+
+  // Write data lands at once; reads that overlap it see those bytes scrambled
+  task automatic land_beat(input logic [127:0] data, input logic [15:0] strobe, input logic last);
+    burst_t burst;
+    burst = write_bursts[0];
+    if (!burst.error) begin
+      write_beat(burst.addr[31:4] + 28'(burst.beat), data, strobe);
+      if (burst.id == 4'd0) begin
+        if (list_written.exists(burst.addr[31:4] + 28'(burst.beat)))
+          list_written[burst.addr[31:4]+28'(burst.beat)] |= strobe;
+        else list_written[burst.addr[31:4]+28'(burst.beat)] = strobe;
+      end
+      if (burst.id == 4'd3) count_tile_beat(1'b0, burst.addr[31:4] + 28'(burst.beat));
+      poison_reads(burst.addr[31:4] + 28'(burst.beat), strobe);
+      foreach (open_writes[k])
+      if (open_writes[k].serial == burst.serial)
+        open_writes[k].bytes[16*int'(burst.beat)+:16] = strobe;
+    end
+    if (last != (burst.beat == burst.len))
+      $error(
+          "memory model: wlast %0d on beat %0d of %0d", last, burst.beat, burst.len + 1
+      );
+    if (burst.beat == burst.len) begin
+      void'(write_bursts.pop_front());
+      burst.due = write_due();
+      write_responses[burst.id].push_back(burst);
+    end else begin
+      burst.beat++;
+      write_bursts[0] = burst;
+    end
+  endtask
+
   always @(posedge clk or negedge rst_n) begin
     burst_t burst;
+    beat_t beat;
+    logic aw_open;
+    logic w_open;
+    logic ar_open;
     int pick;
     int start;
     int stray_id;
@@ -410,6 +509,11 @@ module tb_axi_memory
       m_axi_rlast <= 1'b0;
       write_bursts.delete();
       open_writes.delete();
+      early_beats.delete();
+      w_burst_open = 1'b0;
+      w_bursts_begun = 0;
+      aw_bursts_taken = 0;
+      w_ahead_bursts = 0;
       for (int i = 0; i < NID; i++) begin
         write_responses[i].delete();
         read_bursts[i].delete();
@@ -427,6 +531,7 @@ module tb_axi_memory
       cycle = 0;
       if (rng != null) rng.reseed({32'hA11E_0000, seed});
       if (mode_rng != null) mode_rng.reseed({32'h57A1_0000, seed});
+      if (channel_rng != null) channel_rng.reseed({32'h4EAD_0000, seed});
       stray_beat <= 1'b0;
       stray_reads = 0;
       stray_sent = '0;
@@ -449,6 +554,7 @@ module tb_axi_memory
       // frame boundary
       if (frame_end) begin
         check_strays_sent();
+        check_w_ahead();
         report_holds();
         dump_frame(frame_index - 1);
         dump_tile_traffic(frame_index - 1);
@@ -472,43 +578,28 @@ module tb_axi_memory
             bytes: '0
         };
         next_serial++;
+        aw_bursts_taken++;
         if (m_axi_awid == 4'd0) rendering = 1'b0;
         write_bursts.push_back(burst);
         open_writes.push_back(burst);
       end
 
-      // Write data lands at once; reads that overlap it see those bytes scrambled
+      // Beats taken ahead of their address land once it is known
+      while (early_beats.size() > 0 && write_bursts.size() > 0) begin
+        beat = early_beats.pop_front();
+        land_beat(beat.data, beat.strobe, beat.last);
+      end
       if (m_axi_wvalid && m_axi_wready) begin
-        if (write_bursts.size() == 0) begin
-          $error("memory model: write data without an accepted address");
+        if (w_burst_open == 1'b0) w_bursts_begun++;
+        if (early_beats.size() == 0 && write_bursts.size() > 0) begin
+          land_beat(m_axi_wdata, m_axi_wstrb, m_axi_wlast);
+        end else if (w_ahead) begin
+          if (w_burst_open == 1'b0) w_ahead_bursts++;
+          early_beats.push_back('{data: m_axi_wdata, strobe: m_axi_wstrb, last: m_axi_wlast});
         end else begin
-          burst = write_bursts[0];
-          if (!burst.error) begin
-            write_beat(burst.addr[31:4] + 28'(burst.beat), m_axi_wdata, m_axi_wstrb);
-            if (burst.id == 4'd0) begin
-              if (list_written.exists(burst.addr[31:4] + 28'(burst.beat)))
-                list_written[burst.addr[31:4]+28'(burst.beat)] |= m_axi_wstrb;
-              else list_written[burst.addr[31:4]+28'(burst.beat)] = m_axi_wstrb;
-            end
-            if (burst.id == 4'd3) count_tile_beat(1'b0, burst.addr[31:4] + 28'(burst.beat));
-            poison_reads(burst.addr[31:4] + 28'(burst.beat), m_axi_wstrb);
-            foreach (open_writes[k])
-            if (open_writes[k].serial == burst.serial)
-              open_writes[k].bytes[16*int'(burst.beat)+:16] = m_axi_wstrb;
-          end
-          if (m_axi_wlast != (burst.beat == burst.len))
-            $error(
-                "memory model: wlast %0d on beat %0d of %0d", m_axi_wlast, burst.beat, burst.len + 1
-            );
-          if (burst.beat == burst.len) begin
-            void'(write_bursts.pop_front());
-            burst.due = draw_due();
-            write_responses[burst.id].push_back(burst);
-          end else begin
-            burst.beat++;
-            write_bursts[0] = burst;
-          end
+          $error("memory model: write data without an accepted address");
         end
+        w_burst_open = !m_axi_wlast;
       end
 
       // write response
@@ -532,6 +623,7 @@ module tb_axi_memory
             pick = (start + i) % NID;
         end
         if (backpressure && rng.chance(1, 4)) pick = -1;
+        if (b_idle_percent != 0 && channel_rng.below(100) < b_idle_percent) pick = -1;
         if (pick >= 0) begin
           m_axi_bvalid <= 1'b1;
           m_axi_bid <= 4'(pick);
@@ -553,7 +645,7 @@ module tb_axi_memory
             len: m_axi_arlen,
             beat: 8'd0,
             error: burst_error(m_axi_arid, m_axi_araddr, m_axi_arlen),
-            due: draw_due(),
+            due: read_due(m_axi_arid),
             serial: 0,
             bytes: '0
         };
@@ -626,11 +718,19 @@ module tb_axi_memory
       end
 
       // ready signals for the next clock
-      m_axi_awready <= write_ready();
-      m_axi_arready <= (stray_id < 0 && !(stray_beat && !(m_axi_rvalid && m_axi_rready))) &&
+      aw_open = write_ready();
+      ar_open = (stray_id < 0 && !(stray_beat && !(m_axi_rvalid && m_axi_rready))) &&
           (backpressure ? rng.chance(3, 4) : 1'b1);
-      m_axi_wready <= (write_bursts.size() > 0) && write_ready();
-      idle <= (write_bursts.size() == 0) && (open_writes.size() == 0) && (outstanding_reads() == 0);
+      w_open = (w_ahead || write_bursts.size() > 0) && write_ready();
+      if (!channel_ready(aw_ready_percent)) aw_open = 1'b0;
+      if (!channel_ready(w_ready_percent)) w_open = 1'b0;
+      if (!channel_ready(ar_ready_percent)) ar_open = 1'b0;
+      if (aw_after_w && w_bursts_begun <= aw_bursts_taken) aw_open = 1'b0;
+      m_axi_awready <= aw_open;
+      m_axi_arready <= ar_open;
+      m_axi_wready <= w_open;
+      idle <= (write_bursts.size() == 0) && (open_writes.size() == 0) && (outstanding_reads() == 0)
+          && (early_beats.size() == 0);
       open_bursts <= open_writes.size() + outstanding_reads();
     end
   end
