@@ -125,27 +125,45 @@ module tn_axi_sva (
   a_w_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) !(ax_ls_w_ready && ax_tl_w_ready));
 
-  // W beats per burst match the granted lengths, in grant order
+  // W bursts match the granted lengths in order, whichever handshake comes
+  // first. aw_len_q holds lengths whose burst has not ended, w_len_q the
+  // lengths of bursts that ended before their address, so one of them is
+  // always empty.
   logic [7:0] aw_len_q[$];
+  logic [7:0] w_len_q [$];
   logic [8:0] w_beats;
+
+  wire        aw_fire = m_axi_awvalid && m_axi_awready;
+  wire        w_fire = m_axi_wvalid && m_axi_wready;
+  wire        aw_for_open = aw_fire && w_len_q.size() == 0 && aw_len_q.size() == 0;
+  wire        w_granted = aw_len_q.size() > 0 || aw_for_open;
+  wire  [7:0] w_granted_len = aw_len_q.size() > 0 ? aw_len_q[0] : m_axi_awlen;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_len_q.delete();
+      w_len_q.delete();
       w_beats <= '0;
     end else begin
-      if (m_axi_awvalid && m_axi_awready) aw_len_q.push_back(m_axi_awlen);
-      if (m_axi_wvalid && m_axi_wready) begin
+      if (aw_fire) begin
+        if (w_len_q.size() > 0) void'(w_len_q.pop_front());
+        else aw_len_q.push_back(m_axi_awlen);
+      end
+      if (w_fire) begin
         w_beats <= m_axi_wlast ? 9'd0 : w_beats + 9'd1;
-        if (m_axi_wlast && aw_len_q.size() > 0) void'(aw_len_q.pop_front());
+        if (m_axi_wlast) begin
+          if (aw_len_q.size() > 0) void'(aw_len_q.pop_front());
+          else w_len_q.push_back(w_beats[7:0]);
+        end
       end
     end
   end
 
   a_w_len :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_wvalid && m_axi_wready && aw_len_q.size() > 0 |->
-      m_axi_wlast == (w_beats == {1'b0, aw_len_q[0]}));
+    (!(w_fire && w_granted) || m_axi_wlast == (w_beats == {1'b0, w_granted_len})) &&
+    (!(aw_fire && w_len_q.size() > 0) || m_axi_awlen == w_len_q[0]) &&
+    (!aw_for_open || w_beats <= {1'b0, m_axi_awlen}));
 
   // sequencer pulses
   a_start_pulses :

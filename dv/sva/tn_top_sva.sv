@@ -261,17 +261,26 @@ module tn_top_sva (
     );
 
   // Write data tracking
-  // Accepted write addresses wait in a FIFO until their last W beat. A W beat
-  // may use an address accepted in the same clock.
+  // AXI pairs W bursts with addresses in order, whichever handshake comes
+  // first. Addresses whose burst has not ended wait in one FIFO, and the
+  // lengths of bursts that ended before their address in another, so at most
+  // one of the two holds entries. A W beat may use an address accepted in the
+  // same clock.
   logic [7:0] aw_len_fifo[FIFO_DEPTH];
   logic [3:0] aw_id_fifo[FIFO_DEPTH];
   logic [FIFO_PTR_W:0] aw_write_ptr;
   logic [FIFO_PTR_W:0] aw_read_ptr;
+  logic [7:0] wa_len_fifo[FIFO_DEPTH];
+  logic [FIFO_PTR_W:0] wa_write_ptr;
+  logic [FIFO_PTR_W:0] wa_read_ptr;
   logic [7:0] w_beat;
   logic [FIFO_PTR_W:0] aw_waiting;
+  logic [FIFO_PTR_W:0] w_ahead;
   logic w_granted;
   logic [7:0] w_burst_len;
   logic [3:0] w_burst_id;
+  logic aw_pairs_ahead;
+  logic aw_pairs_open;
   logic aw_fire;
   logic w_fire;
   logic b_fire;
@@ -284,7 +293,10 @@ module tn_top_sva (
   assign ar_fire = m_axi_arvalid && m_axi_arready;
   assign r_fire = m_axi_rvalid && m_axi_rready;
   assign aw_waiting = aw_write_ptr - aw_read_ptr;
-  assign w_granted = (aw_waiting != 0) || aw_fire;
+  assign w_ahead = wa_write_ptr - wa_read_ptr;
+  assign aw_pairs_ahead = aw_fire && w_ahead != 0;
+  assign aw_pairs_open = aw_fire && w_ahead == 0 && aw_waiting == 0;
+  assign w_granted = (aw_waiting != 0) || aw_pairs_open;
   assign w_burst_len = (aw_waiting != 0) ? aw_len_fifo[aw_read_ptr[FIFO_PTR_W-1:0]] : m_axi_awlen;
   assign w_burst_id = (aw_waiting != 0) ? aw_id_fifo[aw_read_ptr[FIFO_PTR_W-1:0]] : m_axi_awid;
 
@@ -292,9 +304,13 @@ module tn_top_sva (
     if (!rst_n) begin
       aw_write_ptr <= '0;
       aw_read_ptr <= '0;
+      wa_write_ptr <= '0;
+      wa_read_ptr <= '0;
       w_beat <= '0;
     end else begin
-      if (aw_fire) begin
+      if (aw_pairs_ahead) begin
+        wa_read_ptr <= wa_read_ptr + 1'b1;
+      end else if (aw_fire) begin
         aw_len_fifo[aw_write_ptr[FIFO_PTR_W-1:0]] <= m_axi_awlen;
         aw_id_fifo[aw_write_ptr[FIFO_PTR_W-1:0]] <= m_axi_awid;
         aw_write_ptr <= aw_write_ptr + 1'b1;
@@ -306,13 +322,15 @@ module tn_top_sva (
         end else begin
           w_beat <= w_beat + 1'b1;
         end
+      end else if (w_fire) begin
+        w_beat <= m_axi_wlast ? '0 : w_beat + 1'b1;
+        if (m_axi_wlast) begin
+          wa_len_fifo[wa_write_ptr[FIFO_PTR_W-1:0]] <= w_beat;
+          wa_write_ptr <= wa_write_ptr + 1'b1;
+        end
       end
     end
   end
-
-  a_w_granted :
-  assert property (@(posedge clk) disable iff (in_reset) w_fire |-> w_granted)
-  else $error("tn_top_sva: W beat with no accepted write address left");
 
   a_w_last :
   assert property (@(posedge clk) disable iff (in_reset)
@@ -325,12 +343,32 @@ module tn_top_sva (
         w_burst_len + 1
     );
 
+  // an address taken after its data names the length that burst had, or
+  // one that the beats taken so far fit in
+  a_w_ahead_len :
+  assert property (@(posedge clk) disable iff (in_reset)
+      aw_pairs_ahead |-> m_axi_awlen == wa_len_fifo[wa_read_ptr[FIFO_PTR_W-1:0]])
+  else
+    $error(
+        "tn_top_sva: %0d-beat address for a burst that ended after %0d beats",
+        m_axi_awlen + 1,
+        wa_len_fifo[wa_read_ptr[FIFO_PTR_W-1:0]] + 1
+    );
+  a_w_open_len :
+  assert property (@(posedge clk) disable iff (in_reset) aw_pairs_open |-> w_beat <= m_axi_awlen)
+  else $error("tn_top_sva: %0d-beat address for a burst with %0d beats taken", m_axi_awlen + 1,
+              w_beat);
+
   a_aw_fifo_room :
   assert property (@(posedge clk) disable iff (in_reset) aw_waiting < FIFO_LIMIT)
   else $error("tn_top_sva: more write addresses ahead of their data than the checker holds");
+  a_w_ahead_room :
+  assert property (@(posedge clk) disable iff (in_reset) w_ahead < FIFO_LIMIT)
+  else $error("tn_top_sva: more write bursts ahead of their address than the checker holds");
 
   // Write responses
-  // A response needs a burst of its ID whose last W beat has been accepted.
+  // A response needs a burst of its ID whose address and last W beat have
+  // both been accepted.
   logic [15:0] writes_complete[NID];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -339,7 +377,8 @@ module tn_top_sva (
     end else begin
       for (int i = 0; i < NID; i++) begin
         writes_complete[i] <= writes_complete[i] +
-            16'(w_fire && w_granted && w_beat == w_burst_len && w_burst_id == 4'(i)) -
+            16'(w_fire && w_granted && w_beat == w_burst_len && w_burst_id == 4'(i)) +
+            16'(aw_pairs_ahead && m_axi_awid == 4'(i)) -
             16'(b_fire && m_axi_bid == 4'(i));
       end
     end
