@@ -100,7 +100,9 @@ module fv_order #(
     parameter int STALL = 2,
     parameter int BOUND = 0,
     // returns only for quads at the shaders
-    parameter int LEGAL = 0
+    parameter int LEGAL = 0,
+    // the depth port may hold a taken TEST before answering it
+    parameter int HOLD  = 0
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -120,7 +122,8 @@ module fv_order #(
     input logic [ 5:0] sh_ret_tag,
     input logic [ 3:0] sh_ret_discard,
     input logic        sh_ret_late,
-    input logic        tl_zo_ready,
+    input logic        zo_ready_in,
+    input logic        zo_hold_in,
     input logic [ 3:0] tl_zo_pass,
     input logic        tl_tok_ready,
     input logic        early_wish,
@@ -285,15 +288,32 @@ module fv_order #(
     if (rst_n && rs_od_valid && rs_od_kind == 2'd0) assume (rs_pos < 8'(NPOS));
   end
 
-  // depth port answers four clocks after acceptance
+  // With HOLD a taken TEST may wait in a holding register for as long as
+  // zo_hold_in says, as tn_tile keeps a release test on a pending block,
+  // and the port is not ready meanwhile.
+  logic       zo_held_q;
+  logic [7:0] zo_held_word_q;
+  wire        tl_zo_ready = zo_ready_in && !zo_held_q;
+  wire        zt_accept = od_zt_valid && tl_zo_ready && od_zt_kind == 1'b0;
+  wire        zo_hold = HOLD != 0 && zt_accept && zo_hold_in;
+  wire        zo_leave = zo_held_q && !zo_hold_in;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) zo_held_q <= 1'b0;
+    else if (zo_hold) zo_held_q <= 1'b1;
+    else if (zo_leave) zo_held_q <= 1'b0;
+    if (zo_hold) zo_held_word_q <= od_zt_word;
+  end
+
+  // the depth port answers four clocks after a test enters its pipeline
   logic [3:0] zo_pipe_q;
   logic [7:0] zo_word_q                                                    [4];
-  wire        zt_accept = od_zt_valid && tl_zo_ready && od_zt_kind == 1'b0;
+  wire        zo_enter = zt_accept && !zo_hold || zo_leave;
 
   always_ff @(posedge clk) begin
     if (!rst_n) zo_pipe_q <= '0;
-    else zo_pipe_q <= {zo_pipe_q[2:0], zt_accept};
-    zo_word_q[0] <= od_zt_word;
+    else zo_pipe_q <= {zo_pipe_q[2:0], zo_enter};
+    zo_word_q[0] <= zo_leave ? zo_held_word_q : od_zt_word;
     for (int i = 1; i < 4; i++) zo_word_q[i] <= zo_word_q[i-1];
   end
 

@@ -24,7 +24,7 @@ scoreboard: abc bmc3
 [script]
 release_order: read_slang -I . -f files.f --top fv_order -G NTAG=2 -G NSEQ=4 -G NPOS=4
 release_bound: read_slang -I . -f files.f --top fv_order -G NTAG=2 -G NSEQ=2 -G NPOS=4 -G FAIR=1 -G LAT=2 -G STALL=1 -G BOUND=24
-release_step: read_slang -I . -f files.f tn_order_formal_sva.sv --top fv_order -G NTAG=2 -G NSEQ=2 -G NPOS=4
+release_step: read_slang -I . -D FORMAL -f files.f tn_order_formal_sva.sv --top fv_order -G NTAG=2 -G NSEQ=2 -G NPOS=4 -G HOLD=1
 scoreboard: read_slang -I . -f files.f --top fv_order -G NTAG=2 -G NSEQ=2 -G NPOS=4 -G LEGAL=1
 prep -top fv_order
 # The bound and step proofs keep only their own assertion.
