@@ -266,14 +266,18 @@ module tn_order_sva (
   logic    head_in_time;
   longint  head_since;
   longint  head_wait_max = 0;
+  longint  head_counted;
+  longint  head_counted_max = 0;
   logic    late_there;
 
-  // A new tile's late quads on pending depth blocks wait at release for the
-  // block's save and reload, behind every other reload and save on the AXI
-  // read and write channels. The longest wait seen over the scenes is 5,271
-  // clocks (overflow_pair_fills and sparse_large_target), so the bound
-  // leaves about half as much again. It is a measured figure, not a proof.
+  // The watchdog leaves out the clocks in which release waits on tn_tile,
+  // whose depth holding register is full (tl_zo_ready low) or whose token
+  // port has not taken a presented token. Those waits follow the AXI
+  // memory, which may be as slow as it likes. What is left is the shader's
+  // latency and the release pipeline, so the limit is far above any wait
+  // the testbench shaders can cause.
   localparam longint RELEASE_LIMIT = 8192;
+  wire tile_wait = !tl_zo_ready || od_tok_valid && !tl_tok_ready;
 
   // pending late quads per position, and late depth words still to answer.
   // A pending depth handover counts at position 0 until tn_tile makes it.
@@ -302,12 +306,18 @@ module tn_order_sva (
       head_in_time     <= 1'b1;
       late_there       <= 1'b0;
       head_since       <= 0;
+      head_counted     <= 0;
     end else begin
       automatic logic hit = 1'b0;
       automatic logic steer = 1'b1;
 
       // the watchdog times an entry from the clock it becomes the oldest
-      if (r1_advance || shadow.size() == 0) head_since <= cycle + 1;
+      if (r1_advance || shadow.size() == 0) begin
+        head_since   <= cycle + 1;
+        head_counted <= 0;
+      end else if (!tile_wait) begin
+        head_counted <= head_counted + 1;
+      end
 
       // checks against the state before this clock
       foreach (shadow[i]) begin
@@ -326,8 +336,9 @@ module tn_order_sva (
             && rq_read[13+:4] == shadow[0].qy
             && (shadow[0].tile || (rq_read[1] == shadow[0].late && rq_read[17+:16] == shadow[0].mask));
         release_returned <= shadow[0].tile || (shadow[0].returned && r1_discard == shadow[0].discard);
-        head_in_time <= cycle - head_since < RELEASE_LIMIT;
+        head_in_time <= head_counted < RELEASE_LIMIT;
         if (cycle - head_since > head_wait_max) head_wait_max <= cycle - head_since;
+        if (head_counted > head_counted_max) head_counted_max <= head_counted;
       end else begin
         release_match    <= !r1_advance;
         release_returned <= 1'b1;
@@ -411,13 +422,14 @@ module tn_order_sva (
   else $error("quad released before its return, or with another return's discards");
 
   // Watchdog on release. The formal proof gives the exact bound for a
-  // bounded environment; the testbench shaders and stalls are far below this.
+  // bounded environment.
   a_release_progress :
   assert property (@(posedge clk) disable iff (!rst_n) head_in_time)
-  else $error("oldest queue entry not released within %0d clocks", RELEASE_LIMIT);
+  else $error("oldest queue entry waited %0d clocks not spent on tn_tile", RELEASE_LIMIT);
 
-  // longest wait of the oldest entry, for setting the bound above
+  // longest wait of the oldest entry, in all and without the clocks on tn_tile
   final $display("perf release_wait_max %0d", head_wait_max);
+  final $display("perf release_wait_counted_max %0d", head_counted_max);
 
   // the scoreboard covers every late quad from its decision to its last depth answer
   a_sb_covers_late :
