@@ -212,6 +212,39 @@ clocks instead, because the saves keep a write presented throughout, and the
 frame takes 126,750 clocks on seed 1 against 25,112 for
 ``overflow_mid_draw`` with a free memory.
 
+Channel modes set how often each ready is asserted, how long responses take
+and whether write data may come before its address. They also draw from a
+generator of their own, so a scene that does not ask for them keeps its
+traffic:
+
+======================  ========================================================
+plusarg                 behavior
+======================  ========================================================
+``+aw_ready=P``,        ``awready``, ``wready`` or ``arready`` is high on ``P``
+``+w_ready=P``,         percent of clocks, at random (100 by default)
+``+ar_ready=P``
+``+w_ahead=1``          ``wready`` no longer waits for an accepted address. W
+                        beats taken ahead of their address are kept in order and
+                        land when it is accepted
+``+aw_after_w=1``       as ``+w_ahead=1``, and ``awready`` is high only once the
+                        first W beat of the next burst has been taken
+``+read_lat=N``         read data 1 to ``N`` clocks after the address, in place
+                        of the mean latency. ``+read_lat_id0=M`` adds ``M``
+                        clocks on ID 0
+``+write_lat=N``        a write response 1 to ``N`` clocks after the burst has
+                        both its address and its last beat
+``+b_idle=P``           no write response starts in ``P`` percent of clocks
+======================  ========================================================
+
+With write data ahead of its address the model prints, for every frame,
+the bursts whose first beat came before their address, and fails a frame
+that had none. AXI pairs W bursts with addresses in order, whichever
+handshake comes first, and the port checkers do the same. ``a_w_len`` in
+tn_axi and ``a_w_last`` in tn_top check each burst's beats against its
+address length once both are known, and ``a_w_ahead_len`` and
+``a_w_open_len`` in tn_top check an address that comes after some or all of
+its beats.
+
 Reference model
 ---------------
 
@@ -746,6 +779,55 @@ parameter buffer in ``axi_error_records`` and ``axi_error_writes``.
 
 ``make test`` runs the four hold scenes on seeds 1 to 3 and the two stray
 scenes on seed 1. The stray scenes also passed on seeds 2 to 6.
+
+Legal traffic that the bound checkers must let through: write data ahead of
+its address, a test that tn_tile holds on a pending depth block while the
+word buffer fills behind it, and a memory far slower than the testbench's
+default. Each frame is checked against the reference model as usual:
+
+=========================  ============  ======================  ==========================
+scene                      target        plusargs                what it checks
+=========================  ============  ======================  ==========================
+axi_w_before_aw            64x64         ``+w_ahead=1``          two small triangles, with
+                                         ``+aw_ready=10``        ``awready`` on 10% of
+                                                                 clocks and ``wready`` on
+                                                                 every clock, so the table
+                                                                 clear, record and
+                                                                 writeback bursts send
+                                                                 their data before their
+                                                                 addresses are taken
+axi_aw_after_w             64x64         ``+aw_after_w=1``       the same frame with
+                                                                 ``awready`` only after
+                                                                 each burst's first W beat
+zstore_4x_pending_stencil  89x109, 4x,                           ``CONTROL.ZSTORE``,
+                           RGB565                                ``CLEAR_DEPTH``
+                                                                 0xFFFFFFFF, a stencil
+                                                                 draw and two LEQUAL
+                                                                 draws on tile 1 while
+                                                                 tile 0's depth is stored.
+                                                                 A late test waits in
+                                                                 tn_tile on a pending
+                                                                 block while early quads
+                                                                 fill the word buffer
+zstore_4x_pending_discard  84x99, 4x,                            the same with D16: an
+                           RGB565, D16                           early-depth triangle on
+                                                                 four quads, then a late
+                                                                 draw without depth test
+                                                                 over a 15-pixel sliver
+                                                                 whose pixels the shader
+                                                                 all discards, so its
+                                                                 empty words fill the
+                                                                 buffer behind the last
+                                                                 held test
+slow_memory_4x             96x80, 4x,    ``+aw_ready=60``        ``CONTROL.ZSTORE``, two
+                           RGB10A2       ``+w_ready=19``         small triangles in one
+                                         ``+ar_ready=62``        pass behind the
+                                         ``+read_lat=234``       writebacks and depth
+                                         ``+read_lat_id0=110``   stores of the tiles ahead
+                                         ``+write_lat=261``      of them, so the oldest
+                                         ``+b_idle=44``          entry waits more than
+                                                                 10,000 clocks
+=========================  ============  ======================  ==========================
 
 The frame-start pool check, corrupted list words and the binner's block walk.
 The pool scenes follow the Frame sequence of the Interface specification, and
@@ -1286,7 +1368,10 @@ The harnesses keep to these interface rules:
   late tile end is counted at position 0.
 - The depth port answers every ``TEST`` four clocks after acceptance and
   color reads come back two clocks later. Ready inputs are free, except in
-  the bound proof.
+  the bound proof. In the step proof the port may also keep a taken
+  ``TEST`` in a holding register for as many clocks as the solver likes,
+  with ``tl_zo_ready`` low, before its four clocks start. That is what
+  tn_tile does with a release test whose depth block is pending.
 - Shader returns come in any order. The release-order and step proofs also
   send stray returns and returns of quads that are still in the request
   buffer. The bound and scoreboard proofs return only quads that the shader
@@ -1333,8 +1418,9 @@ order          release in allocation order with the    tn_order        2 tags, 4
 bound          every quad released within B = 24       tn_order        2 tags, 2 entries       BMC          36 clocks    pass    23 s
                clocks of acceptance, in the fair                                               (abc bmc3)
                environment above
-step           a ready queue head leaves within 20     tn_order        2 tags, 2 entries       BMC          36 clocks    pass    26 s
-               clocks that are not port stalls                                                 (abc bmc3)
+step           a ready queue head leaves within 20     tn_order        2 tags, 2 entries       BMC          36 clocks    pass    5 s
+               clocks that are not port stalls or                                              (abc bmc3)
+               held tests
 scoreboard     no early depth write at P while an      tn_order and    2 tags, 2 entries,      BMC          16 clocks    pass    41 s
                older late quad at P is pending         an abstract     4 positions             (abc bmc3)
                                                        rasterizer
@@ -1346,7 +1432,10 @@ owned          list words are written only into        tn_list and     206 granu
 =============  ======================================  ==============  ======================  ===========  ===========  ======  ========
 
 Run times are from one ``make formal`` with the proofs one after another on
-a shared machine, about 15 minutes in all. Side by side, a run with
+a shared machine, about 15 minutes in all, except the step row. That comes
+from a later run of the four tn_order tasks through their per-run targets,
+two at a time, in which ``order`` passed in 211 s, ``bound`` in 7 s and
+``scoreboard`` in 9 s. Side by side, a run with
 ``FORMAL_JOBS=2`` on a machine with a load of about 25 on 8 cores took
 25.8 minutes. There ``owned`` passed in 202 s, ``bound`` in 41 s, ``step``
 in 50 s and ``scoreboard`` in 49 s, and ``granules``, ``reach``, ``order``
@@ -1378,9 +1467,17 @@ The step and bound proofs split the progress argument. The step property
 needs no assumption on returns or ports. Once the oldest entry is ready
 (returned, marked invalid-but-ready, or a tile end), it leaves the queue
 within 20 clocks, not counting clocks in which ``od_zt_valid`` or
-``od_tok_valid`` waits for its ready. The head waits longest while the word
-buffer of the release back end has no space (``wf_space`` low), and 12
-clocks fail at clock 25 for that reason. The property speaks of the queue
+``od_tok_valid`` waits for its ready, or in which tn_tile holds a release
+test that it has taken (``tl_zo_held``). In the block that is a test in
+tn_tile_depth's holding register whose depth block is pending
+(``order_held_q`` with ``order_wait``), which waits for the block's save and
+so for the AXI write channel. The word buffer then fills with words that
+need no test, and the head waits on tn_tile with ``od_zt_valid`` low. In the
+proof it is the harness's holding register. Filling the 16 slots behind a
+held test takes more clocks than the proof runs, so that wait is met in
+simulation only (``zstore_4x_pending_stencil``,
+``zstore_4x_pending_discard``). At the proof's size the task also passes
+with 8 or 12 in place of 20. The property speaks of the queue
 head and the back end only, and tn_order_release has no size parameter, so
 the simulation checker runs it at full size with the same number. A quad
 therefore leaves the queue at most one step per entry, counting itself and
@@ -1410,14 +1507,23 @@ The bounded proofs are short, so note what they leave out:
   clock, environments slower than the fair one (returns later than two
   clocks, stalls longer than one clock) and the full sizes of 64 tags and
   128 entries.
-  In simulation ``a_release_progress`` is a watchdog of 8,192 clocks on the
-  oldest entry, and ``a_release_step`` holds the step. With empty tiles
-  skipped the longest wait of the oldest entry (``perf release_wait_max`` in
-  ``sim.log``) fell to 2,173 clocks, but since a new tile's late quads wait
-  at release for their pending depth blocks it is 4,928 clocks in
-  ``sparse_large_target`` and 4,893 in ``overflow_pair_fills`` (``make
-  test``), where each such wait sits behind the other saves and reloads on
-  the AXI channels. The figure is measured, not proved.
+  In simulation ``a_release_progress`` is a watchdog on the oldest entry,
+  and ``a_release_step`` holds the step. The watchdog counts the clocks in
+  which the entry is the oldest, leaving out those in which release waits on
+  tn_tile: ``tl_zo_ready`` low, because tn_tile holds a release test or
+  handover, or a presented token not yet taken (``od_tok_valid`` high,
+  ``tl_tok_ready`` low). Those waits follow the saves, reloads and
+  writebacks on the AXI channels, which AXI does not bound. What is left is
+  the shader's latency and the release pipeline, and the watchdog fails at
+  8,192 of those clocks, so a release that stops inside tn_order is still
+  caught. ``sim.log`` gives the longest wait of the oldest entry in all
+  (``perf release_wait_max``) and as counted (``perf
+  release_wait_counted_max``). Over 25 scenes run on seed 1 with
+  ``dv/run_tests.py`` (the five legal-traffic scenes of the Test plan and
+  20 of its 4x, overflow, hold and backpressure scenes), the counted wait
+  was at most 242 clocks (``discard_early_runs_late``, with
+  ``+sh_lat=60``), while the whole wait reached 10,521 clocks in
+  ``slow_memory_4x`` and 4,933 in ``sparse_large_target``.
 - The scoreboard proof follows the first late quad at the watched position
   and assumes that no second late quad is decided there until the first one
   has its last depth answer. That is the case of the design review's first
