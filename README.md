@@ -262,6 +262,7 @@ macros include its blocks.
 | `make pnr UNIT=tn_list_tail` (block) | 19,049 | 3,367.7 | 40.7% | -153.1 | -2.1 | 0 | 0 | fail |
 | `make pnr UNIT=tn_setup_round` (block) | 3,233 | 432.0 | 41.5% | +338.3 | +17.9 | 0 | 0 | pass |
 | `make pnr UNIT=tn_setup_sched` (block) | 18,344 | 2,367.6 | 39.9% | +235.7 | +20.9 | 0 | 0 | pass |
+| `make pnr UNIT=tn_rast_quad` (block) | 10,431 | 1,286.8 | 40.2% | +100.8 | +9.9 | 0 | 0 | pass |
 | `make pnr UNIT=tn_rast_cover` (alone, six layers, 50%) | 16,968 | 2,047.0 | 52.4% | +42.5 | +26.2 | 0 | 0 | pass |
 | `make pnr UNIT=tn_rast_issue` (alone, six layers, 50%) | 11,968 | 1,647.8 | 55.7% | +59.9 | +16.3 | 0 | 0 | pass |
 
