@@ -1125,8 +1125,9 @@ left out of the figures, because the target is for 1x.
 The perf monitor reads frames and renders at the ports as well. A frame
 starts with a START write while the last ``STATUS`` read showed BUSY clear,
 and ends at the first ``STATUS`` read that shows it clear again. The
-Interface specification does not say how soon BUSY reads set after START, so
-a START before the block has shown BUSY set starts another frame. The sample
+first STATUS read set up after the START write can still show BUSY clear
+(Interface specification, Registers), so a START before the block has shown
+BUSY set starts another frame. The sample
 mode and the tiles per
 row come from the last ``FORMAT`` and ``TARGET`` writes before START. A
 render starts with the first walker read (AXI ID 1) after list-unit writes
