@@ -75,9 +75,11 @@ testbench and checkers are SystemVerilog.
   D16) behind the RAM wrapper, fast clear, every depth and stencil function
   and operation, a depth owner and 16-block ready mask published in one
   register, a save and refill by 8x8 block that takes the blocks the new
-  tile's late quads name first, the next visited tile's color loaded into the
-  spare buffer, 4x box resolve, writeback with row swizzle, and depth store
-  at frame end.
+  tile's late quads name first and lets a waiting test in as soon as the save
+  has read its word, depth saves and writeback on the write channel in the
+  order they begin, the next visited tile's color read into the spare buffer
+  right behind the writeback's reads, 4x box resolve, writeback with row
+  swizzle, and depth store at frame end.
 - AXI4 master with per-client IDs and up to 128 outstanding bursts per ID
   each way, INCR bursts of up to 16 beats that never
   cross 4 KiB, APB registers, frame sequencer and level interrupts.
@@ -123,7 +125,12 @@ the target (those that miss today are listed in `dv/tests/known_failures.txt`).
 The binning figure is the steady state, from the first to the last triangle
 packet taken. The quad rate is the number of quads the rasterizer sends to
 the ordered queue per clock, from its first to its last quad of the frame;
-every such quad is retired.
+every such quad is retired. The tile-change figure counts the clocks with
+`sh_req_ready` high and `sh_req_valid` low from the last quad request of one
+tile to the last quad request of the next tile with quads in the same
+render, in every kind of render. Tiles without quads between the two,
+visited or skipped, make one change with them (Verification document,
+Test plan).
 
 | target (requirements) | scene or target | measured | status |
 |---|---|---|---|
@@ -134,9 +141,13 @@ every such quad is retired.
 | the same with early depth off in every draw | `quad_rate_late` | 0.923 quads per clock | met |
 | (reported) smaller triangles | `quad_rate_small` | 0.414 quads per clock | |
 | (reported) rasterizer traversal alone on the `quad_rate` mix | `make test-unit`, tn_rast rate case | 0.918 quads per clock | |
-| at most 64 idle rasterizer clocks per tile change at 1x | `tile_change` | 3 clocks at most | met |
-| the same in resumed renders, where every visited tile saves and reloads | `overflow_tile_change` | 128 clocks at most | missed |
-| the same, heavy and empty tiles alternating in a resumed render | `resumed_empty_tiles` | 119 clocks at most | missed |
+| at most 64 idle rasterizer clocks per tile change at 1x | `tile_change` | 19 clocks at most | met |
+| the same in a render that stores depth (ZSTORE), 1,088 quads a tile, shader latency 20, memory latency 100 | `tile_change_zstore` | 38 clocks at most | met |
+| the same in the first partial render, which saves depth | `tile_change_partial` | 38 clocks at most | met |
+| the same where a full tile follows one of 136 quads in a render that saves depth | `tile_change_zstore_short`, `tile_change_partial_short` | 450 clocks at most | missed |
+| the same in reloading renders, where every visited tile saves and reloads | `overflow_tile_change` | 247 clocks at most (seed 3) | missed |
+| the same, runs of 136-quad tiles in a reloading partial render | `resumed_reload_runs` | 582 clocks at most | missed |
+| the same, across a visited empty tile in a reloading render | `resumed_empty_tiles` | 966 clocks at most | missed |
 | (reported) render clocks per pass of a sparse 1024x256 frame that overflows three times | `sparse_large_target` | 133,663, 56,363, 55,386 and 180,676 | |
 | depth within one 24-bit LSB of float64 | `python3 -m tnref.accuracy` in `make test` | worst error 1 LSB, against float64 and against the exact plane | met |
 
