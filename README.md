@@ -381,24 +381,31 @@ library builds at 3.4 GB.
   checker counts 68 and 81 clocks of the decision stage waiting on it,
   against about 19 and 34 clocks of excess. `make test` runs the scene on
   seeds 1 and 6, and seed 6 is listed as a known failure.
-- The tile-change target is missed in resumed renders: `make test` measures
-  up to 128 idle rasterizer clocks per 1x tile change in
-  `overflow_tile_change` (mean 104) and 119 in `resumed_empty_tiles` (mean
-  108) against 64, from 273 and 194 before a block's refill was asked for at
-  the start of its save. A new tile's quads run late on pending depth blocks
-  and wait in the ordered queue, which is full about 131 clocks after the
-  handover, while the first block is ready 124 to 265 clocks after it (the
-  longest where the handover comes just after the next tile's color reads
-  have started). In the worst change of `overflow_tile_change` the first
-  block was ready after 157 clocks, and of the 128 idle clocks 26 were spent
-  waiting for it, 99 while the release followed the blocks and 3 at the
-  tile item. The blocks arrive one per 16 clocks because the read channel
-  carries one beat a clock, a tile's first 256 quads need nearly all 16
-  blocks, and the rasterizer's rows need four blocks at a time, so the lag
-  of the first block never shrinks. By our count, meeting 64 at 100 clocks
-  of memory latency would need the blocks back faster than one beat a
-  clock, or a second depth buffer, which the area rules out. Final renders
-  meet the target (`tile_change`, 3 clocks).
+- The tile-change target of 64 idle clocks is met where a full tile follows
+  a full tile in a final render, with or without ZSTORE, and in a first
+  partial render (`tile_change` 19, `tile_change_zstore` and
+  `tile_change_partial` 38). It is missed where the write or read channel
+  has more to move at a handover than the new tile's quads can cover. The
+  worst figure measured is 966 clocks, across a visited empty tile in a
+  reloading render of `resumed_empty_tiles`, which saves and reloads that
+  tile as well. The others, all in `make test`:
+  - A full tile after one of 136 quads in a render that saves depth (ZSTORE
+    or a first partial render) costs 450 clocks (`tile_change_zstore_short`,
+    `tile_change_partial_short`). The write channel carries the writeback of
+    the tile before the short one and then the short tile's 256-beat depth
+    save, while the new tile's quads run late and fill the ordered queue.
+  - Between full tiles of a reloading render, 247 clocks
+    (`overflow_tile_change`, seed 3). Every block of the new tile is
+    reloaded, and its first block arrives one memory latency after the
+    handover, so the new tile runs late for about 256 beats plus that
+    latency.
+  - Between tiles of 136 quads in a reloading partial render, 582 clocks
+    (`resumed_reload_runs`), and 609 between light tiles in a reloading
+    final render (`tile_change_partial`, which is judged on its first
+    partial render). Every visited tile moves 512 beats each way whatever
+    its quad count, and the write channel is busy throughout.
+  By our count each of these needs a second depth buffer or a wider memory
+  path, which the area rules out.
 - The binning rate misses 12 clocks per triangle on the scattered stream:
   12.293 on seed 1, 12.285 at best (seed 5) and 12.381 at worst (seed 4)
   of seeds 1 and 4 to 8. With the pending-append queue at 64 entries it no
@@ -455,10 +462,25 @@ library builds at 3.4 GB.
   uniqueness to 44 clocks and chunk ownership to 21 clocks. The overflow
   output, after the flush of 64 tail lines, is not reached formally. Across
   an overflow and a pool reset these rules are checked in simulation only.
-- The release watchdog in simulation (`a_release_progress`, 8,192 clocks)
-  is set from a measured worst case, not a proof: late quads of a new tile
-  on pending depth blocks keep the oldest queue entry for up to 4,928 clocks
-  in `make test` (`sparse_large_target`, 4,893 in `overflow_pair_fills`).
+- The release watchdog in simulation (`a_release_progress`) fails after
+  8,192 clocks in which the oldest queue entry waits while tn_tile's depth
+  port is ready and no token waits on it, so clocks spent on tn_tile's
+  memory traffic are not counted. The bound is a measured margin, not a
+  proof: the longest counted wait in the scenes that exercise it is 242
+  clocks (`discard_early_runs_late`). `a_release_step` counts a test that
+  tn_tile holds on a pending block as a stall, but would still count the
+  clocks of a handover that tn_tile holds for its save and refill with no
+  other request behind it. No scene has shown that case.
+- The release-step proof (`make formal`, 36 clocks) also passes with a step
+  of 8 or 12 clocks, and a 24-step cover run did not reach a ready head
+  that failed to fire in its clock, so at this size it shows little beyond
+  the simulation check. With the holding register modeled, the checker's
+  earlier form still passed at 36 clocks, and a run at 56 clocks was too
+  slow to finish.
+- A STATUS read whose setup phase directly follows the START write returns
+  zero, because BUSY is set one clock after the write and APB read data is
+  taken in the setup phase. Software that polls BUSY right after START must
+  skip that first read (Interface specification, Registers).
 - The whole-design `make synth` run meets the clock by only 0.1 ps before
   placement, in tn_list's path from the tail cache's fill request to the
   combine buffer (`lt_fill_req_line` to `lc_q_data`), a path whose slack has
