@@ -174,8 +174,8 @@ issues).
 ### Synthesis
 
 `make synth` synthesizes the whole design on the current RTL (OpenROAD flow,
-ASAP7, slow corner, one clock of 1.667 ns) to 392,787 cells, 50,926 flops,
-52,035.9 um2 of standard cells and 60,322.3 um2 with the 32 register-file
+ASAP7, slow corner, one clock of 1.667 ns) to 392,475 cells, 50,913 flops,
+51,982.2 um2 of standard cells and 60,268.6 um2 with the 32 register-file
 macros. Timing is taken before placement, after the flow's high-fanout
 buffering, on data pins and outputs, with the reset tree left to placement.
 The table gives each unit inside that run, with its worst path. A unit's
@@ -185,18 +185,18 @@ area is that of its standard cells, and its macros are counted apart.
 |---|---|---|---|---|---|
 | tn_setup | 67,808 | 9,135 | 9,209.1 | | +133.5 |
 | tn_bin | 12,026 | 1,800 | 1,695.4 | | +547.2 |
-| tn_list | 72,813 | 10,651 | 9,740.7 | 5 (1,170.4) | +0.1 |
+| tn_list | 72,506 | 10,651 | 9,698.0 | 5 (1,170.4) | +41.9 |
 | tn_walk | 24,948 | 4,227 | 3,441.8 | 8 (1,872.6) | +286.6 |
 | tn_rast | 82,636 | 8,435 | 10,382.6 | | +197.3 |
 | tn_order | 75,658 | 9,280 | 10,207.0 | 7 (1,872.6) | +102.6 |
-| tn_tile | 47,766 | 5,977 | 6,103.7 | 12 (3,370.8) | +266.6 |
-| tn_axi | 8,664 | 1,419 | 1,207.3 | | +395.2 |
+| tn_tile | 47,761 | 5,964 | 6,092.7 | 12 (3,370.8) | +245.9 |
+| tn_axi | 8,664 | 1,419 | 1,207.3 | | +357.9 |
 
-The block meets the clock by 0.1 ps, in tn_list, from the tail cache's fill
-request to the combine buffer's word queue (`lt_fill_req_line` to
-`lc_q_data`). A run of the RTL before the pending-append queue went to 64
-entries gave the same path and figure, and an earlier run gave tn_list
-+23.7 ps, so the margin there moves with the flow. Before the high-fanout
+The block meets the clock by 41.9 ps, in tn_list, from the tail cache's
+fill request to its draw-state register (`lt_fill_req_line` to
+`lt_draw_a`). Earlier runs of nearly the same tn_list put its worst path
+between +0.1 and +23.7 ps, toward the combine buffer's word queue, so the
+margin there moves with the flow. Before the high-fanout
 buffering the worst path is the per-line pending counts of tn_list
 (`ls_pend_count` to `ls_pend_count`, -844.0 ps), whose increment fans out to
 all 64 counters. tn_rast's coverage stage now takes the slot's edge
@@ -332,8 +332,8 @@ the fill-request flop `lt_fill_req_line` through about twenty levels of the
 victim choice to the output port `lt_victim_entry`, which tn_list's combine
 logic takes before any flop. The path has 0.70 of the period inside the
 block under the block-port budget, and the same path through tn_list was
-timed at +0.1 ps before placement in the whole-design run, so the block
-boundary sits in the middle of one near-critical path. It misses hold at
+timed at +0.1 to +41.9 ps before placement in whole-design runs, so the
+block boundary sits in the middle of one near-critical path. It misses hold at
 the BC corner by 2.1 ps from the input port `lt_op_line[4]` to the read
 address of a tail-line register file, whose clock arrives 25 ps after that
 of the reference flop. The run took 40 minutes in detailed routing on three
@@ -481,10 +481,12 @@ library builds at 3.4 GB.
   zero, because BUSY is set one clock after the write and APB read data is
   taken in the setup phase. Software that polls BUSY right after START must
   skip that first read (Interface specification, Registers).
-- The whole-design `make synth` run meets the clock by only 0.1 ps before
-  placement, in tn_list's path from the tail cache's fill request to the
-  combine buffer (`lt_fill_req_line` to `lc_q_data`), a path whose slack has
-  moved between +0.1 and +23.7 ps across runs. It has not been laid out.
+- tn_list's path from the tail cache's fill request through the victim
+  choice is its unit's worst before placement (+41.9 ps in the current
+  whole-design `make synth`, between +0.1 and +23.7 ps in earlier runs).
+  Cut at the block boundary of tn_list_tail, its first half misses the
+  block's port budget by 153.1 ps after routing (Layout). tn_list has not
+  been laid out whole.
 - The pool clamp at 2**24 - 1 granules is checked by what the block writes
   (`pool_clamped`): nothing past granule G - 1 and exactly the granules T to
   G - 1 above the records. Reads past G - 1 are not checked, because the
