@@ -25,35 +25,89 @@ set data_outputs [all_outputs]
 # insertion delay and every input flop would need hold buffers that the real
 # chip does not.
 set reference_pin {}
+set reference_late 0.0
+set reference_early 0.0
 foreach pin [all_registers -edge_triggered -clock_pins] {
   if {[string match "*DFF*" [get_property [get_cells -of_objects $pin] ref_name]]} {
     set reference_pin $pin
     break
   }
 }
-set reference {}
-if {[llength $reference_pin]} {
-  set reference [list -reference_pin $reference_pin]
+
+# Clock tree path of a block's clock pin in its Liberty abstract, which is
+# the block's own insertion delay (kind max or min, rising edge, ps)
+proc clock_tree_path {file kind} {
+  set channel [open $file r]
+  set text [read $channel]
+  close $channel
+  if {![regexp {time_unit\s*:\s*"1ps"} $text]} {
+    error "constraints.sdc: $file is not in ps"
+  }
+  set pattern [string map [list KIND $kind] {timing_type\s*:\s*KIND_clock_tree_path\s*;[^\}]*cell_rise\s*\(\s*scalar\s*\)\s*\{\s*values\s*\(\s*"([-+0-9.eE]+)"}]
+  if {![regexp $pattern $text -> delay]} {
+    error "constraints.sdc: $file has no ${kind}_clock_tree_path on its clock pin"
+  }
+  return $delay
 }
+
+# A parent without flops of its own (tn_rast) has them all inside its hard
+# blocks. Its ports are then measured from the clock pin of its first block
+# plus that block's insertion delay from the abstracts, the latest over the
+# corners for late delays and the earliest for early ones.
+if {![llength $reference_pin] && [info exists ::env(BLOCKS)]} {
+  foreach block [lsort $::env(BLOCKS)] {
+    set instances [get_cells -quiet -filter "ref_name == $block" *]
+    if {![llength $instances]} {
+      continue
+    }
+    set reference_pin [get_pins [get_full_name [lindex [lsort $instances] 0]]/clk]
+    set late {}
+    set early {}
+    foreach cell [get_lib_cells */$block] {
+      set file [get_property [get_property $cell library] filename]
+      lappend late [clock_tree_path $file max]
+      lappend early [clock_tree_path $file min]
+    }
+    set reference_late [tcl::mathfunc::max {*}$late]
+    set reference_early [tcl::mathfunc::min {*}$early]
+    break
+  }
+}
+if {![llength $reference_pin]} {
+  error "constraints.sdc: no flop and no hard block in [current_design] to measure port delays from"
+}
+set reference [list -reference_pin $reference_pin]
+puts [format "constraints.sdc: port delays from %s plus %.1f ps late, %.1f ps early" \
+  [get_full_name $reference_pin] $reference_late $reference_early]
 
 # Every unit port faces a flop in a neighbouring unit or, at the block edge,
 # in the system. A late input is that flop's clock-to-output at the slow
 # corner (about 60 ps) plus a buffered top-level route across the block
 # (about 400 ps), 0.30 of the period. An early input is the same flop at the
 # fast corner over the shortest route, about 35 ps or 0.02 of the period.
-set_input_delay -max [expr {$clk_period * 0.30}] -clock core_clock {*}$reference $data_inputs
-set_input_delay -min [expr {$clk_period * 0.02}] -clock core_clock {*}$reference $data_inputs
+proc input_budget {ports late early} {
+  set_input_delay -max [expr {$::clk_period * $late + $::reference_late}] \
+    -clock core_clock {*}$::reference $ports
+  set_input_delay -min [expr {$::clk_period * $early + $::reference_early}] \
+    -clock core_clock {*}$::reference $ports
+}
 
 # Outputs mirror the inputs: the route and the neighbour's setup time take
 # 0.30 of the period. The minimum is negative, so an output must hold for
 # 0.02 of the period after the edge to cover the neighbour's hold time.
-set_output_delay -max [expr {$clk_period * 0.30}] -clock core_clock {*}$reference $data_outputs
-set_output_delay -min [expr {-$clk_period * 0.02}] -clock core_clock {*}$reference $data_outputs
+proc output_budget {ports late early} {
+  set_output_delay -max [expr {$::clk_period * $late - $::reference_late}] \
+    -clock core_clock {*}$::reference $ports
+  set_output_delay -min [expr {-$::clk_period * $early - $::reference_early}] \
+    -clock core_clock {*}$::reference $ports
+}
+
+input_budget $data_inputs 0.30 0.02
+output_budget $data_outputs 0.30 0.02
 
 # A unit's rst_n comes from the reset synchronizer's flop in tn_top through
 # the top-level share of the reset tree, so it gets the data budget.
-set_input_delay -max [expr {$clk_period * 0.30}] -clock core_clock {*}$reference $reset_port
-set_input_delay -min [expr {$clk_period * 0.02}] -clock core_clock {*}$reference $reset_port
+input_budget $reset_port 0.30 0.02
 
 set_load 2.0 $data_outputs
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [concat $data_inputs $reset_port]
