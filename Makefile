@@ -209,7 +209,9 @@ model:
 
 # Synthesis and pre-placement timing at the slow corner. SYNTH_TOP=tn_rast (or
 # any other module) synthesizes that unit alone under the same constraints.
-# synth-report reruns only the report on an existing 1_synth.odb.
+# synth-report reruns only the report on an existing 1_synth.odb. First,
+# syn/ports.tcl checks that every net between units with logic at both ends
+# has its budget in the SDC (ports.txt lists them).
 SYNTH_TOP   ?= tn_top
 SYNTH_DIR   := $(BUILD)/synth$(if $(filter tn_top,$(SYNTH_TOP)),,_$(SYNTH_TOP))
 SYNTH_UNITS := $(if $(filter tn_top,$(SYNTH_TOP)),u_setup u_bin u_list u_walk u_rast u_order u_tile u_axi)
@@ -218,6 +220,7 @@ SYNTH_VARS  := DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(SYNTH_DIR) NUM_CO
 
 synth:
 	@mkdir -p $(SYNTH_DIR)
+	$(YOSYS) -q -l $(SYNTH_DIR)/ports.log -c syn/ports.tcl > $(SYNTH_DIR)/ports.txt || { cat $(SYNTH_DIR)/ports.txt; exit 1; }
 	$(MAKE) -C $(SYNTH_DIR) -f $(FLOW_HOME)/Makefile $(SYNTH_VARS) synth
 	$(MAKE) synth-report
 

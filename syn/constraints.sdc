@@ -109,6 +109,95 @@ output_budget $data_outputs 0.30 0.02
 # the top-level share of the reset tree, so it gets the data budget.
 input_budget $reset_port 0.30 0.02
 
+# Nets with logic at both ends. Where the driver's output comes through logic
+# (after its flops or from its inputs) and the receiver's input passes logic
+# before its flops, the two ends and the route share one period. Such a net
+# settles at the driver's port by a given fraction of the period. The driver
+# gets the rest as output delay, and the receiver gets that fraction plus
+# the route (0.24, about 400 ps) as input delay. A net between units is named
+# after its driver's port and meets a port of the same name, so one line
+# budgets both ends, and a unit that passes a net on (a grant of tn_axi)
+# gets the time between its input's and its output's lines. The split
+# follows each end's delay in its unit's own synthesis. A chain that cannot
+# fit in one period still gets budgets that add up to one, so its units miss
+# their own timing on it. syn/ports.tcl lists these nets and fails on one
+# that has no line here.
+set route 0.24
+proc settle {pattern fraction} {
+  foreach port [concat $::data_inputs $::data_outputs] {
+    regsub {\[[0-9]+\]$} [get_full_name $port] {} name
+    if {![string match $pattern $name]} {
+      continue
+    }
+    if {[get_property $port direction] eq "input"} {
+      input_budget $port [expr {$fraction + $::route}] 0.02
+    } else {
+      output_budget $port [expr {1.0 - $fraction}] 0.02
+    }
+  }
+}
+
+# tn_axi arbitrates the requests of the clock for its grants, about 320 ps
+# after a request that left a flop. A client then has 0.21 of the period to
+# take a grant into its flops, and tn_tile's write request, which passes
+# logic on its way out and into the write arbiter, must leave by 0.15.
+settle ax_*_ar_ready 0.55
+settle ax_*_aw_ready 0.55
+settle tl_aw_valid 0.15
+
+# Valid and ready that tn_axi decodes from its own flops (read and write
+# responses, write-data ready)
+settle ax_*_r_valid 0.28
+settle ax_*_b_valid 0.28
+settle ax_*_w_ready 0.28
+
+# Write addresses and data that leave tn_tile and tn_list through logic and
+# enter tn_axi's write muxes. The addresses are computed late in tn_tile and
+# the write data leaves tn_list through its slot-state select.
+settle tl_aw_addr 0.62
+settle tl_aw_len 0.62
+settle tl_w_* 0.45
+settle ls_w_data 0.63
+settle ls_w_strb 0.63
+settle ls_w_last 0.40
+settle ls_w_valid 0.40
+settle ls_r_ready 0.40
+
+# Draw-state read for list writes: tn_list selects a slot in tn_setup and
+# takes the state back into its write data in the same clock.
+settle ls_slot_sel 0.36
+settle su_slot_state 0.81
+
+# Binning handshakes
+settle bn_su_ready 0.30
+settle ls_bn_ready 0.50
+settle su_probe_tile 0.55
+
+# Walker items into tn_rast's start stage
+settle wk_rs_valid 0.18
+settle wk_rs_kind 0.22
+settle wk_rs_data 0.24
+
+# Late-quad scoreboard: tn_rast queries a position, tn_order answers busy
+# from its counters, and tn_rast's decision counts position 0 in tn_order
+# in the same clock.
+settle rs_sb_query_pos 0.22
+settle od_sb_busy 0.75
+settle rs_sb_inc* 0.48
+
+# Depth port and tile token between tn_order, tn_rast and tn_tile
+settle od_zt_* 0.36
+settle od_tok_tile 0.27
+settle tl_tok_ready 0.45
+settle tl_zr_ready 0.25
+settle tl_zr_valid 0.25
+settle tl_zn_ready 0.25
+settle tl_zo_ready 0.25
+settle tl_zo_valid 0.25
+settle tl_hand_done 0.25
+settle od_grad_free 0.30
+settle od_state_free 0.30
+
 set_load 2.0 $data_outputs
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [concat $data_inputs $reset_port]
 
