@@ -371,7 +371,9 @@ its last gate, and from there it reaches only the RAM read enables, the marker
 register and the read-side control flops. Note that ``wk_rs_data`` comes
 from the RAM outputs through a select that drives all 512 bits, so it settles
 later than a flop output would. It takes about 340 ps after the clock in
-``make synth SYNTH_TOP=tn_walk``, which is inside the 30% port budget.
+``make synth SYNTH_TOP=tn_walk``, and the SDC budgets it to settle by 0.24 of
+the period (400 ps) because tn_rast's start stage also passes it through
+logic before its flops.
 
 At a render start tn_walk copies what it needs from the registers and the list
 unit (parameter-buffer base and size, tile counts, render mode,

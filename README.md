@@ -202,8 +202,9 @@ buffering the worst path is the per-line pending counts of tn_list
 all 64 counters. tn_rast's coverage stage now takes the slot's edge
 coefficients as its candidates enter (Microarchitecture document,
 Rasterizer), so the slot select that missed by 3.8 ps in an earlier run is
-off the start-value path, and `make synth SYNTH_TOP=tn_rast` gives tn_rast
-alone +153.8 ps. `make synth-report` also splits the run by submodule (lines
+off the start-value path. Synthesized alone under the port budgets of the
+Layout section, tn_rast misses by 1,347.1 ps on the late-quad scoreboard
+loop (Known issues). `make synth-report` also splits the run by submodule (lines
 `submodule`). The largest are `u_setup.u_core` (7,667.8 um2),
 `u_order.u_release` (5,324.9 um2) and `u_list.u_mem` (3,446.5 um2). The
 microarchitecture document lists every array of 1 Kbit or more, whether it
@@ -217,6 +218,45 @@ reports (setup at the WC corner, hold at the BC corner) for every unit and
 block. A unit or block without reports fails there. The design is about
 392,000 cells, far past what the flow takes whole, so it is laid out unit by
 unit.
+
+Each unit and block is laid out alone against the one SDC, so its port
+delays stand for the units around it. They are measured from the clock at
+one of the unit's own flops, because the flops on the far side hang off the
+same balanced tree. tn_rast has no flops of its own, so its ports are
+measured from the clock pin of its first hard block plus that block's
+insertion delay, which the block's Liberty abstract gives as the clock tree
+path of its clock pin. The SDC stops the flow when it finds neither. A port
+that faces a flop in the neighbouring unit leaves 0.30 of the period outside
+the unit, for that flop's clock-to-output and a buffered route across the
+block of about 400 ps (0.24 of the period). A net with logic at both ends is
+budgeted once for both instead. tn_axi's grants are an example, decoded from
+the requests of the same clock and used by the clients before their flops.
+Such a net settles at the driver's port by a fraction of the period given
+in the SDC (`settle`). The driver's output delay is the rest of the period
+and the receiver's input delay is that fraction plus the route, so the
+driver, the route and the receiver add up to one period, and a unit that
+passes such a net on gets the time between its input's and its output's
+budgets. `make synth` first runs `syn/ports.tcl`, which lists these nets
+from the RTL (55 today) and fails on a net without a budget or a budget
+without a net.
+
+Under these budgets five units miss the clock before placement, each
+synthesized alone (`make synth SYNTH_TOP=<unit>`), because four chains
+cross between units two or three times in one clock:
+
+| unit | worst slack, 0.30 everywhere (ps) | worst slack, shared budgets (ps) | worst path under the shared budgets |
+|---|---|---|---|
+| tn_setup | +139.0 | +14.0 | `ls_slot_sel` to `su_slot_state` |
+| tn_bin | +560.8 | +72.7 | `ls_bn_ready` |
+| tn_list | -11.7 | -914.0 | draw-state read, `su_slot_state` to `ls_w_data` |
+| tn_walk | +308.9 | -299.4 | read grant from tn_axi |
+| tn_rast | +153.8 | -1,347.1 | scoreboard, `od_sb_busy` to `rs_sb_inc` |
+| tn_order | +189.3 | -161.9 | `tl_tok_ready` |
+| tn_tile | +219.1 | -364.8 | tile token |
+| tn_axi | +173.6 | +12.5 | `tl_aw_valid` to `ax_tl_aw_ready` |
+
+Every routed row below was laid out under the earlier SDC, which gave every
+port 0.30 of the period outside, and none under the shared budgets.
 
 tn_setup, tn_list, tn_rast and tn_order (68,000 to 84,000 cells each) are
 laid out hierarchically, through the flow's `BLOCKS`. Their submodules are
@@ -257,8 +297,8 @@ those only the queue's `RQ_W` of 76 differs from the default. A block's
 ports get the same budgets as a unit's when it is laid out, and in its
 parent they are timed through its abstract.
 
-Every row below is from the current RTL and names the run that measured
-it. For a parent, the cells and area are those of its own logic, and its
+Every row below is from the current RTL, under the earlier port budgets,
+and names the run that measured it. For a parent, the cells and area are those of its own logic, and its
 macros include its blocks.
 
 | run | cells | area (um2) | utilization | setup WC (ps) | hold BC (ps) | DRC | unrouted | result |
