@@ -460,12 +460,28 @@ library builds at 3.4 GB.
   unit), which we have not built. Paired tail lines (from 12.85),
   one-clock evictions, a parked fill slot (reverted, because the mesh went
   over 12) and the deeper queue (from 12.310) were tried.
-- No unit has been laid out with its hard blocks yet. Routed figures exist
-  for tn_bin, tn_axi and tn_walk, for tn_rast_cover and tn_rast_issue laid
-  out alone, and for the blocks tn_order_zcalc, tn_order_sb, tn_order_tags,
-  tn_order_tables (which misses hold by 9.0 ps), tn_setup_round and
-  tn_setup_sched. tn_axi now misses setup by 46.9 ps at its reset-gated
-  ready outputs (Layout). tn_bin's row is from before the checks report
+- Four chains cross between units two or three times in one clock, so
+  under port budgets that add up to one period with 400 ps routes (Layout)
+  five units miss the clock before placement: the read and write-address
+  grants of tn_axi back into tn_walk, tn_list and tn_tile (-299.4 ps in
+  tn_walk), the draw-state read from tn_list through tn_setup's slot select
+  into tn_list's write data (-914.0 ps in tn_list), the late-quad scoreboard
+  from tn_rast through tn_order and back (-1,347.1 ps in tn_rast), and the
+  tile token from tn_order through tn_tile and back (-364.8 ps in tn_tile,
+  -161.9 ps in tn_order). Each needs one end registered in the RTL, which
+  changes the cycle at which the handshake completes and so needs its own
+  plan review. Registering the requests inside tn_axi would close the
+  grants in one place. Under the shared budgets tn_axi's response readies
+  also have 0.28 of the period instead of 0.70, so its reset-gated readies
+  will miss by more than the 46.9 ps below once reset is timed.
+- The layouts do not yet sign off the block. No unit has been laid out with
+  its hard blocks, and none under the shared port budgets. Routed figures
+  exist for tn_bin, tn_axi and tn_walk, for tn_rast_cover and tn_rast_issue
+  laid out alone, and for the blocks tn_order_zcalc, tn_order_sb,
+  tn_order_tags, tn_order_tables (which misses hold by 9.0 ps),
+  tn_setup_round, tn_setup_sched, tn_rast_quad and tn_list_tail (which
+  misses setup by 153.1 ps and hold by 2.1 ps). tn_axi misses setup by
+  46.9 ps at its reset-gated ready outputs (Layout). tn_bin's row is from before the checks report
   moved, so `make pnr-summary` shows it as missing until it is laid out
   again. tn_setup, tn_list, tn_rast, tn_order and tn_tile have no routed
   figures, so routed timing and hold at the fast
