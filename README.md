@@ -314,6 +314,7 @@ macros include its blocks.
 | `make pnr UNIT=tn_setup_round` (block) | 3,233 | 432.0 | 41.5% | +338.3 | +17.9 | 0 | 0 | pass |
 | `make pnr UNIT=tn_setup_sched` (block) | 18,344 | 2,367.6 | 39.9% | +235.7 | +20.9 | 0 | 0 | pass |
 | `make pnr UNIT=tn_rast_quad` (block) | 10,431 | 1,286.8 | 40.2% | +100.8 | +9.9 | 0 | 0 | pass |
+| `make pnr UNIT=tn_rast_start` (block) | 22,868 | 3,047.8 | 41.7% | +65.6 | +12.7 | 0 | 0 | pass |
 | `make pnr UNIT=tn_rast_cover` (alone, six layers, 50%) | 16,968 | 2,047.0 | 52.4% | +42.5 | +26.2 | 0 | 0 | pass |
 | `make pnr UNIT=tn_rast_issue` (alone, six layers, 50%) | 11,968 | 1,647.8 | 55.7% | +59.9 | +16.3 | 0 | 0 | pass |
 
@@ -479,7 +480,8 @@ library builds at 3.4 GB.
   exist for tn_bin, tn_axi and tn_walk, for tn_rast_cover and tn_rast_issue
   laid out alone, and for the blocks tn_order_zcalc, tn_order_sb,
   tn_order_tags, tn_order_tables (which misses hold by 9.0 ps),
-  tn_setup_round, tn_setup_sched, tn_rast_quad and tn_list_tail (which
+  tn_setup_round, tn_setup_sched, tn_rast_start, tn_rast_quad and
+  tn_list_tail (which
   misses setup by 153.1 ps and hold by 2.1 ps). tn_axi misses setup by
   46.9 ps at its reset-gated ready outputs (Layout). tn_bin's row is from before the checks report
   moved, so `make pnr-summary` shows it as missing until it is laid out
