@@ -1332,13 +1332,13 @@ tn_list   146 of 146 (100%)       276 of 276 (100%)
 tn_walk   95 of 95 (100%)         165 of 166 (99.4%)
 tn_rast   122 of 122 (100%)       442 of 442 (100%)
 tn_order  141 of 141 (100%)       270 of 270 (100%)
-tn_tile   178 of 178 (100%)       423 of 424 (99.8%)
+tn_tile   181 of 181 (100%)       429 of 430 (99.8%)
 tn_axi    66 of 66 (100%)         80 of 80 (100%)
 shared    10 of 10 (100%)         24 of 24 (100%)
-block     1147 of 1147 (100%)     2021 of 2024 (99.9%)
+block     1150 of 1150 (100%)     2027 of 2030 (99.9%)
 ========  ======================  ======================
 
-Every one of the 186 test-plan cover points was hit in that run, with
+Every one of the 189 test-plan cover points was hit in that run, with
 ``c_pending_full`` asking for all 64 queued appends. The table below gives
 the points that an earlier full run left unreached, apart from the excluded
 defaults, and the scenes written for them since. The three marked none are
@@ -1366,7 +1366,7 @@ tn_walk_list          an entry of an invalid type            ``list_entry_invali
 line 715
 tn_walk_list          the decoder waits at a chunk's link    none, see below
 line 729, else arm
-tn_tile_wb line 166   a tile with no pixel in the target     none, see below
+tn_tile_wb line 181   a tile with no pixel in the target     none, see below
 tn_rast_block         a primitive whose box misses the       ``list_record_outside_tile``
 line 309              tile
 ====================  =====================================  ========================
@@ -1392,7 +1392,7 @@ Two points stay out of reach:
   beat at the soonest, with a tail chunk that holds no entry (as in
   ``list_used_zero``, also run with ``+bp=1`` and ``+mem_lat=100``). So the
   wait cannot happen, whatever the memory latency.
-- tn_tile_wb line 166 skips the writeback of a tile that has no row or
+- tn_tile_wb line 181 skips the writeback of a tile that has no row or
   column inside the target. The walker visits only the tiles of the grid
   that ``TARGET`` defines, and ``TARGET`` cannot change while ``STATUS.BUSY``
   is set, so no input reaches it. The line also holds the arm that every
@@ -1655,12 +1655,10 @@ The bounded proofs are short, so note what they leave out:
   8,192 of those clocks, so a release that stops inside tn_order is still
   caught. ``sim.log`` gives the longest wait of the oldest entry in all
   (``perf release_wait_max``) and as counted (``perf
-  release_wait_counted_max``). Over 25 scenes run on seed 1 with
-  ``dv/run_tests.py`` (the five legal-traffic scenes of the Test plan and
-  20 of its 4x, overflow, hold and backpressure scenes), the counted wait
-  was at most 242 clocks (``discard_early_runs_late``, with
-  ``+sh_lat=60``), while the whole wait reached 10,521 clocks in
-  ``slow_memory_4x`` and 4,933 in ``sparse_large_target``.
+  release_wait_counted_max``). Over every run of ``make test``, the
+  counted wait was at most 474 clocks (``stray_on_held_request``), while
+  the whole wait reached 13,353 clocks in ``slow_memory_4x`` and 4,952 in
+  ``sparse_large_target``.
 - The scoreboard proof follows the first late quad at the watched position
   and assumes that no second late quad is decided there until the first one
   has its last depth answer. That is the case of the design review's first

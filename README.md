@@ -148,22 +148,23 @@ Test plan).
 | the same in reloading renders, where every visited tile saves and reloads | `overflow_tile_change` | 247 clocks at most (seed 3) | missed |
 | the same, runs of 136-quad tiles in a reloading partial render | `resumed_reload_runs` | 582 clocks at most | missed |
 | the same, across a visited empty tile in a reloading render | `resumed_empty_tiles` | 966 clocks at most | missed |
-| (reported) render clocks per pass of a sparse 1024x256 frame that overflows three times | `sparse_large_target` | 133,663, 56,363, 55,386 and 180,676 | |
+| (reported) render clocks per pass of a sparse 1024x256 frame that overflows three times | `sparse_large_target` | 131,943, 43,782, 43,211 and 180,319 | |
 | depth within one 24-bit LSB of float64 | `python3 -m tnref.accuracy` in `make test` | worst error 1 LSB, against float64 and against the exact plane | met |
 
 Verification figures:
 
 | check | make target | required | measured |
 |---|---|---|---|
-| line points of the RTL, block | `make coverage` | 90% | 100% (1,147 of 1,147) |
-| branch points of the RTL, block | `make coverage` | 90% | 99.9% (2,021 of 2,024) |
-| cover points of the test plan | `make coverage` | every one | 186 of 186 |
+| line points of the RTL, block | `make coverage` | 90% | 100% (1,150 of 1,150) |
+| branch points of the RTL, block | `make coverage` | 90% | 99.9% (2,027 of 2,030) |
+| cover points of the test plan | `make coverage` | every one | 189 of 189 |
 | proofs at small sizes, bounds in the Verification document | `make formal` | every one | 8 of 8 pass |
 | deliberate test faults | `make mutants` | every one killed, at most two waived | 29 of 30 killed by the test named in their row, M23 proved equivalent by eqy and waived |
 
 The figures are from one run of `.ci/run` (`make ci`) on a clean clone with
-an empty HOME and the default `JOBS` of 8, which passed in 23 minutes 47 s on
-the 8-core development machine while layout runs shared it. Every unit has
+an empty HOME and the default `JOBS` of 8, which passed in 15 minutes 32 s on
+the 8-core development machine while a layout and the gate-level checks
+shared it. Every unit has
 all of its line points covered and at least 98.6% of its branch points. Two
 of the three branch points left unreached cannot be reached from the ports,
 and the Verification document gives the reason for each. The third, tn_bin
@@ -524,8 +525,8 @@ library builds at 3.4 GB.
   8,192 clocks in which the oldest queue entry waits while tn_tile's depth
   port is ready and no token waits on it, so clocks spent on tn_tile's
   memory traffic are not counted. The bound is a measured margin, not a
-  proof: the longest counted wait in the scenes that exercise it is 242
-  clocks (`discard_early_runs_late`). `a_release_step` counts a test that
+  proof: the longest counted wait in `make test` is 474 clocks
+  (`stray_on_held_request`). `a_release_step` counts a test that
   tn_tile holds on a pending block as a stall, but would still count the
   clocks of a handover that tn_tile holds for its save and refill with no
   other request behind it. No scene has shown that case.
