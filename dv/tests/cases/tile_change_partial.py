@@ -17,10 +17,14 @@ def build(seed):
     scene.pb_size = scene.table_bytes + 64 * (RESERVE + ROOM)
     scene.state(depth_test=1, depth_write=1, depth_func=arith.CMP_LEQUAL)
     cases.module("tile_change_zstore").layers(scene, 0x800000, 0x72000)
-
-    z = 0x700000
-    width, height = scene.width, scene.height
-    scene.tri([(0, 0, z), (width, 0, z), (0, height, z)], 0x72800)
-    scene.tri([(width, 0, z), (width, height, z), (0, height, z)], 0x72801)
+    overflow(scene, 0x72800)
     scene.end()
     return scene
+
+
+def overflow(scene, handle):
+    """Two triangles over the whole target, behind the layers, that the pool cannot hold."""
+    z = 0x700000
+    width, height = scene.width, scene.height
+    scene.tri([(0, 0, z), (width, 0, z), (0, height, z)], handle)
+    scene.tri([(width, 0, z), (width, height, z), (0, height, z)], handle + 1)

@@ -18,10 +18,6 @@ def build(seed):
     scene.pb_size = scene.table_bytes + 64 * (RESERVE + ROOM)
     scene.state(depth_test=1, depth_write=1, depth_func=arith.CMP_LEQUAL)
     cases.module("tile_change_zstore_short").layers(scene, 0x800000, 0x76000)
-
-    z = 0x700000
-    width, height = scene.width, scene.height
-    scene.tri([(0, 0, z), (width, 0, z), (0, height, z)], 0x76800)
-    scene.tri([(width, 0, z), (width, height, z), (0, height, z)], 0x76801)
+    cases.module("tile_change_partial").overflow(scene, 0x76800)
     scene.end()
     return scene
