@@ -199,10 +199,9 @@ outcome.
        ahead.
      - ``overflow_tile_change`` (resumed renders, first triangles in each
        tile's bottom-right corner)
-     - 565 idle clocks before the fix, 361 with it, 273 once a new tile's
-       quads ran late on pending blocks, 128 now that a block's refill is
-       asked for at the start of its save, against 64; still open, listed
-       in the README
+     - 247 idle clocks against 64 between full tiles of a reloading render,
+       by the figure measured at the ports; still open, listed in the
+       README
    * - 17
      - Small triangles at random places each touch tiles that miss in the
        tail cache. With 100-cycle memory, more appends wait than the pending
@@ -292,9 +291,9 @@ the scenes show on the design with all of these changes.
        before the current tile ends.
      - ``resumed_empty_tiles``: heavy and empty tiles alternate over three
        passes; its tile-change figure must stay at 64 or below
-     - 119 idle clocks per resumed tile change against 64 (194 before the
-       refill was asked for at the start of a block's save); open, listed
-       in the README
+     - 966 idle clocks against 64 across a visited empty tile in a
+       reloading render, by the figure measured at the ports, which counts
+       the new tile's own gaps; open, listed in the README
    * - 22
      - The ready-block mask does not say which tile it describes. A TILE item
        that waits in the port's holding register while the previous reload
