@@ -530,6 +530,11 @@ library builds at 3.4 GB.
   tn_tile holds on a pending block as a stall, but would still count the
   clocks of a handover that tn_tile holds for its save and refill with no
   other request behind it. No scene has shown that case.
+- `slow_memory_4x` shows the release watchdog quiet behind a slow memory
+  on one frame. A 4x frame of 48 tiles with partial renders, write data
+  accepted on half the clocks and read and write latencies drawn up to 104
+  and 99 clocks did not fire the earlier watchdog, so no scene for it was
+  kept.
 - The release-step proof (`make formal`, 36 clocks) also passes with a step
   of 8 or 12 clocks, and a 24-step cover run did not reach a ready head
   that failed to fire in its clock, so at this size it shows little beyond
