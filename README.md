@@ -162,7 +162,7 @@ Verification figures:
 | deliberate test faults | `make mutants` | every one killed, at most two waived | 29 of 30 killed by the test named in their row, M23 proved equivalent by eqy and waived |
 
 The figures are from one run of `.ci/run` (`make ci`) on a clean clone with
-an empty HOME and the default `JOBS` of 8, which passed in 15 minutes 32 s on
+an empty HOME and the default `JOBS` of 8, which passed in 14 minutes 30 s on
 the 8-core development machine while a layout and the gate-level checks
 shared it. Every unit has
 all of its line points covered and at least 98.6% of its branch points. Two
@@ -256,8 +256,9 @@ cross between units two or three times in one clock:
 | tn_tile | +219.1 | -364.8 | tile token |
 | tn_axi | +173.6 | +12.5 | `tl_aw_valid` to `ax_tl_aw_ready` |
 
-Every routed row below was laid out under the earlier SDC, which gave every
-port 0.30 of the period outside, and none under the shared budgets.
+The tn_axi row below was laid out under these budgets. Every other routed
+row was laid out under the earlier SDC, which gave every port 0.30 of the
+period outside.
 
 tn_setup, tn_list, tn_rast and tn_order (68,000 to 84,000 cells each) are
 laid out hierarchically, through the flow's `BLOCKS`. Their submodules are
@@ -298,14 +299,14 @@ those only the queue's `RQ_W` of 76 differs from the default. A block's
 ports get the same budgets as a unit's when it is laid out, and in its
 parent they are timed through its abstract.
 
-Every row below is from the current RTL, under the earlier port budgets,
-and names the run that measured it. For a parent, the cells and area are those of its own logic, and its
+Every row below is from the current RTL and names the run that measured
+it. For a parent, the cells and area are those of its own logic, and its
 macros include its blocks.
 
 | run | cells | area (um2) | utilization | setup WC (ps) | hold BC (ps) | DRC | unrouted | result |
 |---|---|---|---|---|---|---|---|---|
 | `make pnr UNIT=tn_bin` | 12,473 | 1,769.8 | 52.9% | +334.6 | +10.5 | 0 | 0 | pass |
-| `make pnr UNIT=tn_axi` | 10,145 | 1,330.2 | 56.1% | -46.9 | +12.9 | 0 | 0 | fail |
+| `make pnr UNIT=tn_axi` (shared budgets) | 10,224 | 1,346.2 | 56.7% | -330.7 | +13.7 | 0 | 0 | fail |
 | `make pnr UNIT=tn_walk` | 27,041 | 5,563.5 | 47.2% | +64.7 | +14.1 | 0 | 0 | pass |
 | `make pnr UNIT=tn_order_zcalc` (block) | 4,520 | 619.0 | 39.2% | +168.3 | +13.0 | 0 | 0 | pass |
 | `make pnr UNIT=tn_order_sb` (block) | 15,934 | 2,209.1 | 41.1% | +39.4 | +22.0 | 0 | 0 | pass |
@@ -351,15 +352,15 @@ padding its second pass was still at 2,526 halfway through. The runs in the
 table were stopped on their first-pass count, which is not by itself a sign
 of congestion here.
 
-tn_axi misses setup at the WC corner by 46.9 ps on the path from its
-`rst_n` port through the reset tree to `m_axi_rready`, where the R skid
-buffer gates its ready flop with the reset so that it takes no beat during
-reset and one in the first clock after it (the same holds for the other
-two skid buffers and `pready`). The reset reaches that gate at the end of
-a 167-load buffer tree, about 480 ps after the port. A run of the RTL before
-the parameter-buffer range check met the clock by 35.1 ps, with the same
-gate. The fix is a separate, lightly loaded copy of the synchronized reset
-for those four gates, which has not been made.
+tn_axi misses setup at the WC corner by 330.7 ps on the path from its
+`rst_n` port through the reset tree to `ax_ls_w_ready`, a ready that the
+shared budgets give 0.28 of the period. The skid buffers gate their ready
+flops with the reset, so that they take no beat during reset and one in the
+first clock after it, and the reset reaches those gates at the end of a
+buffer tree, about 480 ps after the port. Under the earlier budgets the
+same kind of path to `m_axi_rready` missed by 46.9 ps. The fix is a
+separate, lightly loaded copy of the synchronized reset for those gates,
+which has not been made.
 
 tn_order_tables misses hold at the BC corner by 9.0 ps, on paths from its
 input ports to the write port of the gradient register file
@@ -398,8 +399,8 @@ cell functions from the Liberty files and the register-file models:
 
 | scene | what it runs | result |
 |---|---|---|
-| `full_screen` (the default) | one full-screen triangle at 1x, 4,160 quads | pass, 15 s |
-| `overflow_4x` (`GATE_SCENE=overflow_4x`) | 4x with partial renders: 32 tiles of 16x16, raw save and reload, depth-tested and blended triangles over a small pool | pass, 234 s |
+| `full_screen` (the default) | one full-screen triangle at 1x, 4,160 quads | pass, 21 s |
+| `overflow_4x` (`GATE_SCENE=overflow_4x`) | 4x with partial renders: 32 tiles of 16x16, raw save and reload, depth-tested and blended triangles over a small pool | pass, 409 s |
 
 Yosys replaces every cell by its function and flattens each module that
 `tn_top` instantiates. There are sixteen, because synthesis dissolved
@@ -474,17 +475,17 @@ library builds at 3.4 GB.
   changes the cycle at which the handshake completes and so needs its own
   plan review. Registering the requests inside tn_axi would close the
   grants in one place. Under the shared budgets tn_axi's response readies
-  also have 0.28 of the period instead of 0.70, so its reset-gated readies
-  will miss by more than the 46.9 ps below once reset is timed.
+  also have 0.28 of the period instead of 0.70, and its layout misses
+  setup by 330.7 ps at a reset-gated ready (Layout).
 - The layouts do not yet sign off the block. No unit has been laid out with
-  its hard blocks, and none under the shared port budgets. Routed figures
+  its hard blocks, and only tn_axi under the shared port budgets. Routed figures
   exist for tn_bin, tn_axi and tn_walk, for tn_rast_cover and tn_rast_issue
   laid out alone, and for the blocks tn_order_zcalc, tn_order_sb,
   tn_order_tags, tn_order_tables (which misses hold by 9.0 ps),
   tn_setup_round, tn_setup_sched, tn_rast_start, tn_rast_quad and
   tn_list_tail (which
   misses setup by 153.1 ps and hold by 2.1 ps). tn_axi misses setup by
-  46.9 ps at its reset-gated ready outputs (Layout). tn_bin's row is from before the checks report
+  330.7 ps at its reset-gated ready outputs (Layout). tn_bin's row is from before the checks report
   moved, so `make pnr-summary` shows it as missing until it is laid out
   again. tn_setup, tn_list, tn_rast, tn_order and tn_tile have no routed
   figures, so routed timing and hold at the fast
