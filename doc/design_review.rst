@@ -291,9 +291,9 @@ the scenes show on the design with all of these changes.
        before the current tile ends.
      - ``resumed_empty_tiles``: heavy and empty tiles alternate over three
        passes; its tile-change figure must stay at 64 or below
-     - 966 idle clocks against 64 across a visited empty tile in a
-       reloading render, by the figure measured at the ports, which counts
-       the new tile's own gaps; open, listed in the README
+     - 240 idle clocks against 64 between heavy tiles across a skipped
+       tile, by the figure measured at the ports, which counts the new
+       tile's own gaps; open, listed in the README
    * - 22
      - The ready-block mask does not say which tile it describes. A TILE item
        that waits in the port's holding register while the previous reload

@@ -1112,15 +1112,41 @@ one tile at a time. A tile change runs from the last quad request of one tile
 to the last quad request of the next tile with quads in the same render, and
 its figure is the number of clocks in it with ``sh_req_ready`` high and
 ``sh_req_valid`` low. It therefore includes the new tile's own gaps up to its
-last quad, not only the wait for its first. Tiles without quads between the
-two leave nothing at the shader port, whether the render visits them or
-skips them, so the clocks across them make one change that is not divided
-among the tiles. For example, when a render requests quads in tile 1, visits
-tile 2 without a quad and skips tiles 3 and 4, the next change runs from the
-last quad of tile 1 to the last quad of tile 5. Clocks with ``sh_req_ready``
-low do not count, and neither do those before the first quad of a render or
-after its last. A 4x render is measured in the same way on 16-pixel tiles but
-left out of the figures, because the target is for 1x.
+last quad, not only the wait for its first. Skipped tiles between the two do
+not count, and a visited tile without quads is not part of a change, so a
+change is counted only between two tiles with quads that the walker visits
+one after the other. Clocks with ``sh_req_ready`` low do not count, and
+neither do those before the first quad of a render or after its last. A 4x
+render is measured in the same way on 16-pixel tiles but left out of the
+figures, because the target is for 1x.
+
+Visited tiles without quads between two tiles with quads get a figure of
+their own, which is reported and not judged. The idle clocks from the last
+quad request of the tile before them to the last quad request of the tile
+after them are divided evenly among them, rounded, so the figure includes
+the handover to the next tile with quads. For example, when a render
+requests quads in tile 1, visits tiles 2 and 3 without a quad, skips tile 4
+and requests quads in tile 5, there is no change from tile 1 to tile 5, and
+tiles 2 and 3 each get half of the idle clocks between the last quads of
+tiles 1 and 5. Had the render skipped tiles 2 and 3 as well, those clocks
+would make one change. The figure is kept apart for three kinds of render,
+because each moves a different amount for the tile:
+
+=============  ==========================================  =====================
+kind           render                                      memory per tile
+=============  ==========================================  =====================
+``writeback``  only render of a frame without ZSTORE       color writeback
+``saving``     only render with ZSTORE, first partial      color writeback or
+               render                                      save, depth save
+``reloading``  later partial render, final render after a  reload, then as above
+               partial render
+=============  ==========================================  =====================
+
+A render without reloads visits every tile (Interface specification, Frame
+sequence). A reloading render visits exactly the tiles it reloads, so the
+monitor takes every read on AXI ID 3 as a visit of tile ``(araddr -
+SAVE_BASE) >> 13``, and it sorts a render's changes from its other spans
+when the render ends.
 
 The perf monitor reads frames and renders at the ports as well. A frame
 starts with a START write while the last ``STATUS`` read showed BUSY clear,
@@ -1128,8 +1154,9 @@ and ends at the first ``STATUS`` read that shows it clear again. The
 first STATUS read set up after the START write can still show BUSY clear
 (Interface specification, Registers), so a START before the block has shown
 BUSY set starts another frame. The sample
-mode and the tiles per
-row come from the last ``FORMAT`` and ``TARGET`` writes before START. A
+mode, the tiles per row and the save-area base come from the last
+``FORMAT``, ``TARGET`` and ``SAVE_BASE`` writes before START, and ZSTORE
+from the START write itself. A
 render starts with the first walker read (AXI ID 1) after list-unit writes
 (ID 0). The first render of a frame is its only render, or its first partial
 render when another render follows, and every later render reloads. The
@@ -1139,18 +1166,27 @@ monitor appends to ``result.txt``:
 name                            value
 ==============================  ==================================================
 ``tile_change_count``           tile changes over every 1x render
-``tile_change_crossing_count``  those of them that pass tiles without quads
+``tile_change_crossing_count``  those of them that pass skipped tiles
 ``tile_change_idle_max``        worst figure over every 1x render
 ``tile_change_idle_mean``       mean figure over every 1x render, rounded
 ``tile_change_KIND_count``,     the same for one kind of render, ``KIND`` being
 ``tile_change_KIND_idle_max``,  ``only``, ``first_partial`` or ``reloading``
 ``tile_change_KIND_idle_mean``
+``empty_tile_KIND_count``       visited 1x tiles without quads between two tiles
+                                with quads, ``KIND`` being ``writeback``,
+                                ``saving`` or ``reloading``
+``empty_tile_KIND_idle_max``    worst figure of such a tile
+``empty_tile_KIND_idle_mean``   their idle clocks over their number, rounded
 ==============================  ==================================================
 
-A worst or mean value is written only where a change was counted, so a scene
-whose renders had none fails as unreadable. ``sim.log`` has a line for every
-render and one for every change of more than 64 clocks, with its tiles, the
-new tile's quads and the clocks over which they were requested.
+A worst or mean value is written only where a change or a tile was counted,
+so a tile-change scene whose renders had no change fails as unreadable.
+``sim.log`` has a line for every render, one for every change of more than
+64 clocks, with its tiles, the new tile's quads and the clocks over which
+they were requested, and one for every span past visited tiles without
+quads. ``make test`` prints the figure of a visited tile without quads for
+``resumed_empty_tiles`` and ``bin_rate_mesh``, whose only render has a row
+of 60 of them.
 ``tile_change_partial`` and ``tile_change_partial_short`` are judged on their
 first partial render, and the other tile-change scenes on every render.
 

@@ -224,7 +224,7 @@ FIGURES = {
     "overflow_tile_change": ("most idle rasterizer clocks at a 1x tile change, every render",
                              "tile_change_idle_max", None, 0, (AT_MOST, 64)),
     "resumed_empty_tiles": ("most idle rasterizer clocks at a 1x tile change, every render, "
-                            "empty tiles between", "tile_change_idle_max", None, 0,
+                            "skipped tiles between", "tile_change_idle_max", None, 0,
                             (AT_MOST, 64)),
     "resumed_reload_runs": ("most idle rasterizer clocks at a 1x tile change, every render, "
                             "seven passes", "tile_change_idle_max", None, 0, (AT_MOST, 64)),
@@ -232,6 +232,10 @@ FIGURES = {
 
 # Scenes whose render clocks are printed per pass
 RENDER_SPANS = ("sparse_large_target",)
+
+# Scenes whose visited tiles without quads are printed per kind of render
+EMPTY_TILES = ("resumed_empty_tiles", "bin_rate_mesh")
+EMPTY_TILE_KINDS = ("writeback", "saving", "reloading")
 
 
 def read_values(case_dir):
@@ -272,6 +276,19 @@ def render_spans(case_dir):
     return spans
 
 
+def empty_tiles(case_dir):
+    values = read_values(case_dir)
+    parts = []
+    for kind in EMPTY_TILE_KINDS:
+        count = values.get(f"empty_tile_{kind}_count")
+        if count is None:
+            return "missing"
+        if count:
+            parts.append(f"{kind} {values.get(f'empty_tile_{kind}_idle_max')} at most, mean "
+                         f"{values.get(f'empty_tile_{kind}_idle_mean')} over {count} tiles")
+    return ", ".join(parts) if parts else "none"
+
+
 def print_figures(build_dir, seed, scenes):
     for scene in scenes:
         case_dir = case_dir_of(build_dir, scene, seed)
@@ -282,6 +299,9 @@ def print_figures(build_dir, seed, scenes):
             spans = render_spans(case_dir)
             shown = ", ".join(str(span) for span in spans) if spans else "missing"
             print(f"figure {scene}: render clocks per pass: {shown}")
+        if scene in EMPTY_TILES:
+            print(f"figure {scene}: idle clocks of a visited 1x tile without quads: "
+                  f"{empty_tiles(case_dir)}")
 
 
 if __name__ == "__main__":

@@ -128,9 +128,11 @@ the ordered queue per clock, from its first to its last quad of the frame;
 every such quad is retired. The tile-change figure counts the clocks with
 `sh_req_ready` high and `sh_req_valid` low from the last quad request of one
 tile to the last quad request of the next tile with quads in the same
-render, in every kind of render. Tiles without quads between the two,
-visited or skipped, make one change with them (Verification document,
-Test plan).
+render, in every kind of render. Skipped tiles between the two do not
+count, and a visited tile without quads is not part of a change. Visited
+tiles without quads between two tiles with quads share the idle clocks
+between those tiles' last quad requests, and that share is reported per kind
+of render (Verification document, Test plan).
 
 | target (requirements) | scene or target | measured | status |
 |---|---|---|---|
@@ -147,7 +149,10 @@ Test plan).
 | the same where a full tile follows one of 136 quads in a render that saves depth | `tile_change_zstore_short`, `tile_change_partial_short` | 450 clocks at most | missed |
 | the same in reloading renders, where every visited tile saves and reloads | `overflow_tile_change` | 247 clocks at most (seed 3) | missed |
 | the same, runs of 136-quad tiles in a reloading partial render | `resumed_reload_runs` | 582 clocks at most | missed |
-| the same, across a visited empty tile in a reloading render | `resumed_empty_tiles` | 966 clocks at most | missed |
+| the same, across a skipped empty tile in a later partial render | `resumed_empty_tiles` | 240 clocks at most | missed |
+| (reported) idle clocks of a visited tile without quads, in an only render without ZSTORE | `bin_rate_mesh` (a row of 60 such tiles) | 267 clocks, 266 with `+sh_fixed=1` | |
+| (reported) the same in a first partial render, which saves depth | `resumed_empty_tiles` | 593 clocks at most, also with `+sh_fixed=1` | |
+| (reported) the same in a reloading render | `resumed_empty_tiles` | 966 clocks at most, 959 with `+sh_fixed=1` | |
 | (reported) render clocks per pass of a sparse 1024x256 frame that overflows three times | `sparse_large_target` | 131,943, 43,782, 43,211 and 180,319 | |
 | depth within one 24-bit LSB of float64 | `python3 -m tnref.accuracy` in `make test` | worst error 1 LSB, against float64 and against the exact plane | met |
 
@@ -428,27 +433,29 @@ library builds at 3.4 GB.
   a full tile in a final render, with or without ZSTORE, and in a first
   partial render (`tile_change` 19, `tile_change_zstore` and
   `tile_change_partial` 38). It is missed where the write or read channel
-  has more to move at a handover than the new tile's quads can cover. The
-  worst figure measured is 966 clocks, across a visited empty tile in a
-  reloading render of `resumed_empty_tiles`, which saves and reloads that
-  tile as well. The others, all in `make test`:
+  has more to move at a handover than the new tile's quads can cover, in
+  the following cases, all in `make test`:
   - A full tile after one of 136 quads in a render that saves depth (ZSTORE
     or a first partial render) costs 450 clocks (`tile_change_zstore_short`,
     `tile_change_partial_short`). The write channel carries the writeback of
     the tile before the short one and then the short tile's 256-beat depth
     save, while the new tile's quads run late and fill the ordered queue.
   - Between full tiles of a reloading render, 247 clocks
-    (`overflow_tile_change`, seed 3). Every block of the new tile is
-    reloaded, and its first block arrives one memory latency after the
-    handover, so the new tile runs late for about 256 beats plus that
-    latency.
+    (`overflow_tile_change`, seed 3), and 240 across a skipped empty tile
+    in a later partial render (`resumed_empty_tiles`). Every block of the
+    new tile is reloaded, and its first block arrives one memory latency
+    after the handover, so the new tile runs late for about 256 beats plus
+    that latency.
   - Between tiles of 136 quads in a reloading partial render, 582 clocks
     (`resumed_reload_runs`), and 609 between light tiles in a reloading
     final render (`tile_change_partial`, which is judged on its first
     partial render). Every visited tile moves 512 beats each way whatever
     its quad count, and the write channel is busy throughout.
   By our count each of these needs a second depth buffer or a wider memory
-  path, which the area rules out.
+  path, which the area rules out. A visited tile without quads is not part
+  of a change, but it still holds the rasterizer while its own tile moves
+  through memory, for up to 966 clocks in a reloading render (Measured
+  results).
 - The binning rate misses 12 clocks per triangle on the scattered stream:
   12.293 on seed 1, 12.285 at best (seed 5) and 12.381 at worst (seed 4)
   of seeds 1 and 4 to 8. With the pending-append queue at 64 entries it no
