@@ -151,7 +151,7 @@ of render (Verification document, Test plan).
 | the same, runs of 136-quad tiles in a reloading partial render | `resumed_reload_runs` | 582 clocks at most | missed |
 | the same, across a skipped empty tile in a later partial render | `resumed_empty_tiles` | 240 clocks at most | missed |
 | (reported) idle clocks of a visited tile without quads, in an only render without ZSTORE | `bin_rate_mesh` (a row of 60 such tiles) | 267 clocks, 266 with `+sh_fixed=1` | |
-| (reported) the same in a first partial render, which saves depth | `resumed_empty_tiles` | 593 clocks at most, also with `+sh_fixed=1` | |
+| (reported) the same in a first partial render, which saves depth (no scene has such a tile in a render with ZSTORE) | `resumed_empty_tiles` | 593 clocks at most, also with `+sh_fixed=1` | |
 | (reported) the same in a reloading render | `resumed_empty_tiles` | 966 clocks at most, 959 with `+sh_fixed=1` | |
 | (reported) render clocks per pass of a sparse 1024x256 frame that overflows three times | `sparse_large_target` | 131,943, 43,782, 43,211 and 180,319 | |
 | depth within one 24-bit LSB of float64 | `python3 -m tnref.accuracy` in `make test` | worst error 1 LSB, against float64 and against the exact plane | met |
