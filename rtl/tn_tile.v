@@ -35,6 +35,7 @@ module tn_tile (
     output wire [ 15:0] tl_own_tile,
     output wire [ 15:0] tl_own_ready,
     output wire         tl_hand_done,
+    input  wire         od_sb_any,
     input  wire         od_zt_valid,
     output wire         tl_zo_ready,
     input  wire         od_zt_kind,
@@ -161,6 +162,7 @@ module tn_tile (
   wire         commit_new;
   wire [ 35:0] commit_desc;
   wire         last_save;
+  wire         save_held;
   wire         save_busy;
   wire         fill_busy;
   wire         sa_valid;
@@ -204,7 +206,9 @@ module tn_tile (
       .tl_zn_ready    (tl_zn_ready),
       .rs_zn_block    (rs_zn_block),
       .rs_zn_tile     (rs_zn_tile),
+      .od_sb_any      (od_sb_any),
       .last_save      (last_save),
+      .save_held      (save_held),
       .save_busy      (save_busy),
       .fill_busy      (fill_busy),
       .sa_valid       (sa_valid),
@@ -322,6 +326,7 @@ module tn_tile (
       .commit_new     (commit_new),
       .commit_desc    (commit_desc),
       .last_save      (last_save),
+      .save_held      (save_held),
       .save_busy      (save_busy),
       .fill_busy      (fill_busy),
       .sa_valid       (sa_valid),

@@ -33,7 +33,9 @@ module tn_tile_depth (
     output wire         tl_zn_ready,
     input  wire [  3:0] rs_zn_block,
     input  wire [ 15:0] rs_zn_tile,
+    input  wire         od_sb_any,
     input  wire         last_save,
+    input  wire         save_held,
     output wire         save_busy,
     output wire         fill_busy,
     output wire         sa_valid,
@@ -92,6 +94,7 @@ module tn_tile_depth (
   localparam integer LAND_DEPTH = 3;
   localparam integer LAND_W = TN_WORD_W + 1 + TN_WADDR_W;
   localparam [1:0] LAND_LAST = LAND_DEPTH[1:0] - 2'd1;
+  localparam [6:0] HOLD_WAIT = 7'd96;
 
   // zs slice offsets
   localparam integer ZS_DEPTH_EN = TN_DS_DEPTH_EN - TN_ZS_LSB;
@@ -141,6 +144,7 @@ module tn_tile_depth (
   reg own_valid_q;
   reg [TN_TD_W-1:0] own_desc_q;
   reg [NBLOCK-1:0] own_ready_q;
+  reg [6:0] save_wait_q;
   reg [1:0] land_count_q[0:1];
 
   // block of a word: 1x {by, r, bx, c}, 4x {s, by, r, bx, c}
@@ -355,22 +359,38 @@ module tn_tile_depth (
   // early. A block only turns pending again with a new owner, or at the last
   // tile's depth store after its token, so a copy of this register is never
   // too optimistic.
+  //
+  // A save that waited 96 clocks or more for a writeback leaves the ordered
+  // queue full of late quads (about 32 are there anyway), and early tests
+  // would then take every other clock of the port from them. The mask then
+  // stays clear until tn_order has no late quad left, which usually means
+  // the rest of the tile runs late.
+  wire late_hold = (save_wait_q == HOLD_WAIT);
+  wire settled = (block_pending == {NBLOCK{1'b0}});
+  wire turn_ready = settled && (!late_hold || !od_sb_any);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       own_valid_q <= 1'b0;
       own_desc_q  <= {TN_TD_W{1'b0}};
       own_ready_q <= {NBLOCK{1'b0}};
+      save_wait_q <= 7'd0;
     end else if (ax_render_start) begin
       own_valid_q <= 1'b0;
       own_ready_q <= {NBLOCK{1'b0}};
+      save_wait_q <= 7'd0;
     end else if (commit_go) begin
       own_valid_q <= 1'b1;
       own_desc_q  <= zt_tile_s4;
       own_ready_q <= {NBLOCK{!commit_save && !zt_tile_s4[TN_TD_RELOAD]}};
+      save_wait_q <= 7'd0;
     end else if (last_save) begin
       own_ready_q <= {NBLOCK{1'b0}};
     end else begin
-      own_ready_q <= {NBLOCK{block_pending == {NBLOCK{1'b0}}}};
+      own_ready_q <= {NBLOCK{own_ready_q[0] || turn_ready}};
+      if (save_held && !late_hold) begin
+        save_wait_q <= save_wait_q + 7'd1;
+      end
     end
   end
 

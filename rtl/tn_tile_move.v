@@ -25,6 +25,7 @@ module tn_tile_move (
     input  wire         commit_new,
     input  wire [ 35:0] commit_desc,
     output wire         last_save,
+    output wire         save_held,
     input  wire         save_busy,
     input  wire         fill_busy,
     input  wire         sa_valid,
@@ -284,7 +285,6 @@ module tn_tile_move (
   reg [3:0] dg_block_q;
   reg [1:0] dg_run_q;
   reg [3:0] fz_gap_q;
-  wire save_held;
   assign fz_ready = !dg_active_q && rt_room && own_base_ok && run_q && (fz_gap_q == 4'd0) &&
       !save_held;
   wire fz_take = fz_valid && fz_ready;

@@ -609,6 +609,7 @@ module tn_top (
       .tl_own_tile    (tl_own_tile),
       .tl_own_ready   (tl_own_ready),
       .tl_hand_done   (tl_hand_done),
+      .od_sb_any      (od_sb_any),
       .od_zt_valid    (od_zt_valid),
       .tl_zo_ready    (tl_zo_ready),
       .od_zt_kind     (od_zt_kind),

@@ -223,6 +223,12 @@ module tn_tile_depth_sva (
     input logic         own_valid_q,
     input logic [ 15:0] own_ready_q,
     input logic [ 15:0] block_pending,
+    input logic         late_hold,
+    input logic [  6:0] save_wait_q,
+    input logic         od_sb_any,
+    input logic         save_held,
+    input logic         last_save,
+    input logic         ax_render_start,
     input logic         commit_go,
     input logic         commit_save,
     input logic         s4_write,
@@ -240,7 +246,7 @@ module tn_tile_depth_sva (
     input logic [  1:0] land_pop,
     input logic         rl_z_valid,
     input logic [  7:0] rl_z_word,
-    input logic [  1:0] land_count_q [0:1]
+    input logic [  1:0] land_count_q   [0:1]
 );
 
   default clocking @(posedge clk);
@@ -278,6 +284,23 @@ module tn_tile_depth_sva (
   // the whole mask turns ready at once
   a_ready_whole :
   assert property (own_ready_q == 16'd0 || own_ready_q == 16'hFFFF);
+
+  // After a save that waited 96 clocks for a writeback the mask stays clear
+  // while late quads are pending, and turns ready the clock after they are
+  // gone.
+  a_hold_count :
+  assert property (own_valid_q && save_held && !late_hold && !commit_go && !ax_render_start &&
+                   !last_save |=> save_wait_q == $past(
+      save_wait_q
+  ) + 7'd1);
+  a_hold_limit :
+  assert property (save_wait_q <= 7'd96);
+  a_ready_hold :
+  assert property (own_valid_q && late_hold && od_sb_any && own_ready_q == 16'd0 &&
+                   !commit_go && !ax_render_start |=> own_ready_q == 16'd0);
+  a_ready_release :
+  assert property (own_valid_q && !od_sb_any && block_pending == 16'd0 && !commit_go &&
+                   !last_save && !ax_render_start |=> own_ready_q == 16'hFFFF);
 
   // a handover without a save clears every word at once
   a_tile_clear :

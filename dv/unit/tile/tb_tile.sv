@@ -41,6 +41,7 @@ module tb_tile;
   logic [ 15:0] tl_own_tile;
   logic [ 15:0] tl_own_ready;
   logic         tl_hand_done;
+  logic         od_sb_any = 1'b0;
   logic         od_zt_valid = 1'b0;
   logic         tl_zo_ready;
   logic         od_zt_kind = 1'b0;
@@ -1095,6 +1096,7 @@ module tb_tile;
     rd_latency_max = 60;
 
     name_order_case();
+    late_hold_case();
   endtask
 
   // Save order of named blocks: names given before the handover wait for it,
@@ -1162,6 +1164,39 @@ module tb_tile;
     checks++;
     if (save_order != expected) fail($sformatf("save order %p, expected %p", save_order, expected));
     else $display("named blocks: saved in the order %p", save_order);
+  endtask
+
+  // A handover whose save waits for the previous tile's writeback keeps the
+  // mask clear past the save while late quads are pending.
+  task automatic late_hold_case();
+    logic [19:0] tiles[$];
+    tiles = '{20'h0_0104, 20'h0_0105};
+    tiles_with(tiles, TD_SAVE);
+    render_start();
+    od_sb_any = 1;
+    rast_tile(tiles[0]);
+    wait (hand_done > 0);
+    send_token(tiles[0]);
+    rast_tile(tiles[1] | TD_LAST);
+    wait (dut.u_depth.block_pending != 16'h0000);
+    wait (dut.u_depth.block_pending == 16'h0000);
+    repeat (20) @(posedge clk);
+    checks++;
+    if (!dut.u_depth.late_hold) fail("the save did not wait 96 clocks for the writeback");
+    checks++;
+    if (tl_own_ready != 16'h0000)
+      fail($sformatf("ready %h past the save with late quads pending", tl_own_ready));
+    @(negedge clk);
+    od_sb_any = 0;
+    repeat (2) @(posedge clk);
+    checks++;
+    if (tl_own_ready != 16'hffff) fail($sformatf("ready %h after the late quads", tl_own_ready));
+    else $display("late hold: mask ready once no late quad is pending");
+    send_token(tiles[1] | TD_LAST);
+    wait (done_pulses != 0);
+    done_pulses = 0;
+    repeat (5) @(posedge clk);
+    compare_memory("late hold");
   endtask
 
   // beat rate
