@@ -1063,6 +1063,16 @@ tile_change_zstore_short   128x64      as tile_change_zstore     the tile_change
                                                                  one triangle of the top
                                                                  layer, which covers half
                                                                  the tile
+tile_change_zstore_medium  128x64      as tile_change_zstore     the tile_change_zstore
+                                                                 render with tiles 1 and 5
+                                                                 in walk order cut to 486
+                                                                 quads, one layer and two
+                                                                 corner triangles of 32
+                                                                 and 24 pixels in front of
+                                                                 it, so that the save
+                                                                 after them waits only a
+                                                                 few clocks for a
+                                                                 writeback
 tile_change_partial_short  128x64      as tile_change_zstore     the tiles of
                                                                  tile_change_zstore_short
                                                                  without ZSTORE in the

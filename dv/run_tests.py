@@ -218,6 +218,9 @@ FIGURES = {
     "tile_change_zstore_short": ("most idle rasterizer clocks at a 1x tile change, ZSTORE, "
                                  "short tiles between full ones", "tile_change_idle_max", None,
                                  0, (AT_MOST, 64)),
+    "tile_change_zstore_medium": ("most idle rasterizer clocks at a 1x tile change, ZSTORE, "
+                                  "tiles of 486 quads between full ones", "tile_change_idle_max",
+                                  None, 0, (AT_MOST, 64)),
     "tile_change_partial_short": ("most idle rasterizer clocks at a 1x tile change, first "
                                   "partial render, short tiles between full ones",
                                   "tile_change_first_partial_idle_max", None, 0, (AT_MOST, 64)),

@@ -676,6 +676,16 @@ def test_short_tile_scenes_put_short_tiles_between_full_ones():
         assert cases.plusargs(name) == cases.plusargs("tile_change_zstore")
 
 
+
+def test_medium_tile_scene_puts_medium_tiles_between_full_ones():
+    """Tiles 1 and 5 in walk order have 486 quads and the others 1,088."""
+    scene = load("tile_change_zstore_medium")
+    assert scene.zstore and scene.msaa == arith.MSAA_1X and not scene.expect_overflow
+    counts = [trace(scene).quads.get(tile, 0) for tile in range(scene.tiles_x * scene.tiles_y)]
+    assert counts == [486 if tile in (1, 5) else 1088 for tile in range(len(counts))], counts
+    assert cases.plusargs("tile_change_zstore_medium") == cases.plusargs("tile_change_zstore")
+
+
 if __name__ == "__main__":
     for test_name, function in sorted(globals().items()):
         if test_name.startswith("test_") and callable(function):
