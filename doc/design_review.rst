@@ -473,3 +473,55 @@ text rather than of the design, one was a missed target, and one was wording.
      - ``a_save_after_writeback``; ``tile_change_zstore``,
        ``resumed_reload_runs``
      - passes
+
+The ready mask was then held clear to the end of a tile whose handover had
+waited long for a writeback, which shortens the tile change after a short
+tile. The plan was read again by working cases through it, and three faults
+were found before the change was merged: one raised a figure that had met its
+target, and two were in the text.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 26 18 8
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+     - status
+   * - 32
+     - The plan held the mask after any save that waited for a writeback. A
+       ZSTORE render has tiles of 486 quads between full ones. The save after
+       a medium tile waits four clocks, the next tile runs late to its end
+       with a queue that was never full, and the handover after it comes
+       from tn_order behind all of its late quads. The worst change rose
+       from 43 to 86 idle clocks, and the later ones stayed slower.
+     - missed target
+     - The hold needs a wait of 96 clocks (``save_wait_q``), which fills the
+       128 entries behind the 32 quads that the queue holds anyway.
+     - ``tile_change_zstore_medium`` (43); ``tile_change_zstore_short``;
+       unit test "late hold"; ``a_hold_count``, ``a_ready_hold``,
+       ``a_ready_release``
+     - passes
+   * - 33
+     - The text said the queue of late quads is paid for once, at the next
+       switch to early tests. After the hold of finding 32 every later
+       change of the frame was slower, by about 2.5 clocks less at each
+       tile.
+     - wording
+     - The text says where the cost goes and why the threshold keeps it to
+       the tile change after the held tile.
+     - ``tile_change_zstore_short`` (177 at the full tile after the held
+       one, 38 in ``tile_change_zstore``)
+     - passes
+   * - 34
+     - The bound on the change after a short tile was counted from the
+       first beat of the depth save, four clocks after the handover, and
+       left out the beats that the save's and the writeback's buffers still
+       hold when their reads end.
+     - wording
+     - The Microarchitecture document counts from the handover: the first
+       retirement at least 506 clocks after it, about 240 idle clocks.
+     - ``tile_change_zstore_short``, ``tile_change_partial_short``
+     - fails its figure (README)

@@ -627,9 +627,10 @@ signal                width   meaning
 The owner and the ready mask change in the same clock. At a handover the
 mask becomes zero, or all ones when nothing is saved or reloaded. After a
 save or reload every bit is set together, one clock after the last block has
-been saved and refilled, so tn_rast runs the whole new tile late until then
-(see Tile unit for why). The mask is cleared again when the last tile's depth
-is stored.
+been saved and refilled, so tn_rast runs the whole new tile late until then.
+When the save waited 96 clocks or more for a writeback, the mask also waits
+for ``od_sb_any`` to be low (see Tile unit for both rules). The mask is cleared
+again when the last tile's depth is stored.
 
 tn_rast names each pending block that a late quad of its current tile needs,
 once per tile. While an earlier name still waits for ``tl_zn_ready``, no
@@ -862,6 +863,32 @@ reach the port as one ordered stream that only waits where the save or the
 refill is behind it. A handover with nothing to save or reload makes every
 block ready at once.
 
+When the save of a handover waits 96 clocks or more for a writeback (see
+Write channel), the new tile's quads fill the ordered queue while none of
+them can retire. At one quad a clock and a shader latency of 20 the queue
+holds about 32 quads anyway, so after such a wait all 128 entries hold late
+quads when the save ends. An early test and a late test each take one clock
+of the depth port, and tn_order goes first. If the mask turned ready then,
+the rasterizer would issue one quad every two clocks until those late quads
+had been tested. In that case we keep the mask at zero after the last block
+is done for as long as tn_order still has a late quad pending
+(``od_sb_any``), and it turns all ones in the clock after ``od_sb_any`` is
+seen low. Usually that is the next handover, so the tile runs late to its
+end at one test a clock. The next tile then switches to early tests with
+the queue still full, at a tile change where the write channel is not the
+limit, and pays for it there. ``tn_tile_depth`` counts the clocks that
+``save_held`` is high after a handover (``save_wait_q``, seven bits) and
+stops at 96.
+
+The threshold matters. A hold after a short wait would leave a tile late
+whose queue was not full, and the next handover would then come from
+tn_order behind all of that tile's late quads, which delays its save and
+everything behind it on the write channel. In ``tile_change_zstore_medium``
+the save after each tile of 486 quads waits only a few clocks, and a hold
+there would raise the worst change from 43 to 86 idle clocks and slow the
+later changes of the frame as well. A hold on every handover would carry a
+full queue of late quads into every later tile in the same way.
+
 A fetched block is read back in four 4-beat bursts, one per run of four
 words, and the save reads the block's words in the same order. The save
 areas of two tiles never overlap, so the refill need not wait for the save's
@@ -951,9 +978,24 @@ in every case.
 In a render that saves depth, a tile change therefore costs more than 64
 idle clocks when the tile before it is short. Every tile moves 256 depth
 beats and, at 1x RGBA8 or in a partial render, 256 color beats on the write
-channel, and the tile after a short one cannot release its quads until the
-writeback of the tile before the short one and then the short tile's depth
-save have gone out.
+channel. Take tiles A, B and C in walk order, with B short. No quad of C can
+be tested before A's whole depth save has been read out, because B's
+handover waits for it, and none can retire before B's token, which waits
+until A's writeback has read the whole spare buffer. Both jobs begin at A's
+handover, so whatever their order, C's first quad retires about 506 clocks
+after it at the earliest. That is 512 beats, less the six that the save's
+and the writeback's output buffers still hold when their reads are done.
+Meanwhile tn_rast fills the 128 entries of the ordered queue with C's quads
+and stops, and after that it can issue one quad per retirement. C's last
+quad therefore goes out no earlier than 506 + 1,088 - 128 clocks after A's
+handover for a tile of 1,088 quads. In ``tile_change_zstore_short``, B's 136
+quads go out in the 140 clocks after A's handover, so the change into C
+costs at least 506 + 960 - 140 - 1,088, about 240 idle clocks. Only a color
+handover per word (an earlier token and a second writeback job), a second
+depth buffer, an ordered queue of over 300 entries or a wider write path
+would lift this limit. With the hold of the ready mask described under
+Depth handover that change costs 323 idle clocks (``make test``), against
+about 450 when C switches to early tests with a full queue of late quads.
 
 Color reload
 ^^^^^^^^^^^^
