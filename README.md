@@ -78,7 +78,8 @@ testbench and checkers are SystemVerilog.
   tile's late quads name first and lets a waiting test in as soon as the save
   has read its word, depth saves and writeback on the write channel in the
   order they begin, the next visited tile's color read into the spare buffer
-  right behind the writeback's reads, 4x box resolve, writeback with row
+  right behind the writeback's reads, a new tile kept late to its end when
+  its save waited long for a writeback, 4x box resolve, writeback with row
   swizzle, and depth store at frame end.
 - AXI4 master with per-client IDs and up to 128 outstanding bursts per ID
   each way, INCR bursts of up to 16 beats that never
@@ -146,13 +147,14 @@ of render (Verification document, Test plan).
 | at most 64 idle rasterizer clocks per tile change at 1x | `tile_change` | 19 clocks at most | met |
 | the same in a render that stores depth (ZSTORE), 1,088 quads a tile, shader latency 20, memory latency 100 | `tile_change_zstore` | 38 clocks at most | met |
 | the same in the first partial render, which saves depth | `tile_change_partial` | 38 clocks at most | met |
-| the same where a full tile follows one of 136 quads in a render that saves depth | `tile_change_zstore_short`, `tile_change_partial_short` | 450 clocks at most | missed |
+| the same where a full tile follows one of 136 quads in a render that saves depth | `tile_change_zstore_short`, `tile_change_partial_short` | 323 clocks at most | missed, about 240 at best by the write traffic (Known issues) |
+| the same where tiles of 486 quads alternate with full tiles, ZSTORE | `tile_change_zstore_medium` | 43 clocks at most | met |
 | the same in reloading renders, where every visited tile saves and reloads | `overflow_tile_change` | 247 clocks at most (seed 3) | missed |
-| the same, runs of 136-quad tiles in a reloading partial render | `resumed_reload_runs` | 582 clocks at most | missed |
-| the same, across a skipped empty tile in a later partial render | `resumed_empty_tiles` | 240 clocks at most | missed |
+| the same, runs of 136-quad tiles in a reloading partial render | `resumed_reload_runs` | 452 clocks at most | missed |
+| the same, across a skipped empty tile in a later partial render | `resumed_empty_tiles` | 238 clocks at most | missed |
 | (reported) idle clocks of a visited tile without quads, in an only render without ZSTORE | `bin_rate_mesh` (a row of 60 such tiles) | 267 clocks, 266 with `+sh_fixed=1` | |
-| (reported) the same in a first partial render, which saves depth (no scene has such a tile in a render with ZSTORE) | `resumed_empty_tiles` | 593 clocks at most, also with `+sh_fixed=1` | |
-| (reported) the same in a reloading render | `resumed_empty_tiles` | 966 clocks at most, 959 with `+sh_fixed=1` | |
+| (reported) the same in a first partial render, which saves depth (no scene has such a tile in a render with ZSTORE) | `resumed_empty_tiles` | 597 clocks at most, 591 with `+sh_fixed=1` | |
+| (reported) the same in a reloading render | `resumed_empty_tiles` | 958 clocks at most, 957 with `+sh_fixed=1` | |
 | (reported) render clocks per pass of a sparse 1024x256 frame that overflows three times | `sparse_large_target` | 131,943, 43,782, 43,211 and 180,319 | |
 | depth within one 24-bit LSB of float64 | `python3 -m tnref.accuracy` in `make test` | worst error 1 LSB, against float64 and against the exact plane | met |
 
@@ -436,26 +438,33 @@ library builds at 3.4 GB.
   has more to move at a handover than the new tile's quads can cover, in
   the following cases, all in `make test`:
   - A full tile after one of 136 quads in a render that saves depth (ZSTORE
-    or a first partial render) costs 450 clocks (`tile_change_zstore_short`,
-    `tile_change_partial_short`). The write channel carries the writeback of
-    the tile before the short one and then the short tile's 256-beat depth
-    save, while the new tile's quads run late and fill the ordered queue.
+    or a first partial render) costs 323 clocks (`tile_change_zstore_short`,
+    `tile_change_partial_short`), and the full tile after it 177. This is a
+    limit of the write traffic. No quad of the full tile can be tested
+    before the depth save of the tile before the short one is out, or
+    retire before that tile's writeback (or raw color save) has read its
+    buffer, 512 beats at one a clock, while the full tile's quads fill the
+    ordered queue of 128 entries. That leaves at least about 240 idle
+    clocks (Microarchitecture document, Write channel), whatever tn_tile
+    does. Lifting it takes a color handover per word, a second depth
+    buffer, an ordered queue of over 300 entries or a wider write path.
+  - RUNS_ITEM
   - Between full tiles of a reloading render, 247 clocks
-    (`overflow_tile_change`, seed 3), and 240 across a skipped empty tile
+    (`overflow_tile_change`, seed 3), and 238 across a skipped empty tile
     in a later partial render (`resumed_empty_tiles`). Every block of the
     new tile is reloaded, and its first block arrives one memory latency
     after the handover, so the new tile runs late for about 256 beats plus
     that latency.
-  - Between tiles of 136 quads in a reloading partial render, 582 clocks
-    (`resumed_reload_runs`), and 609 between light tiles in a reloading
-    final render (`tile_change_partial`, which is judged on its first
-    partial render). Every visited tile moves 512 beats each way whatever
-    its quad count, and the write channel is busy throughout.
-  By our count each of these needs a second depth buffer or a wider memory
-  path, which the area rules out. A visited tile without quads is not part
-  of a change, but it still holds the rasterizer while its own tile moves
-  through memory, for up to 966 clocks in a reloading render (Measured
-  results).
+  - In a reloading partial render, 452 clocks where a full tile follows
+    tiles of 136 quads (`resumed_reload_runs`), and 609 between light
+    tiles in a reloading final render (`tile_change_partial`, which is judged
+    on its first partial render). Every visited tile moves 512 beats each way
+    whatever its quad count, and the write channel is busy throughout.
+  By our count the reloading cases need a second depth buffer or a wider
+  memory path, which the area rules out. A visited tile without quads is
+  not part of a change, but it still holds the rasterizer while its own
+  tile moves through memory, for up to 958 clocks in a reloading render
+  (Measured results).
 - The binning rate misses 12 clocks per triangle on the scattered stream:
   12.293 on seed 1, 12.285 at best (seed 5) and 12.381 at worst (seed 4)
   of seeds 1 and 4 to 8. With the pending-append queue at 64 entries it no
