@@ -51,7 +51,8 @@ elab:
 SEEDED_SCENES := many_small mesh_256x128 stencil_ops msaa_4x_depth discard_late \
   late_then_early_backpressure backpressure_mesh overflow_mid_draw reset_in_flight stray_return \
   frame_formats target_size_change random_frames_1x discard_early_runs_late overflow_tile_edges \
-  write_hold_resumed write_hold_4x read_hold_resumed read_hold_4x
+  write_hold_resumed write_hold_4x read_hold_resumed read_hold_4x zstore_slow_writes \
+  zstore_aw_after_w zstore_depth_write_error
 
 # Further runs of single scenes, as scene.seed, for scenes whose own check
 # depends on timing that other seeds move

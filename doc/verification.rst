@@ -356,6 +356,18 @@ passes, and the frame is checked on every group. ``ERROR`` must be the
 model's value plus ``AXI_READ``, and at least 256 error beats must come for
 each failed half in each reload.
 
+Lost depth stores are the other injected error whose outcome the checker
+predicts. In a frame of one render with ZSTORE, the tile unit's only
+save-area accesses are its depth stores, so with ``+err_id=3``, ``+err_lo``
+and ``+err_hi`` and without ``+err_reads_only`` the errors fall on those
+stores alone, and the Errors section of the Interface specification lets
+their data be lost. The range must cover whole 4 KiB depth halves and no
+framebuffer byte. The depth-store check and the visits then leave those
+halves out, and the frame is checked on every other group, the framebuffer
+bit for bit. ``ERROR`` must be the model's value plus ``AXI_WRITE``, and at
+least 16 error responses must come for each lost half, since its 256 beats
+take 16 bursts or more.
+
 The framebuffer rows are padded by 64 bytes beyond the target width by
 default, so a write past the right edge of the target shows up as a stray
 write. A frame that overflows is checked on its lists over all passes instead
@@ -860,6 +872,45 @@ slow_memory_4x             96x80, 4x,    ``+aw_ready=60``        ``CONTROL.ZSTOR
                                                                  10,000 clocks
 =========================  ============  ======================  ==========================
 
+Depth stores that share the write channel with writebacks. The
+``tile_change_zstore_alternate`` frame (192x64) has tiles of 1,088 and of 136
+quads alternating in walk order with ZSTORE, so a depth store often starts
+while the tile before is still being written back. These scenes run it, or
+its tiles, with other formats, another sample mode, a slower write channel
+and write errors. Random latencies make the last three differ per seed, so
+``make test`` runs them on seeds 1 to 3:
+
+===========================  ============  ========================  ==========================
+scene                        target        plusargs                  what it checks
+===========================  ============  ========================  ==========================
+zstore_alternate_4x          96x64, 4x     as tile_change_zstore     the same tiles at 4x (288
+                                                                     and 36 quads), so depth
+                                                                     stores of 256 beats meet
+                                                                     resolved writebacks of 64
+zstore_alternate_rgb565_d16  192x64,       as tile_change_zstore     the frame in RGB565 and
+                             RGB565, D16                             D16, with writebacks of
+                                                                     128 beats
+zstore_slow_writes           192x64        ``+aw_ready=25``          the frame with ``awready``
+                                           ``+w_ready=45``           on 25% and ``wready`` on
+                                           ``+write_lat=300``        45% of clocks, write
+                                           ``+b_idle=40``            responses up to 300
+                                           ``+sh_lat=20``            clocks late and the B
+                                           ``+mem_lat=100``          channel idle on 40% of
+                                                                     clocks
+zstore_aw_after_w            192x64        ``+aw_after_w=1``         the frame with every write
+                                           ``+w_ready=60``           address taken only after
+                                           ``+write_lat=200``        its first data beat
+                                           ``+sh_lat=20``
+                                           ``+mem_lat=100``
+zstore_depth_write_error     192x64        ``+err_id=3``             error responses on the
+                                           ``+err_lo=30003000``      depth stores of tiles 1 to
+                                           ``+err_hi=30007fff``      3, which begin during the
+                                           ``+sh_lat=20``            writebacks of tiles 0 to
+                                           ``+mem_lat=100``          2. Those stores are lost
+                                                                     and the rest of the frame
+                                                                     is checked bit for bit
+===========================  ============  ========================  ==========================
+
 The frame-start pool check, corrupted list words and the binner's block walk.
 The pool scenes follow the Frame sequence of the Interface specification, and
 the list scenes rewrite one word with ``+overwrite_addr`` and
@@ -1010,100 +1061,116 @@ seed after it. All 80 runs passed, the longest in 118 s.
 
 Measurement scenes. Each is also checked bit for bit:
 
-=========================  ==========  ========================  ==========================
-scene                      target      plusargs                  what it measures
-=========================  ==========  ========================  ==========================
-bin_rate_mesh              1920x1080   ``+mem_lat=100``,         binning rate on 2,400
-                                       ``+max_cycles=4000000``   strip-mesh triangles of
-                                                                 16-pixel cells (a row
-                                                                 crosses 60 tiles) and 480
-                                                                 triangles four tiles wide
-                                                                 and one high
-bin_rate_scattered         1920x1080   as bin_rate_mesh          binning rate on 2,880
-                                                                 triangles of 6 to 24
-                                                                 pixels at random places
-quad_rate                  128x128     ``+sh_lat=20``,           released quads per clock
-                                       ``+mem_lat=100``          on 1,536 overlapping
-                                                                 triangles with 8 to
-                                                                 16-pixel boxes under LESS,
-                                                                 in bursts of eight per
-                                                                 tile
-quad_rate_late             128x128     as quad_rate              the quad_rate scene with
-                                                                 early depth off in its
-                                                                 draw state
-quad_rate_small            128x128     as quad_rate              the same with 2,048
-                                                                 triangles of 2 to 6 pixels
-tile_change                128x128     ``+mem_lat=100``          idle rasterizer clocks per
-                                                                 tile change, with four
-                                                                 full layers per tile
-                                                                 (about 1,000 quads, more
-                                                                 than a 256-beat
-                                                                 writeback)
-tile_change_zstore         128x64      ``+sh_lat=20``,           the same in a render that
-                                       ``+sh_fixed=1``,          stores depth (ZSTORE).
-                                       ``+mem_lat=100``,         Each tile gets four layers
-                                       ``+mem_fixed=1``          of two triangles that fill
-                                                                 it exactly (1,088 quads),
-                                                                 at constant depths 0x10000
-                                                                 apart from 0x800000 under
-                                                                 LEQUAL
-tile_change_partial        128x64      as tile_change_zstore     the same layers without
-                                                                 ZSTORE in the first
-                                                                 partial render of a frame,
-                                                                 which saves color and
-                                                                 depth. Two triangles over
-                                                                 the target follow them and
-                                                                 overflow a pool of 71
-                                                                 granules above the reserve
-tile_change_zstore_short   128x64      as tile_change_zstore     the tile_change_zstore
-                                                                 render with tiles of
-                                                                 1,088, 136 and 1,088
-                                                                 quads repeating in walk
-                                                                 order. A short tile has
-                                                                 one triangle of the top
-                                                                 layer, which covers half
-                                                                 the tile
-tile_change_partial_short  128x64      as tile_change_zstore     the tiles of
-                                                                 tile_change_zstore_short
-                                                                 without ZSTORE in the
-                                                                 first partial render,
-                                                                 with the two triangles of
-                                                                 tile_change_partial after
-                                                                 them on a pool of 50
-                                                                 granules above the
-                                                                 reserve
-overflow_tile_change       128x64      ``+mem_lat=100``          idle rasterizer clocks per
-                                                                 1x tile change in the
-                                                                 renders of a frame that
-                                                                 overflows, where every
-                                                                 tile saves and later
-                                                                 renders reload, with each
-                                                                 tile's first triangles in
-                                                                 its bottom-right corner
-resumed_empty_tiles        256x64      ``+mem_lat=100``          the same over three
-                                                                 passes with heavy and
-                                                                 empty tiles alternating,
-                                                                 so the later partial
-                                                                 render skips every other
-                                                                 tile
-resumed_reload_runs        128x64      as tile_change_zstore     the tile_change_zstore
-                                                                 layers without ZSTORE
-                                                                 three times over, each
-                                                                 copy 0x40000 nearer,
-                                                                 on a pool of 232 granules.
-                                                                 The frame renders in seven
-                                                                 passes, the middle ones
-                                                                 skip tiles, and tiles of
-                                                                 1,088 and of 136 quads
-                                                                 follow each other in
-                                                                 reloading renders
-sparse_large_target        1024x256    ``+mem_lat=100``          render clocks per pass of
-                                                                 a frame of 150 small
-                                                                 triangles that overflows
-                                                                 three times, each middle
-                                                                 pass skipping at least
-                                                                 120 of 256 tiles
-=========================  ==========  ========================  ==========================
+=============================  ==========  ========================  ==========================
+scene                          target      plusargs                  what it measures
+=============================  ==========  ========================  ==========================
+bin_rate_mesh                  1920x1080   ``+mem_lat=100``,         binning rate on 2,400
+                                           ``+max_cycles=4000000``   strip-mesh triangles of
+                                                                     16-pixel cells (a row
+                                                                     crosses 60 tiles) and 480
+                                                                     triangles four tiles wide
+                                                                     and one high
+bin_rate_scattered             1920x1080   as bin_rate_mesh          binning rate on 2,880
+                                                                     triangles of 6 to 24
+                                                                     pixels at random places
+quad_rate                      128x128     ``+sh_lat=20``,           released quads per clock
+                                           ``+mem_lat=100``          on 1,536 overlapping
+                                                                     triangles with 8 to
+                                                                     16-pixel boxes under LESS,
+                                                                     in bursts of eight per
+                                                                     tile
+quad_rate_late                 128x128     as quad_rate              the quad_rate scene with
+                                                                     early depth off in its
+                                                                     draw state
+quad_rate_small                128x128     as quad_rate              the same with 2,048
+                                                                     triangles of 2 to 6 pixels
+tile_change                    128x128     ``+mem_lat=100``          idle rasterizer clocks per
+                                                                     tile change, with four
+                                                                     full layers per tile
+                                                                     (about 1,000 quads, more
+                                                                     than a 256-beat
+                                                                     writeback)
+tile_change_zstore             128x64      ``+sh_lat=20``,           the same in a render that
+                                           ``+sh_fixed=1``,          stores depth (ZSTORE).
+                                           ``+mem_lat=100``,         Each tile gets four layers
+                                           ``+mem_fixed=1``          of two triangles that fill
+                                                                     it exactly (1,088 quads),
+                                                                     at constant depths 0x10000
+                                                                     apart from 0x800000 under
+                                                                     LEQUAL
+tile_change_partial            128x64      as tile_change_zstore     the same layers without
+                                                                     ZSTORE in the first
+                                                                     partial render of a frame,
+                                                                     which saves color and
+                                                                     depth. Two triangles over
+                                                                     the target follow them and
+                                                                     overflow a pool of 71
+                                                                     granules above the reserve
+tile_change_zstore_short       128x64      as tile_change_zstore     the tile_change_zstore
+                                                                     render with tiles of
+                                                                     1,088, 136 and 1,088
+                                                                     quads repeating in walk
+                                                                     order. A short tile has
+                                                                     one triangle of the top
+                                                                     layer, which covers half
+                                                                     the tile
+tile_change_partial_short      128x64      as tile_change_zstore     the tiles of
+                                                                     tile_change_zstore_short
+                                                                     without ZSTORE in the
+                                                                     first partial render,
+                                                                     with the two triangles of
+                                                                     tile_change_partial after
+                                                                     them on a pool of 50
+                                                                     granules above the
+                                                                     reserve
+overflow_tile_change           128x64      ``+mem_lat=100``          idle rasterizer clocks per
+                                                                     1x tile change in the
+                                                                     renders of a frame that
+                                                                     overflows, where every
+                                                                     tile saves and later
+                                                                     renders reload, with each
+                                                                     tile's first triangles in
+                                                                     its bottom-right corner
+resumed_empty_tiles            256x64      ``+mem_lat=100``          the same over three
+                                                                     passes with heavy and
+                                                                     empty tiles alternating,
+                                                                     so the later partial
+                                                                     render skips every other
+                                                                     tile
+tile_change_zstore_alternate   192x64      as tile_change_zstore     the tile_change_zstore
+                                                                     render with tiles of
+                                                                     1,088 and 136 quads
+                                                                     alternating in walk order
+tile_change_partial_alternate  192x64      as tile_change_zstore     the same tiles in the
+                                                                     first partial render, with
+                                                                     ZSTORE and the two
+                                                                     triangles of
+                                                                     tile_change_partial after
+                                                                     them on a pool of 68
+                                                                     granules above the
+                                                                     reserve
+tile_change_zstore_runs        256x64      as tile_change_zstore     a run of 16 tiles of 136
+                                                                     quads with ZSTORE, whose
+                                                                     512 write beats a tile
+                                                                     the quads cannot cover
+resumed_reload_runs            128x64      as tile_change_zstore     the tile_change_zstore
+                                                                     layers without ZSTORE
+                                                                     three times over, each
+                                                                     copy 0x40000 nearer,
+                                                                     on a pool of 232 granules.
+                                                                     The frame renders in seven
+                                                                     passes, the middle ones
+                                                                     skip tiles, and tiles of
+                                                                     1,088 and of 136 quads
+                                                                     follow each other in
+                                                                     reloading renders
+sparse_large_target            1024x256    ``+mem_lat=100``          render clocks per pass of
+                                                                     a frame of 150 small
+                                                                     triangles that overflows
+                                                                     three times, each middle
+                                                                     pass skipping at least
+                                                                     120 of 256 tiles
+=============================  ==========  ========================  ==========================
 
 The tile-change figure is measured at the ports of the block, in every kind
 of render. A quad request at 1x belongs to tile ``(sh_req_x >> 5, sh_req_y >>
@@ -1151,12 +1218,13 @@ A worst or mean value is written only where a change was counted, so a scene
 whose renders had none fails as unreadable. ``sim.log`` has a line for every
 render and one for every change of more than 64 clocks, with its tiles, the
 new tile's quads and the clocks over which they were requested.
-``tile_change_partial`` and ``tile_change_partial_short`` are judged on their
-first partial render, and the other tile-change scenes on every render.
+``tile_change_partial``, ``tile_change_partial_short`` and
+``tile_change_partial_alternate`` are judged on their first partial render,
+and the other tile-change scenes on every render.
 
 A scene with a target fails when its figure crosses it: ``quad_rate`` and
 ``quad_rate_late`` below 0.9 quads per clock, ``bin_rate_mesh`` and
-``bin_rate_scattered`` above 12.0 clocks per triangle, and the eight
+``bin_rate_scattered`` above 12.0 clocks per triangle, and the eleven
 tile-change scenes above 64 idle clocks. A figure that is missing from
 ``result.txt`` fails too. Scenes that miss their
 target today are listed in ``dv/tests/known_failures.txt`` with the figure,

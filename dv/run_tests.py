@@ -221,6 +221,16 @@ FIGURES = {
     "tile_change_partial_short": ("most idle rasterizer clocks at a 1x tile change, first "
                                   "partial render, short tiles between full ones",
                                   "tile_change_first_partial_idle_max", None, 0, (AT_MOST, 64)),
+    "tile_change_zstore_alternate": ("most idle rasterizer clocks at a 1x tile change, ZSTORE, "
+                                     "short and full tiles alternating", "tile_change_idle_max",
+                                     None, 0, (AT_MOST, 64)),
+    "tile_change_partial_alternate": ("most idle rasterizer clocks at a 1x tile change, first "
+                                      "partial render, short and full tiles alternating",
+                                      "tile_change_first_partial_idle_max", None, 0,
+                                      (AT_MOST, 64)),
+    "tile_change_zstore_runs": ("most idle rasterizer clocks at a 1x tile change, ZSTORE, "
+                                "every tile short", "tile_change_idle_max", None, 0,
+                                (AT_MOST, 64)),
     "overflow_tile_change": ("most idle rasterizer clocks at a 1x tile change, every render",
                              "tile_change_idle_max", None, 0, (AT_MOST, 64)),
     "resumed_empty_tiles": ("most idle rasterizer clocks at a 1x tile change, every render, "

@@ -106,6 +106,7 @@ def fake_run(name, outdir, corrupt=None, split_runs=False):
             os.path.join(outdir, "result.txt"), "w"), open(
             os.path.join(outdir, "tiles.txt"), "w"):
         pass
+    store_error = check.store_error_of(cases.plusargs(name).split())
     for frame in scene.frames:
         binned = binning.bin_scene(frame)
         rendered = render.render(frame, binned)
@@ -114,11 +115,20 @@ def fake_run(name, outdir, corrupt=None, split_runs=False):
             encode_lists(frame, binned, memory, split_runs)
             for address, data in render.framebuffer_rows(frame, rendered.pixels):
                 memory.write(address, data)
+
+        # depth stores in the write error range are dropped, as the memory model does
+        lost = set()
+        if store_error is not None:
+            lost = check.store_error_tiles(frame, store_error, check.Report())
         with open(os.path.join(outdir, "tiles.txt"), "a") as handle:
             handle.write("# frame %d\n" % frame.index)
             if frame.zstore and not binned.start_failed:
                 write_depth_store(frame, rendered, memory)
-                for tile in range(frame.tiles_x * frame.tiles_y):
+                for tile in lost:
+                    start = frame.save_base + 8192 * tile + 4096
+                    for address in range(start, start + 4096):
+                        memory.bytes.pop(address, None)
+                for tile in sorted(set(range(frame.tiles_x * frame.tiles_y)) - lost):
                     for part in range(8, 16):
                         handle.write("0 W %06x 32\n" % (frame.save_base // 512 + 16 * tile + part))
         if corrupt:
@@ -127,6 +137,8 @@ def fake_run(name, outdir, corrupt=None, split_runs=False):
             handle.write("# frame %d\n" % frame.index)
         memory.dump(os.path.join(outdir, "writes.hex"), "a")
         errors = binned.errors | frame.expect_error | check.stray_read_error(frame.expect_counts)
+        if lost:
+            errors |= check.ERROR_AXI_WRITE
         with open(os.path.join(outdir, "result.txt"), "a") as handle:
             handle.write("frame %d\n" % frame.index)
             handle.write("STATUS 00000000\nINT_STATUS 00000001\nERROR %08X\n" % errors)
@@ -140,6 +152,8 @@ def fake_run(name, outdir, corrupt=None, split_runs=False):
             # testbench counts that a scene asks for, as a testbench run would show them
             for count, least in frame.expect_counts.items():
                 handle.write("%s %d\n" % (count, least))
+            if lost:
+                handle.write("error_responses %d\n" % (16 * len(lost)))
     reset_file = os.path.join(outdir, "reset.txt")
     if scene.reset_needs:
         with open(reset_file, "w") as handle:
@@ -190,6 +204,11 @@ def test_checker():
         assert not fake_run("tile_edges", outdir, flip_record)
         assert fake_run("frame_formats", outdir)
         assert not fake_run("frame_formats", outdir, flip_stored_depth)
+
+        # lost depth stores leave the framebuffer and the other stores checked
+        assert fake_run("zstore_depth_write_error", outdir)
+        assert not fake_run("zstore_depth_write_error", outdir, flip_pixel)
+        assert not fake_run("zstore_depth_write_error", outdir, flip_stored_depth)
 
 
 def write_past_pool(scene, binned, memory):

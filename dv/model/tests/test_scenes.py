@@ -676,6 +676,39 @@ def test_short_tile_scenes_put_short_tiles_between_full_ones():
         assert cases.plusargs(name) == cases.plusargs("tile_change_zstore")
 
 
+def test_alternate_tile_scenes_put_short_and_full_tiles_in_turn():
+    """Short and full tiles alternate in walk order in the alternate scenes and
+    in the first pass of the partial one, every tile of tile_change_zstore_runs
+    is short, and the depth-store errors fall on tiles 1 to 3."""
+    for name, msaa, full, short in (("tile_change_zstore_alternate", arith.MSAA_1X, 1088, 136),
+                                    ("zstore_alternate_rgb565_d16", arith.MSAA_1X, 1088, 136),
+                                    ("zstore_alternate_4x", arith.MSAA_4X, 288, 36)):
+        scene = load(name)
+        assert scene.zstore and scene.msaa == msaa and not scene.expect_overflow, name
+        counts = [trace(scene).quads.get(tile, 0) for tile in range(scene.tiles_x * scene.tiles_y)]
+        assert counts == [short if tile % 2 else full for tile in range(len(counts))], (name, counts)
+    scene = load("zstore_alternate_rgb565_d16")
+    assert (scene.color_format, scene.depth_format) == (arith.CFMT_RGB565, arith.ZFMT_D16)
+    for name in ("zstore_slow_writes", "zstore_aw_after_w", "zstore_depth_write_error"):
+        assert load(name).packets == load("tile_change_zstore_alternate").packets, name
+
+    partial = load("tile_change_partial_alternate")
+    assert partial.expect_overflow and partial.zstore
+    partial.packets = partial.packets[:-3] + partial.packets[-1:]
+    counts = [trace(partial).quads.get(tile, 0) for tile in range(12)]
+    assert counts == [136 if tile % 2 else 1088 for tile in range(12)], counts
+
+    runs = load("tile_change_zstore_runs")
+    assert runs.zstore and runs.tiles_x * runs.tiles_y == 16
+    assert [trace(runs).quads.get(tile, 0) for tile in range(16)] == [136] * 16
+
+    name = "zstore_depth_write_error"
+    error = check.store_error_of(cases.plusargs(name).split())
+    report = check.Report()
+    assert check.store_error_tiles(load(name), error, report) == {1, 2, 3}
+    assert not report.failures, report.failures
+
+
 if __name__ == "__main__":
     for test_name, function in sorted(globals().items()):
         if test_name.startswith("test_") and callable(function):

@@ -502,8 +502,9 @@ def check_tile_traffic(scene, traffic, busy_per_pass, report, failed=frozenset()
     tile every byte read, exactly once in a later partial render, and any
     other tile none. With ZSTORE the final
     render writes the depth half of every tile. The memory model does not count
-    reads answered with an error, so the halves in failed, as (tile, half),
-    are left out of the reads.
+    beats answered with an error, so the halves in failed, as (tile, half),
+    are left out of the reads, and their depth halves out of the final
+    render's writes.
     """
     tiles = scene.tiles_x * scene.tiles_y
     if scene.save_base % 512:
@@ -544,6 +545,8 @@ def check_tile_traffic(scene, traffic, busy_per_pass, report, failed=frozenset()
                     if not counts:
                         continue
                 if kind == "W" and final and scene.zstore:
+                    if (tile, 1) in failed:
+                        continue
                     if min(counts[8:]) < 32 or any(counts[:8]):
                         report.fail("tile visits", "%s: depth store writes %s beats per 512 "
                                     "bytes" % (where, counts))
@@ -692,13 +695,16 @@ READ_MASKS = {
     "CLEAR_DEPTH": 0xFFFFFFFF,
 }
 
-def check_depth_store(scene, memory, rendered, report):
+def check_depth_store(scene, memory, rendered, report, lost=frozenset()):
     """With ZSTORE, the depth words of every tile in the save area hold the final
     depth and stencil of every sample inside the target. A D16 lane is compared
-    on its bits 15:0 only, the depth field the Interface specification gives it."""
+    on its bits 15:0 only, the depth field the Interface specification gives it.
+    The tiles in lost had their stores answered with errors and are left out."""
     d16 = scene.depth_format == arith.ZFMT_D16
     size = scene.tile
     for tile in range(scene.tiles_x * scene.tiles_y):
+        if tile in lost:
+            continue
         tx, ty = tile % scene.tiles_x, tile // scene.tiles_x
         base = scene.save_base + 8192 * tile + 4096
         for sample in range(rendered.samples):
@@ -742,6 +748,44 @@ def reload_error_of(words):
     if values.get("err_id") != "3" or values.get("err_reads_only", "0") == "0":
         return None
     return int(values.get("err_lo", "0"), 16), int(values.get("err_hi", "ffffffff"), 16)
+
+
+def store_error_of(words):
+    """The address range of +err_lo and +err_hi whose tile-unit writes get error
+    responses (+err_id=3 without +err_reads_only), as (low, high) or None.
+    Without both bounds the errors cover every address, so there is none."""
+    values = dict(word[1:].split("=", 1) for word in words if "=" in word)
+    if (values.get("err_id") != "3" or values.get("err_reads_only", "0") != "0"
+            or "err_lo" not in values or "err_hi" not in values):
+        return None
+    return int(values["err_lo"], 16), int(values["err_hi"], 16)
+
+
+def store_error_tiles(scene, error, report):
+    """Tiles whose depth store falls in the write error range.
+
+    In a frame of one render with ZSTORE the tile unit writes only the
+    framebuffer and the depth halves of the save area, and reads nothing of
+    it. When the range holds whole depth halves and no framebuffer byte,
+    only those stores may be lost and the rest of the frame stays defined.
+    """
+    low, high = error
+    if not scene.zstore or scene.expect_overflow is not False:
+        report.fail("scene purpose", "a depth-store error range needs ZSTORE and a frame that "
+                    "must not overflow")
+    if low <= scene.fb_base + scene.height * scene.fb_pitch - 1 and high >= scene.fb_base:
+        report.fail("scene purpose", "the write error range %08X to %08X meets the framebuffer"
+                    % (low, high))
+    tiles = set()
+    for tile in range(scene.tiles_x * scene.tiles_y):
+        start = scene.save_base + 8192 * tile + 4096
+        if start > high or start + 4095 < low:
+            continue
+        if start < low or start + 4095 > high:
+            report.fail("scene purpose", "the write error range %08X to %08X covers part of "
+                        "tile %d's depth store" % (low, high, tile))
+        tiles.add(tile)
+    return tiles
 
 
 def reload_error_halves(scene, error, report):
@@ -797,7 +841,7 @@ def stray_read_error(results):
     return ERROR_AXI_READ if results.get("stray_read_beats", 0) else 0
 
 
-def check_registers(scene, binned, results, report, walk_errors=0, reads_only=False):
+def check_registers(scene, binned, results, report, walk_errors=0, predicted=0):
     strays = results.get("stray_returns", 0)
     expected = {
         "CNT_TRI_IN": binned.triangles_in,
@@ -806,8 +850,8 @@ def check_registers(scene, binned, results, report, walk_errors=0, reads_only=Fa
         "ERROR": (binned.errors | scene.expect_error | walk_errors
                   | (ERROR_STRAY if strays else 0) | stray_read_error(results)),
     }
-    if results.get("error_responses", 0) and reads_only:
-        expected["ERROR"] |= ERROR_AXI_READ
+    if results.get("error_responses", 0) and predicted:
+        expected["ERROR"] |= predicted
     elif results.get("error_responses", 0):
         # injected AXI errors: the frame must still end, flagged; its contents are not defined
         del expected["ERROR"]
@@ -841,15 +885,18 @@ def check_registers(scene, binned, results, report, walk_errors=0, reads_only=Fa
 
 
 def check_frame(scene, frame, outdir, results, memory, traffic, packet_offset, report,
-                overwrite=None, reload_error=None):
+                overwrite=None, reload_error=None, store_error=None):
     binned = binning.bin_scene(frame)
     partial = results.get("CNT_PARTIAL", 0)
     injected = results.get("error_responses", 0)
     halves = set()
     if reload_error is not None:
         halves = reload_error_halves(frame, reload_error, report)
-    # reload errors alone leave the frame's outcome defined
-    defined = not injected or reload_error is not None
+    lost = set()
+    if store_error is not None:
+        lost = store_error_tiles(frame, store_error, report)
+    # failed reloads or lost depth stores alone leave the frame's outcome defined
+    defined = not injected or reload_error is not None or store_error is not None
     walk_errors = 0
     if overwrite is None:
         rendered = render.render(frame, binned)
@@ -863,7 +910,9 @@ def check_frame(scene, frame, outdir, results, memory, traffic, packet_offset, r
         if results.get(name, 0) < least:
             report.fail("scene purpose", "%s: at least %d expected, seen %d"
                         % (name, least, results.get(name, 0)))
-    check_registers(frame, binned, results, report, walk_errors, reload_error is not None)
+    predicted = ((ERROR_AXI_READ if reload_error is not None else 0)
+                 | (ERROR_AXI_WRITE if store_error is not None else 0))
+    check_registers(frame, binned, results, report, walk_errors, predicted)
     if binned.start_failed:
         written = sum(1 for _ in memory.written_bytes())
         if written:
@@ -892,11 +941,19 @@ def check_frame(scene, frame, outdir, results, memory, traffic, packet_offset, r
     elif reload_error is not None and injected:
         report.fail("reload errors", "%d error responses, but the frame reloads nothing in "
                     "the range" % injected)
+    # A lost depth store is 256 beats in bursts of 16 at most
+    if lost:
+        report.note("depth stores of tiles %s lost, %d error responses expected at least, %d "
+                    "seen" % (", ".join(str(tile) for tile in sorted(lost)), 16 * len(lost),
+                              injected))
+        if injected < 16 * len(lost):
+            report.fail("store errors", "%d error responses expected at least, %d seen"
+                        % (16 * len(lost), injected))
     # a write answered with an error may be lost, so then no pixel has to have landed
-    if not results.get("ERROR", 0) & ERROR_AXI_WRITE:
+    if store_error is not None or not results.get("ERROR", 0) & ERROR_AXI_WRITE:
         check_framebuffer(frame, memory, rendered, report, values=defined)
         if frame.zstore and defined:
-            check_depth_store(frame, memory, rendered, report)
+            check_depth_store(frame, memory, rendered, report, lost)
     if not defined:
         report.note("%d AXI error responses injected, lists, records and pixel values not checked"
                     % injected)
@@ -913,7 +970,7 @@ def check_frame(scene, frame, outdir, results, memory, traffic, packet_offset, r
         check_records(frame, memory, binned, report)
         if not partial:
             check_pool_top(frame, memory, binned, report)
-            check_tile_traffic(frame, traffic, [set()], report)
+            check_tile_traffic(frame, traffic, [set()], report, {(tile, 1) for tile in lost})
         if frame.expect_draw_split:
             report.fail("draw split", "no partial render")
 
@@ -996,11 +1053,12 @@ def run(name, outdir, seed=None):
 
     overwrite = overwrite_of(cases.plusargs(name).split())
     reload_error = reload_error_of(cases.plusargs(name).split())
+    store_error = store_error_of(cases.plusargs(name).split())
     for frame, values, memory, seen in zip(frames, results, memories, traffic):
         prefix = "frame %d: " % frame.index if len(frames) > 1 else ""
         _, packet_offset = frame.taken()
         check_frame(scene, frame, outdir, values, memory, seen, packet_offset,
-                    FrameReport(report, prefix), overwrite, reload_error)
+                    FrameReport(report, prefix), overwrite, reload_error, store_error)
     return report.print(name)
 
 

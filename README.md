@@ -145,6 +145,8 @@ Test plan).
 | the same in a render that stores depth (ZSTORE), 1,088 quads a tile, shader latency 20, memory latency 100 | `tile_change_zstore` | 38 clocks at most | met |
 | the same in the first partial render, which saves depth | `tile_change_partial` | 38 clocks at most | met |
 | the same where a full tile follows one of 136 quads in a render that saves depth | `tile_change_zstore_short`, `tile_change_partial_short` | 450 clocks at most | missed |
+| the same with tiles of 1,088 and 136 quads alternating in a render that saves depth | `tile_change_zstore_alternate`, `tile_change_partial_alternate` | 454 clocks at most | missed |
+| the same between tiles of 136 quads in a render that stores depth, where the write traffic sets the limit | `tile_change_zstore_runs` | 397 clocks at most, 376 at least for any design (Known issues) | missed |
 | the same in reloading renders, where every visited tile saves and reloads | `overflow_tile_change` | 247 clocks at most (seed 3) | missed |
 | the same, runs of 136-quad tiles in a reloading partial render | `resumed_reload_runs` | 582 clocks at most | missed |
 | the same, across a visited empty tile in a reloading render | `resumed_empty_tiles` | 966 clocks at most | missed |
@@ -434,9 +436,17 @@ library builds at 3.4 GB.
   tile as well. The others, all in `make test`:
   - A full tile after one of 136 quads in a render that saves depth (ZSTORE
     or a first partial render) costs 450 clocks (`tile_change_zstore_short`,
-    `tile_change_partial_short`). The write channel carries the writeback of
-    the tile before the short one and then the short tile's 256-beat depth
-    save, while the new tile's quads run late and fill the ordered queue.
+    `tile_change_partial_short`), and 454 where short and full tiles
+    alternate (`tile_change_zstore_alternate`,
+    `tile_change_partial_alternate`). The write channel carries the
+    writeback of the tile before the short one and then the short tile's
+    256-beat depth save, while the new tile's quads run late and fill the
+    ordered queue.
+  - Between tiles of 136 quads in a render that stores depth, 397 clocks
+    (`tile_change_zstore_runs`). This one is a limit of the write traffic.
+    Each tile moves 256 depth and 256 color beats, 512 clocks at one beat a
+    clock, and its quads take 136 clocks, so a long run of such tiles
+    idles at least 376 clocks a change in any design with this memory path.
   - Between full tiles of a reloading render, 247 clocks
     (`overflow_tile_change`, seed 3). Every block of the new tile is
     reloaded, and its first block arrives one memory latency after the
