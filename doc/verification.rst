@@ -890,6 +890,12 @@ zstore_alternate_4x          96x64, 4x     as tile_change_zstore     the same ti
 zstore_alternate_rgb565_d16  192x64,       as tile_change_zstore     the frame in RGB565 and
                              RGB565, D16                             D16, with writebacks of
                                                                      128 beats
+zstore_alternate_frames      160x32        as tile_change_zstore     two frames of five tiles,
+                                                                     full and short in turn,
+                                                                     so each render ends on a
+                                                                     full tile after a short
+                                                                     one and the next frame
+                                                                     starts behind it
 zstore_slow_writes           192x64        ``+aw_ready=25``          the frame with ``awready``
                                            ``+w_ready=45``           on 25% and ``wready`` on
                                            ``+write_lat=300``        45% of clocks, write

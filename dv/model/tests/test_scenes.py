@@ -678,7 +678,8 @@ def test_short_tile_scenes_put_short_tiles_between_full_ones():
 
 def test_alternate_tile_scenes_put_short_and_full_tiles_in_turn():
     """Short and full tiles alternate in walk order in the alternate scenes and
-    in the first pass of the partial one, every tile of tile_change_zstore_runs
+    in the first pass of the partial one, the frames scene ends each render on
+    a full tile after a short one, every tile of tile_change_zstore_runs
     is short, and the depth-store errors fall on tiles 1 to 3."""
     for name, msaa, full, short in (("tile_change_zstore_alternate", arith.MSAA_1X, 1088, 136),
                                     ("zstore_alternate_rgb565_d16", arith.MSAA_1X, 1088, 136),
@@ -689,6 +690,11 @@ def test_alternate_tile_scenes_put_short_and_full_tiles_in_turn():
         assert counts == [short if tile % 2 else full for tile in range(len(counts))], (name, counts)
     scene = load("zstore_alternate_rgb565_d16")
     assert (scene.color_format, scene.depth_format) == (arith.CFMT_RGB565, arith.ZFMT_D16)
+    frames = load("zstore_alternate_frames").frames
+    assert len(frames) == 2
+    for frame in frames:
+        assert frame.zstore and not frame.expect_overflow
+        assert [trace(frame).quads.get(tile, 0) for tile in range(5)] == [1088, 136] * 2 + [1088]
     for name in ("zstore_slow_writes", "zstore_aw_after_w", "zstore_depth_write_error"):
         assert load(name).packets == load("tile_change_zstore_alternate").packets, name
 
