@@ -149,6 +149,8 @@ of render (Verification document, Test plan).
 | the same in the first partial render, which saves depth | `tile_change_partial` | 38 clocks at most | met |
 | the same where a full tile follows one of 136 quads in a render that saves depth | `tile_change_zstore_short`, `tile_change_partial_short` | 323 clocks at most | missed, about 240 at best by the write traffic (Known issues) |
 | the same where tiles of 486 quads alternate with full tiles, ZSTORE | `tile_change_zstore_medium` | 43 clocks at most | met |
+| the same with tiles of 1,088 and 136 quads alternating in a render that saves depth | `tile_change_zstore_alternate`, `tile_change_partial_alternate` | 437 clocks at most | missed, about 240 at best by the write traffic (Known issues) |
+| the same between tiles of 136 quads in a render that stores depth | `tile_change_zstore_runs` | 397 clocks at most | missed, 376 at least by the write traffic (Known issues) |
 | the same in reloading renders, where every visited tile saves and reloads | `overflow_tile_change` | 247 clocks at most (seed 3) | missed |
 | the same, runs of 136-quad tiles in a reloading partial render | `resumed_reload_runs` | 452 clocks at most | missed |
 | the same, across a skipped empty tile in a later partial render | `resumed_empty_tiles` | 238 clocks at most | missed |
@@ -439,8 +441,12 @@ library builds at 3.4 GB.
   the following cases, all in `make test`:
   - A full tile after one of 136 quads in a render that saves depth (ZSTORE
     or a first partial render) costs 323 clocks (`tile_change_zstore_short`,
-    `tile_change_partial_short`), and the full tile after it 177. This is a
-    limit of the write traffic. No quad of the full tile can be tested
+    `tile_change_partial_short`), and the full tile after it 177. Where
+    short and full tiles alternate, every full tile after a short one
+    costs 437 (`tile_change_zstore_alternate`,
+    `tile_change_partial_alternate`), because the full tile before, kept
+    late to its end, hands over only behind its queue of late quads. This
+    is a limit of the write traffic. No quad of the full tile can be tested
     before the depth save of the tile before the short one is out, or
     retire before that tile's writeback (or raw color save) has read its
     buffer, 512 beats at one a clock, while the full tile's quads fill the
@@ -448,7 +454,11 @@ library builds at 3.4 GB.
     clocks (Microarchitecture document, Write channel), whatever tn_tile
     does. Lifting it takes a color handover per word, a second depth
     buffer, an ordered queue of over 300 entries or a wider write path.
-  - RUNS_ITEM
+  - Between tiles of 136 quads in a render that stores depth, 397 clocks
+    (`tile_change_zstore_runs`). Each tile moves 256 depth and 256 color
+    beats, 512 clocks at one beat a clock, and its quads take 136 clocks,
+    so a long run of such tiles idles at least 376 clocks a change with
+    this memory path, whatever the design does.
   - Between full tiles of a reloading render, 247 clocks
     (`overflow_tile_change`, seed 3), and 238 across a skipped empty tile
     in a later partial render (`resumed_empty_tiles`). Every block of the
