@@ -184,8 +184,8 @@ issues).
 ### Synthesis
 
 `make synth` synthesizes the whole design on the current RTL (OpenROAD flow,
-ASAP7, slow corner, one clock of 1.667 ns) to 392,475 cells, 50,913 flops,
-51,982.2 um2 of standard cells and 60,268.6 um2 with the 32 register-file
+ASAP7, slow corner, one clock of 1.667 ns) to 391,739 cells, 50,920 flops,
+51,936.4 um2 of standard cells and 60,222.8 um2 with the 32 register-file
 macros. Timing is taken before placement, after the flow's high-fanout
 buffering, on data pins and outputs, with the reset tree left to placement.
 The table gives each unit inside that run, with its worst path. A unit's
@@ -195,28 +195,30 @@ area is that of its standard cells, and its macros are counted apart.
 |---|---|---|---|---|---|
 | tn_setup | 67,808 | 9,135 | 9,209.1 | | +133.5 |
 | tn_bin | 12,026 | 1,800 | 1,695.4 | | +547.2 |
-| tn_list | 72,506 | 10,651 | 9,698.0 | 5 (1,170.4) | +41.9 |
+| tn_list | 71,629 | 10,651 | 9,633.9 | 5 (1,170.4) | -13.0 |
 | tn_walk | 24,948 | 4,227 | 3,441.8 | 8 (1,872.6) | +286.6 |
 | tn_rast | 82,636 | 8,435 | 10,382.6 | | +197.3 |
 | tn_order | 75,658 | 9,280 | 10,207.0 | 7 (1,872.6) | +102.6 |
-| tn_tile | 47,761 | 5,964 | 6,092.7 | 12 (3,370.8) | +245.9 |
-| tn_axi | 8,664 | 1,419 | 1,207.3 | | +357.9 |
+| tn_tile | 47,902 | 5,971 | 6,111.0 | 12 (3,370.8) | +239.9 |
+| tn_axi | 8,664 | 1,419 | 1,207.3 | | +354.7 |
 
-The block meets the clock by 41.9 ps, in tn_list, from the tail cache's
-fill request to its draw-state register (`lt_fill_req_line` to
-`lt_draw_a`). Earlier runs of nearly the same tn_list put its worst path
-between +0.1 and +23.7 ps, toward the combine buffer's word queue, so the
-margin there moves with the flow. Before the high-fanout
-buffering the worst path is the per-line pending counts of tn_list
-(`ls_pend_count` to `ls_pend_count`, -844.0 ps), whose increment fans out to
-all 64 counters. tn_rast's coverage stage now takes the slot's edge
+The block misses the clock by 13.0 ps, in tn_list, from a tail line's
+state through the victim choice back to the state of the chosen line
+(`lt_state` to `lt_state` in tn_list_tail, about 27 levels). tn_list's RTL
+is the same as in the previous run of `make synth`, which met the clock by
+41.9 ps there (`lt_fill_req_line` to `lt_draw_a`), and earlier runs put its
+worst path between +0.1 and +23.7 ps, so the margin on the victim choice
+moves with the flow and is now negative (Known issues). Before the
+high-fanout buffering the worst path runs from the same state through the
+victim choice to the write enable of the pending-append queue's register
+file (-792.9 ps). tn_rast's coverage stage now takes the slot's edge
 coefficients as its candidates enter (Microarchitecture document,
 Rasterizer), so the slot select that missed by 3.8 ps in an earlier run is
 off the start-value path. Synthesized alone under the port budgets of the
 Layout section, tn_rast misses by 1,347.1 ps on the late-quad scoreboard
 loop (Known issues). `make synth-report` also splits the run by submodule (lines
 `submodule`). The largest are `u_setup.u_core` (7,667.8 um2),
-`u_order.u_release` (5,324.9 um2) and `u_list.u_mem` (3,446.5 um2). The
+`u_order.u_release` (5,324.9 um2) and `u_list.u_mem` (3,459.6 um2). The
 microarchitecture document lists every array of 1 Kbit or more, whether it
 is flops or a macro, and why.
 
@@ -571,12 +573,16 @@ library builds at 3.4 GB.
   zero, because BUSY is set one clock after the write and APB read data is
   taken in the setup phase. Software that polls BUSY right after START must
   skip that first read (Interface specification, Registers).
-- tn_list's path from the tail cache's fill request through the victim
-  choice is its unit's worst before placement (+41.9 ps in the current
-  whole-design `make synth`, between +0.1 and +23.7 ps in earlier runs).
-  Cut at the block boundary of tn_list_tail, its first half misses the
-  block's port budget by 153.1 ps after routing (Layout). tn_list has not
-  been laid out whole.
+- The whole-design `make synth` misses the clock by 13.0 ps before
+  placement, on tn_list_tail's victim choice (a tail line's state through
+  the choice to the state of the chosen line). tn_list's RTL did not change
+  since the run that met the clock by 41.9 ps on the same logic, and
+  earlier runs gave +0.1 to +23.7 ps, so this path sits at the clock and
+  its slack follows the flow's mapping. Cut at the block boundary of
+  tn_list_tail, the victim choice misses the block's port budget by 153.1
+  ps after routing (Layout). The fix is a victim chosen one clock ahead,
+  which changes the tail cache's timing and needs its own plan review. It
+  has not been made, and tn_list has not been laid out whole.
 - The pool clamp at 2**24 - 1 granules is checked by what the block writes
   (`pool_clamped`): nothing past granule G - 1 and exactly the granules T to
   G - 1 above the records. Reads past G - 1 are not checked, because the
