@@ -410,8 +410,8 @@ cell functions from the Liberty files and the register-file models:
 
 | scene | what it runs | result |
 |---|---|---|
-| `full_screen` (the default) | one full-screen triangle at 1x, 4,160 quads | pass, 21 s |
-| `overflow_4x` (`GATE_SCENE=overflow_4x`) | 4x with partial renders: 32 tiles of 16x16, raw save and reload, depth-tested and blended triangles over a small pool | pass, 409 s |
+| `full_screen` (the default) | one full-screen triangle at 1x, 4,160 quads | pass, 16 s |
+| `overflow_4x` (`GATE_SCENE=overflow_4x`) | 4x with partial renders: 32 tiles of 16x16, raw save and reload, depth-tested and blended triangles over a small pool | pass, 307 s |
 
 Yosys replaces every cell by its function and flattens each module that
 `tn_top` instantiates. There are sixteen, because synthesis dissolved
