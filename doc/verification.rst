@@ -1473,7 +1473,7 @@ tn_bin line 437       no block of the last block row of a    ``bin_empty_block_r
                       box wider than one block passes
 tn_bin line 437,      no block of an earlier block row of    ``bin_empty_top_rows``
 else arm              a box wider than one block passes
-tn_bin line 407,      a triangle's record waits for room     none, see below
+tn_bin line 407,      a triangle's record waits for room     ``tile_change_partial_alternate``
 else arm              in the binner's output queue
 tn_bin line 483       default of the walk state case         excluded
 tn_walk line 112,     a pool of more than 2**24 - 1          ``pool_clamped``
@@ -1496,13 +1496,11 @@ left two lines apart from them by edits above (tn_bin line 488 and tn_axi_seq
 line 143), so line 483 counted as missed while a reachable line was excluded.
 Both now sit on their defaults.
 
-tn_bin line 407 was reached by earlier full runs and is not by the run
-above. The binner holds a triangle's record there only when its output
-queue to the list unit is full at the clock the triangle arrives, and the
-deeper pending-append queue and the larger reserve moved where the list
-unit stalls in every scene. A scene of many partial renders of one- to
-six-tile triangles was tried on three seeds and did not reach it, so it was
-not kept. The point is reachable, so it is not excluded.
+tn_bin line 407 is reached only when the binner's output queue to the
+list unit is full at the clock a triangle arrives. Of the scenes in
+``make test`` only ``tile_change_partial_alternate`` gets there, in its
+overflow, so the point moves in and out of reach with any change to where
+the list unit stalls.
 
 Two points stay out of reach:
 

@@ -165,7 +165,7 @@ Verification figures:
 | check | make target | required | measured |
 |---|---|---|---|
 | line points of the RTL, block | `make coverage` | 90% | 100% (1,150 of 1,150) |
-| branch points of the RTL, block | `make coverage` | 90% | 99.9% (2,027 of 2,030) |
+| branch points of the RTL, block | `make coverage` | 90% | 99.9% (2,030 of 2,032) |
 | cover points of the test plan | `make coverage` | every one | 189 of 189 |
 | proofs at small sizes, bounds in the Verification document | `make formal` | every one | 8 of 8 pass |
 | deliberate test faults | `make mutants` | every one killed, at most two waived | 29 of 30 killed by the test named in their row, M23 proved equivalent by eqy and waived |
@@ -174,12 +174,11 @@ The figures are from one run of `.ci/run` (`make ci`) on a clean clone with
 an empty HOME and the default `JOBS` of 8, which passed in 14 minutes 30 s on
 the 8-core development machine while a layout and the gate-level checks
 shared it. Every unit has
-all of its line points covered and at least 98.6% of its branch points. Two
-of the three branch points left unreached cannot be reached from the ports,
-and the Verification document gives the reason for each. The third, tn_bin
-line 407 (the binner holding a triangle's first item for lack of room in
-its output queue), was reached in earlier runs and is not any more (Known
-issues).
+all of its line points covered and at least 99.4% of its branch points.
+The two branch points left unreached cannot be reached from the ports, and
+the Verification document gives the reason for each. tn_bin line 407 (the
+binner holding a triangle's record for lack of room in its output queue) is
+reached by one scene only, `tile_change_partial_alternate`.
 
 ### Synthesis
 
@@ -531,13 +530,6 @@ library builds at 3.4 GB.
   tree of the real run. tn_tile whole would need
   a core of about 21,000 um2, and at the memory that detailed routing took
   here that is well past what the shared machine allows beside other jobs.
-- No scene now reaches the else arm of tn_bin line 407, where the binner
-  has a triangle's record ready and no room in its output queue to the list
-  unit. Earlier full runs reached it. It went unreached when the
-  pending-append queue grew to 64 entries and the reserve to 200 granules,
-  which moved where the list unit stalls in every scene. A scene of many
-  partial renders of one- to six-tile triangles was tried on three seeds and
-  did not reach it either, so it was not kept.
 - `make gate-scene` has run `full_screen` and `overflow_4x` on the netlist.
   The other scenes (`GATE_SCENE=`) have not been run there.
 - The formal proofs are bounded. The release bound (24 clocks under a fair
