@@ -266,9 +266,9 @@ cross between units two or three times in one clock:
 | tn_tile | +219.1 | -364.8 | tile token |
 | tn_axi | +173.6 | +12.5 | `tl_aw_valid` to `ax_tl_aw_ready` |
 
-The tn_axi row below was laid out under these budgets. Every other routed
-row was laid out under the earlier SDC, which gave every port 0.30 of the
-period outside.
+The tn_axi and tn_tile rows below were laid out under these budgets. Every
+other routed row was laid out under the earlier SDC, which gave every port
+0.30 of the period outside.
 
 tn_setup, tn_list, tn_rast and tn_order (68,000 to 84,000 cells each) are
 laid out hierarchically, through the flow's `BLOCKS`. Their submodules are
@@ -317,6 +317,7 @@ macros include its blocks.
 |---|---|---|---|---|---|---|---|---|
 | `make pnr UNIT=tn_bin` | 12,473 | 1,769.8 | 52.9% | +334.6 | +10.5 | 0 | 0 | pass |
 | `make pnr UNIT=tn_axi` (shared budgets) | 10,224 | 1,346.2 | 56.7% | -330.7 | +13.7 | 0 | 0 | fail |
+| `make pnr UNIT=tn_tile` (shared budgets) | 49,491 | 9,802.5 | 46.6% | -409.6 | +11.3 | 0 | 0 | fail |
 | `make pnr UNIT=tn_walk` | 27,041 | 5,563.5 | 47.2% | +64.7 | +14.1 | 0 | 0 | pass |
 | `make pnr UNIT=tn_order_zcalc` (block) | 4,520 | 619.0 | 39.2% | +168.3 | +13.0 | 0 | 0 | pass |
 | `make pnr UNIT=tn_order_sb` (block) | 15,934 | 2,209.1 | 41.1% | +39.4 | +22.0 | 0 | 0 | pass |
@@ -371,6 +372,22 @@ buffer tree, about 480 ps after the port. Under the earlier budgets the
 same kind of path to `m_axi_rready` missed by 46.9 ps. The fix is a
 separate, lightly loaded copy of the synchronized reset for those gates,
 which has not been made.
+
+tn_tile is laid out whole, with its twelve register files placed as
+macros, on a core of 21,029.9 um2. Detailed routing left 16,623 violations
+after its first pass and 2,885, 2,286, 81, 7, 7 and none after the next,
+in 54 minutes on six cores with a peak of 17.3 GB. It misses setup at the
+WC corner on three kinds of path:
+
+| path | worst slack WC (ps) | cause |
+|---|---|---|
+| `od_tok_tile` to `tl_tok_ready` | -409.6 | the tile token, which crosses from tn_order to tn_tile and back in one clock (Known issues) |
+| `od_zt_word` through the pending-word check to the depth port's holding register (`order_held_req_q`) | -375.2 | tn_order's depth request settles at 0.36 of the period under the shared budgets, which leaves the check about 0.4 of the period |
+| `rst_n` to the clear bits of the color buffers (`u_color/clear_q`, recovery) | -221.6 | the 512 clear bits, set asynchronously, sit at the end of a placed reset tree of nine buffers (1.28 ns) behind the port's 0.30 of the period |
+
+Hold at the BC corner is met by 11.3 ps. The first two are the chains that
+need one end registered. The third needs the clear bits on a reset copy of
+their own or reset synchronously, which has not been made.
 
 tn_order_tables misses hold at the BC corner by 9.0 ps, on paths from its
 input ports to the write port of the gradient register file
@@ -505,16 +522,18 @@ library builds at 3.4 GB.
   also have 0.28 of the period instead of 0.70, and its layout misses
   setup by 330.7 ps at a reset-gated ready (Layout).
 - The layouts do not yet sign off the block. No unit has been laid out with
-  its hard blocks, and only tn_axi under the shared port budgets. Routed
-  figures exist for tn_bin, tn_axi and tn_walk, for tn_rast_cover and
+  its hard blocks, and only tn_axi and tn_tile under the shared port
+  budgets. Routed figures exist for tn_bin, tn_axi, tn_tile and tn_walk, for tn_rast_cover and
   tn_rast_issue laid out alone, and for the blocks tn_order_zcalc,
   tn_order_sb, tn_order_tags, tn_order_tables (which misses hold by
   9.0 ps), tn_setup_round, tn_setup_sched, tn_rast_start, tn_rast_quad and
   tn_list_tail (which misses setup by 153.1 ps and hold by 2.1 ps). tn_axi
-  misses setup by 330.7 ps at its reset-gated ready outputs (Layout).
+  misses setup by 330.7 ps at its reset-gated ready outputs, and tn_tile by
+  409.6 ps on the tile token, by 375.2 ps on tn_order's depth request and
+  by 221.6 ps in reset recovery at its color buffers' clear bits (Layout).
   tn_bin's row is from before the checks report moved, so
-  `make pnr-summary` shows it as missing until it is laid out again. tn_setup, tn_list, tn_rast, tn_order and tn_tile have no routed
-  figures, so routed timing and hold at the fast
+  `make pnr-summary` shows it as missing until it is laid out again.
+  tn_setup, tn_list, tn_rast and tn_order have no routed figures, so routed timing and hold at the fast
   corner are open for them, and for every path between two blocks. A trial
   of `make pnr UNIT=tn_order` on abstracts taken after placement
   (`ABSTRACT_SOURCE=3_place`) went through synthesis with the blocks as
@@ -527,9 +546,7 @@ library builds at 3.4 GB.
   its whole unbuffered clock net at the clock pin (1.6 pF for
   tn_order_release, against 5 to 8 fF in the final abstracts of
   tn_order_zcalc and tn_order_sb), so the trial says nothing about the clock
-  tree of the real run. tn_tile whole would need
-  a core of about 21,000 um2, and at the memory that detailed routing took
-  here that is well past what the shared machine allows beside other jobs.
+  tree of the real run.
 - `make gate-scene` has run `full_screen` and `overflow_4x` on the netlist.
   The other scenes (`GATE_SCENE=`) have not been run there.
 - The formal proofs are bounded. The release bound (24 clocks under a fair
