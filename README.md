@@ -523,8 +523,9 @@ library builds at 3.4 GB.
   setup by 330.7 ps at a reset-gated ready (Layout).
 - The layouts do not yet sign off the block. No unit has been laid out with
   its hard blocks, and only tn_axi and tn_tile under the shared port
-  budgets. Routed figures exist for tn_bin, tn_axi, tn_tile and tn_walk, for tn_rast_cover and
-  tn_rast_issue laid out alone, and for the blocks tn_order_zcalc,
+  budgets. Routed figures exist for tn_bin, tn_axi, tn_tile and tn_walk,
+  for tn_rast_cover and tn_rast_issue laid out alone, and for the blocks
+  tn_order_zcalc,
   tn_order_sb, tn_order_tags, tn_order_tables (which misses hold by
   9.0 ps), tn_setup_round, tn_setup_sched, tn_rast_start, tn_rast_quad and
   tn_list_tail (which misses setup by 153.1 ps and hold by 2.1 ps). tn_axi
@@ -533,8 +534,8 @@ library builds at 3.4 GB.
   by 221.6 ps in reset recovery at its color buffers' clear bits (Layout).
   tn_bin's row is from before the checks report moved, so
   `make pnr-summary` shows it as missing until it is laid out again.
-  tn_setup, tn_list, tn_rast and tn_order have no routed figures, so routed timing and hold at the fast
-  corner are open for them, and for every path between two blocks. A trial
+  tn_setup, tn_list, tn_rast and tn_order have no routed figures, so
+  routed timing and hold at the fast corner are open for them, and for every path between two blocks. A trial
   of `make pnr UNIT=tn_order` on abstracts taken after placement
   (`ABSTRACT_SOURCE=3_place`) went through synthesis with the blocks as
   black boxes, floorplan, macro placement, power grid and placement. Its
