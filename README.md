@@ -171,9 +171,8 @@ Verification figures:
 | deliberate test faults | `make mutants` | every one killed, at most two waived | 29 of 30 killed by the test named in their row, M23 proved equivalent by eqy and waived |
 
 The figures are from one run of `.ci/run` (`make ci`) on a clean clone with
-an empty HOME and the default `JOBS` of 8, which passed in 14 minutes 30 s on
-the 8-core development machine while a layout and the gate-level checks
-shared it. Every unit has
+an empty HOME and the default `JOBS` of 8, which passed in 8 minutes 23 s
+on the 8-core development machine with nothing else running. Every unit has
 all of its line points covered and at least 99.4% of its branch points.
 The two branch points left unreached cannot be reached from the ports, and
 the Verification document gives the reason for each. tn_bin line 407 (the
