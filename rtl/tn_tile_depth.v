@@ -145,6 +145,7 @@ module tn_tile_depth (
   reg [TN_TD_W-1:0] own_desc_q;
   reg [NBLOCK-1:0] own_ready_q;
   reg [6:0] save_wait_q;
+  reg chain_hold_q;
   reg [1:0] land_count_q[0:1];
 
   // block of a word: 1x {by, r, bx, c}, 4x {s, by, r, bx, c}
@@ -364,26 +365,32 @@ module tn_tile_depth (
   // queue full of late quads (about 32 are there anyway), and early tests
   // would then take every other clock of the port from them. The mask then
   // stays clear until tn_order has no late quad left, which usually means
-  // the rest of the tile runs late.
-  wire late_hold = (save_wait_q == HOLD_WAIT);
+  // the rest of the tile runs late. In a reloading render the next tile,
+  // handed over behind that queue, waits a memory latency for its first block
+  // with the queue still full, so a handover with the mask still held passes
+  // the hold on.
+  wire late_hold = (save_wait_q == HOLD_WAIT) || chain_hold_q;
   wire settled = (block_pending == {NBLOCK{1'b0}});
   wire turn_ready = settled && (!late_hold || !od_sb_any);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      own_valid_q <= 1'b0;
-      own_desc_q  <= {TN_TD_W{1'b0}};
-      own_ready_q <= {NBLOCK{1'b0}};
-      save_wait_q <= 7'd0;
+      own_valid_q  <= 1'b0;
+      own_desc_q   <= {TN_TD_W{1'b0}};
+      own_ready_q  <= {NBLOCK{1'b0}};
+      save_wait_q  <= 7'd0;
+      chain_hold_q <= 1'b0;
     end else if (ax_render_start) begin
-      own_valid_q <= 1'b0;
-      own_ready_q <= {NBLOCK{1'b0}};
-      save_wait_q <= 7'd0;
+      own_valid_q  <= 1'b0;
+      own_ready_q  <= {NBLOCK{1'b0}};
+      save_wait_q  <= 7'd0;
+      chain_hold_q <= 1'b0;
     end else if (commit_go) begin
-      own_valid_q <= 1'b1;
-      own_desc_q  <= zt_tile_s4;
-      own_ready_q <= {NBLOCK{!commit_save && !zt_tile_s4[TN_TD_RELOAD]}};
-      save_wait_q <= 7'd0;
+      own_valid_q  <= 1'b1;
+      own_desc_q   <= zt_tile_s4;
+      own_ready_q  <= {NBLOCK{!commit_save && !zt_tile_s4[TN_TD_RELOAD]}};
+      save_wait_q  <= 7'd0;
+      chain_hold_q <= late_hold && !own_ready_q[0] && zt_tile_s4[TN_TD_RELOAD];
     end else if (last_save) begin
       own_ready_q <= {NBLOCK{1'b0}};
     end else begin
