@@ -874,11 +874,32 @@ had been tested. In that case we keep the mask at zero after the last block
 is done for as long as tn_order still has a late quad pending
 (``od_sb_any``), and it turns all ones in the clock after ``od_sb_any`` is
 seen low. Usually that is the next handover, so the tile runs late to its
-end at one test a clock. The next tile then switches to early tests with
-the queue still full, at a tile change where the write channel is not the
-limit, and pays for it there. ``tn_tile_depth`` counts the clocks that
+end at one test a clock. ``tn_tile_depth`` counts the clocks that
 ``save_held`` is high after a handover (``save_wait_q``, seven bits) and
 stops at 96.
+
+A held tile hands over from tn_order once its queue of late quads has been
+tested, and tn_rast meanwhile fills the freed entries with the next tile's
+quads, so the queue is still full at that handover. What the next tile does
+then depends on the render:
+
+- Where nothing is reloaded, the next tile's tests follow its save word by
+  word, and it switches to early tests when the save is done, with the full
+  queue, and pays for it at that change. In ``tile_change_zstore_short``
+  that is 177 idle clocks. Keeping it late as well would delay its own
+  handover by a queue of late quads, and with it the save and the writeback
+  behind it on the write channel, which the next full tile after a short one
+  pays for. A hold chosen by queue depth instead of the wait did exactly
+  that and raised the change into such a tile from 323 to 437 idle clocks.
+- In a reloading render the next tile waits about a memory latency for its
+  first block after the handover, with the queue full. Switching it to early
+  tests after its reload would make it pay for the same queue a second time.
+  A handover to a tile that reloads, made while the mask is still held,
+  therefore passes the hold on (``chain_hold_q``). In ``resumed_reload_runs``
+  the full tile after a held one costs 166 idle clocks this way and 297
+  without it, the same as a change between full tiles of a reloading render
+  that holds nothing (158 to 183 in that scene). The hold passes on until
+  ``od_sb_any`` is low when a handover's blocks are done, or the render ends.
 
 The threshold matters. A hold after a short wait would leave a tile late
 whose queue was not full, and the next handover would then come from
@@ -985,17 +1006,25 @@ until A's writeback has read the whole spare buffer. Both jobs begin at A's
 handover, so whatever their order, C's first quad retires about 506 clocks
 after it at the earliest. That is 512 beats, less the six that the save's
 and the writeback's output buffers still hold when their reads are done.
-Meanwhile tn_rast fills the 128 entries of the ordered queue with C's quads
-and stops, and after that it can issue one quad per retirement. C's last
-quad therefore goes out no earlier than 506 + 1,088 - 128 clocks after A's
-handover for a tile of 1,088 quads. In ``tile_change_zstore_short``, B's 136
-quads go out in the 140 clocks after A's handover, so the change into C
-costs at least 506 + 960 - 140 - 1,088, about 240 idle clocks. Only a color
-handover per word (an earlier token and a second writeback job), a second
-depth buffer, an ordered queue of over 300 entries or a wider write path
-would lift this limit. With the hold of the ready mask described under
-Depth handover that change costs 323 idle clocks (``make test``), against
-about 450 when C switches to early tests with a full queue of late quads.
+In ``tile_change_zstore_short`` B's 136 quads go out in the 140 clocks
+after A's handover, so release waits about 366 clocks for C.
+
+Release, like the rasterizer, handles at most one quad a clock, so those
+clocks are never made up. The ordered queue only decides where they show.
+With 128 entries tn_rast stops after C's first 128 quads, and the change
+into C costs at least 506 + 960 - 140 - 1,088, about 240 idle clocks. A
+deeper queue would let tn_rast go on through C, but release would stay the
+same distance behind, and the clocks would show at a later change, once the
+queue is full. So over a run of tiles, the changes after each full tile
+that follows a short one together cost at least about 240 idle clocks,
+whatever the depth of the queue. The tiles' quads cover their write traffic
+over such a run (in ``tile_change_zstore_short`` 1,536 beats in 2,312 quad
+clocks), but the depth and the color of A and the depth of B only leave
+the buffers at the handovers, and C needs all three within its first layer of quads. Only a
+second depth buffer or a wider write path would lift the limit.
+With the hold of the ready mask described under Depth handover the change
+into C costs 323 idle clocks (``make test``), against about 450 when C
+switches to early tests with a full queue of late quads.
 
 Color reload
 ^^^^^^^^^^^^

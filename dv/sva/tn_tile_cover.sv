@@ -101,7 +101,9 @@ module tn_tile_depth_cov (
     input logic [ 7:0] order_word,
     input logic [15:0] block_pending,
     input logic        save_busy_int,
-    input logic        fill_busy_int
+    input logic        fill_busy_int,
+    input logic        commit_go,
+    input logic        chain_hold_q
 );
 
   // A release test on a pending block waits in its holding register; tests
@@ -120,6 +122,10 @@ module tn_tile_depth_cov (
   c_test_in_saving_block :
   cover property (@(posedge clk) disable iff (!rst_n)
       take_order && !order_kind && block_pending[order_block]);
+
+  // a handover passes the ready-mask hold on to a reloading tile
+  c_hold_passed_on :
+  cover property (@(posedge clk) disable iff (!rst_n) !commit_go && chain_hold_q);
 
 endmodule
 

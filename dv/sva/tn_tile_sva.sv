@@ -224,6 +224,8 @@ module tn_tile_depth_sva (
     input logic [ 15:0] own_ready_q,
     input logic [ 15:0] block_pending,
     input logic         late_hold,
+    input logic         chain_hold_q,
+    input logic [ 35:0] zt_tile_s4,
     input logic [  6:0] save_wait_q,
     input logic         od_sb_any,
     input logic         save_held,
@@ -248,6 +250,10 @@ module tn_tile_depth_sva (
     input logic [  7:0] rl_z_word,
     input logic [  1:0] land_count_q   [0:1]
 );
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "tn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   default clocking @(posedge clk);
   endclocking
@@ -298,6 +304,11 @@ module tn_tile_depth_sva (
   a_ready_hold :
   assert property (own_valid_q && late_hold && od_sb_any && own_ready_q == 16'd0 &&
                    !commit_go && !ax_render_start |=> own_ready_q == 16'd0);
+  // Only a handover to a reloading tile, made while the mask is held, passes
+  // the hold on.
+  a_hold_passed_on :
+  assert property (commit_go && !(late_hold && own_ready_q == 16'd0 && zt_tile_s4[TN_TD_RELOAD]) |=>
+                   !chain_hold_q);
   a_ready_release :
   assert property (own_valid_q && !od_sb_any && block_pending == 16'd0 && !commit_go &&
                    !last_save && !ax_render_start |=> own_ready_q == 16'hFFFF);

@@ -47,6 +47,12 @@ module tb_perf_monitor (
 
   localparam longint IDLE_BUDGET = 64;
 
+  // A change between two full tiles of a reloading render must not exceed
+  // the figure that the README gives for it. Full means 1,024 quads or
+  // more, every quad position four times over on average.
+  localparam longint RELOAD_FULL_LIMIT = 247;
+  localparam longint FULL_QUADS = 1024;
+
   string out_dir;
   initial if (!$value$plusargs("out_dir=%s", out_dir)) out_dir = ".";
 
@@ -86,6 +92,7 @@ module tb_perf_monitor (
   typedef struct {
     int from_index;
     int to_index;
+    longint from_quads;
     longint idle;
     longint last_cycle;
     longint quads;
@@ -119,6 +126,7 @@ module tb_perf_monitor (
   int tile_x;
   int tile_y;
   int previous_index;
+  longint previous_quads;
   longint idle_since_previous;
   longint idle_since_request;
   longint tile_quads;
@@ -153,6 +161,7 @@ module tb_perf_monitor (
     span_t span;
     span.from_index = previous_index;
     span.to_index = tile_y * frame_tiles_x + tile_x;
+    span.from_quads = previous_quads;
     span.idle = idle_since_previous - idle_since_request;
     span.last_cycle = tile_last;
     span.quads = tile_quads;
@@ -172,6 +181,11 @@ module tb_perf_monitor (
       render_sum += span.idle;
       if (span.idle > render_max) render_max = span.idle;
       if (span.to_index - span.from_index > 1) render_crossing++;
+      if (render_number > 0 && !frame_msaa && span.from_quads >= FULL_QUADS &&
+          span.quads >= FULL_QUADS && span.idle > RELOAD_FULL_LIMIT)
+        $error("perf: render %0d, tile %0d to tile %0d, %0d idle clocks between full tiles %s %0d",
+               render_number, span.from_index, span.to_index, span.idle,
+               "of a reloading render, over", RELOAD_FULL_LIMIT);
       if (span.idle > IDLE_BUDGET && !frame_msaa)
         $display(
             "perf cycle %0d: render %0d, tile %0d to tile %0d, %0d idle clocks, %0d quads over %0d clocks",
@@ -274,6 +288,7 @@ module tb_perf_monitor (
             if (previous_seen) record_span();
             previous_seen = 1'b1;
             previous_index = tile_y * frame_tiles_x + tile_x;
+            previous_quads = tile_quads;
             idle_since_previous = idle_since_request;
             tile_quads = 0;
             tile_first = port_cycle;

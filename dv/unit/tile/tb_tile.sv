@@ -1097,6 +1097,7 @@ module tb_tile;
 
     name_order_case();
     late_hold_case();
+    chain_hold_case();
   endtask
 
   // Save order of named blocks: names given before the handover wait for it,
@@ -1164,6 +1165,50 @@ module tb_tile;
     checks++;
     if (save_order != expected) fail($sformatf("save order %p, expected %p", save_order, expected));
     else $display("named blocks: saved in the order %p", save_order);
+  endtask
+
+  // In a reloading render a handover made while the owner is held passes the
+  // hold on. The second tile's save waits for the first tile's color save, so
+  // the third tile is held, and the fourth takes the hold over.
+  task automatic chain_hold_case();
+    logic [19:0] tiles[$];
+    tiles = '{20'h0_0104, 20'h0_0105, 20'h0_0106, 20'h0_0107};
+    tiles_with(tiles, TD_RELOAD | TD_SAVE);
+    render_start();
+    od_sb_any = 1;
+    rast_tile(tiles[0]);
+    rast_tile(tiles[1]);
+    wait (dut.u_depth.block_pending != 16'h0000);
+    wait (dut.u_depth.block_pending == 16'h0000);
+    send_token(tiles[0]);
+    rast_tile(tiles[2]);
+    wait (dut.u_depth.block_pending != 16'h0000);
+    wait (dut.u_depth.block_pending == 16'h0000);
+    repeat (20) @(posedge clk);
+    checks++;
+    if (!dut.u_depth.late_hold) fail("the third tile's save did not wait 96 clocks");
+    send_token(tiles[1]);
+    rast_tile(tiles[3] | TD_LAST);
+    wait (dut.u_depth.block_pending != 16'h0000);
+    wait (dut.u_depth.block_pending == 16'h0000);
+    repeat (20) @(posedge clk);
+    checks++;
+    if (!dut.u_depth.chain_hold_q) fail("the hold was not passed on");
+    checks++;
+    if (tl_own_ready != 16'h0000)
+      fail($sformatf("ready %h on a tile that holds the hold passed on", tl_own_ready));
+    @(negedge clk);
+    od_sb_any = 0;
+    repeat (2) @(posedge clk);
+    checks++;
+    if (tl_own_ready != 16'hffff) fail($sformatf("ready %h after the late quads", tl_own_ready));
+    else $display("chain hold: passed on in a reloading render, ready once no late quad is pending");
+    send_token(tiles[2]);
+    send_token(tiles[3] | TD_LAST);
+    wait (done_pulses != 0);
+    done_pulses = 0;
+    repeat (5) @(posedge clk);
+    compare_memory("chain hold");
   endtask
 
   // A handover whose save waits for the previous tile's writeback keeps the
