@@ -56,7 +56,7 @@ SEEDED_SCENES := many_small mesh_256x128 stencil_ops msaa_4x_depth discard_late 
 
 # Further runs of single scenes, as scene.seed, for scenes whose own check
 # depends on timing that other seeds move
-SCENE_SEEDS := reset_second_frame.4 reset_second_frame.5
+SCENE_SEEDS := reset_second_frame.4 reset_second_frame.5 overflow_tile_change.4
 
 # Binning-rate scenes also run on the seed that was slowest for each
 RATE_RUNS := bin_rate_mesh.6 bin_rate_scattered.4

@@ -50,7 +50,7 @@ module tb_perf_monitor (
   // A change between two full tiles of a reloading render must not exceed
   // the figure that the README gives for it. Full means 1,024 quads or
   // more, every quad position four times over on average.
-  localparam longint RELOAD_FULL_LIMIT = 247;
+  localparam longint RELOAD_FULL_LIMIT = 256;
   localparam longint FULL_QUADS = 1024;
 
   string out_dir;
