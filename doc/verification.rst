@@ -1179,7 +1179,10 @@ resumed_reload_runs            128x64      as tile_change_zstore     the tile_ch
                                                                      skip tiles, and tiles of
                                                                      1,088 and of 136 quads
                                                                      follow each other in
-                                                                     reloading renders
+                                                                     reloading renders. In
+                                                                     the fifth render a held
+                                                                     tile passes its hold on
+                                                                     to the full tile after it
 sparse_large_target            1024x256    ``+mem_lat=100``          render clocks per pass of
                                                                      a frame of 150 small
                                                                      triangles that overflows
@@ -1224,6 +1227,16 @@ kind           render                                      memory per tile
 ``reloading``  later partial render, final render after a  reload, then as above
                partial render
 =============  ==========================================  =====================
+
+Most tile-change figures are only reported against the target of 64. One
+is also a bound of the testbench: a change between two tiles of 1,024 quads
+or more (every quad position four times over, on average) in a reloading
+render fails the run when it idles more than 256 clocks, the worst that
+``overflow_tile_change`` gives on seeds 1 to 8. It guards the ready-mask hold
+that a reloading render passes on from tile to tile (Microarchitecture
+document, Depth handover), without which the full tile after a held one in
+``resumed_reload_runs`` idles 297 clocks. ``make test`` runs
+``overflow_tile_change`` on seed 4 as well, where that worst case lies.
 
 A render without reloads visits every tile (Interface specification, Frame
 sequence). A reloading render visits exactly the tiles it reloads, so the
@@ -1393,7 +1406,9 @@ tn_order   releases, blends and late depth against a reference in the
            and at least 0.9 quads released per clock with every quad early
            (``rate_1x``) and with every quad late (``rate_late_1x``)
 tn_tile    depth-port forwarding, handover by block, save and reload in
-           resumed renders, writeback and read errors
+           resumed renders, writeback and read errors, the ready-mask hold
+           after a save that waited for a writeback, and the hold passed
+           on at a handover of a reloading render
 tn_rast    quads, masks and depths against ``rast_ref.py`` at 1x and 4x,
            and the traversal's own rate on the mix of ``quad_rate`` with
            every port ready, which must reach 0.9 quads per clock
@@ -1555,6 +1570,8 @@ cover points                       what is hit                                  
 ``c_read_held_write_waits``        read is outstanding, and no read beat for 256
                                    clocks with reads outstanding while a write
                                    waits
+``c_hold_passed_on``               a handover of a reloading render passes the     design review 35
+                                   ready-mask hold on
 ``c_tag_freed_early``              a tag freed while more than 32 are out          design review 10
 ``c_same_word_blend_gap``          two color reads of one word within three        design review 11
                                    clocks

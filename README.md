@@ -133,7 +133,9 @@ render, in every kind of render. Skipped tiles between the two do not
 count, and a visited tile without quads is not part of a change. Visited
 tiles without quads between two tiles with quads share the idle clocks
 between those tiles' last quad requests, and that share is reported per kind
-of render (Verification document, Test plan).
+of render (Verification document, Test plan). A figure is from seed 1, the
+seed `make test` runs for most scenes. Where a row gives seeds 1 to 8, the
+scene was also run on seeds 2 to 8 with `dv/run_tests.py BUILD --seed N`.
 
 | target (requirements) | scene or target | measured | status |
 |---|---|---|---|
@@ -144,19 +146,19 @@ of render (Verification document, Test plan).
 | the same with early depth off in every draw | `quad_rate_late` | 0.923 quads per clock | met |
 | (reported) smaller triangles | `quad_rate_small` | 0.414 quads per clock | |
 | (reported) rasterizer traversal alone on the `quad_rate` mix | `make test-unit`, tn_rast rate case | 0.918 quads per clock | |
-| at most 64 idle rasterizer clocks per tile change at 1x | `tile_change` | 19 clocks at most | met |
+| at most 64 idle rasterizer clocks per tile change at 1x | `tile_change` | 19 clocks at most on seed 1, 32 on seeds 1 to 8 | met |
 | the same in a render that stores depth (ZSTORE), 1,088 quads a tile, shader latency 20, memory latency 100 | `tile_change_zstore` | 38 clocks at most | met |
 | the same in the first partial render, which saves depth | `tile_change_partial` | 38 clocks at most | met |
-| the same where a full tile follows one of 136 quads in a render that saves depth | `tile_change_zstore_short`, `tile_change_partial_short` | 323 clocks at most | missed, about 240 at best by the write traffic (Known issues) |
+| the same where a full tile follows one of 136 quads in a render that saves depth | `tile_change_zstore_short`, `tile_change_partial_short` | 323 clocks at most, 177 at the full tile after it | missed, a limit of the write traffic (Known issues) |
 | the same where tiles of 486 quads alternate with full tiles, ZSTORE | `tile_change_zstore_medium` | 43 clocks at most | met |
-| the same with tiles of 1,088 and 136 quads alternating in a render that saves depth | `tile_change_zstore_alternate`, `tile_change_partial_alternate` | 437 clocks at most | missed, about 240 at best by the write traffic (Known issues) |
+| the same with tiles of 1,088 and 136 quads alternating in a render that saves depth | `tile_change_zstore_alternate`, `tile_change_partial_alternate` | 437 clocks at most (319 at the first such change) | missed, a limit of the write traffic (Known issues) |
 | the same between tiles of 136 quads in a render that stores depth | `tile_change_zstore_runs` | 397 clocks at most | missed, 376 at least by the write traffic (Known issues) |
-| the same in reloading renders, where every visited tile saves and reloads | `overflow_tile_change` | 247 clocks at most (seed 3) | missed |
+| the same in reloading renders, where every visited tile saves and reloads | `overflow_tile_change` | 246 clocks at most on seed 1, 256 on seeds 1 to 8 (seed 4) | missed; `make test` fails a change of more than 256 between tiles of 1,024 quads or more in any reloading render |
 | the same, runs of 136-quad tiles in a reloading partial render | `resumed_reload_runs` | 452 clocks at most | missed |
-| the same, across a skipped empty tile in a later partial render | `resumed_empty_tiles` | 238 clocks at most | missed |
+| the same, across a skipped empty tile in a later partial render | `resumed_empty_tiles` | 238 clocks at most on seed 1, 248 on seeds 1 to 8 | missed |
 | (reported) idle clocks of a visited tile without quads, in an only render without ZSTORE | `bin_rate_mesh` (a row of 60 such tiles) | 267 clocks, 266 with `+sh_fixed=1` | |
-| (reported) the same in a first partial render, which saves depth (no scene has such a tile in a render with ZSTORE) | `resumed_empty_tiles` | 597 clocks at most, 591 with `+sh_fixed=1` | |
-| (reported) the same in a reloading render | `resumed_empty_tiles` | 958 clocks at most, 957 with `+sh_fixed=1` | |
+| (reported) the same in a first partial render, which saves depth (no scene has such a tile in a render with ZSTORE) | `resumed_empty_tiles` | 597 clocks at most on seed 1 (591 with `+sh_fixed=1`), 602 on seeds 1 to 8 | |
+| (reported) the same in a reloading render | `resumed_empty_tiles` | 958 clocks at most on seed 1 (957 with `+sh_fixed=1`), 964 on seeds 1 to 8 | |
 | (reported) render clocks per pass of a sparse 1024x256 frame that overflows three times | `sparse_large_target` | 131,943, 43,782, 43,211 and 180,319 | |
 | depth within one 24-bit LSB of float64 | `python3 -m tnref.accuracy` in `make test` | worst error 1 LSB, against float64 and against the exact plane | met |
 
