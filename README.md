@@ -154,7 +154,7 @@ scene was also run on seeds 2 to 8 with `dv/run_tests.py BUILD --seed N`.
 | the same with tiles of 1,088 and 136 quads alternating in a render that saves depth | `tile_change_zstore_alternate`, `tile_change_partial_alternate` | 437 clocks at most (319 at the first such change) | missed, a limit of the write traffic (Known issues) |
 | the same between tiles of 136 quads in a render that stores depth | `tile_change_zstore_runs` | 397 clocks at most | missed, 376 at least by the write traffic (Known issues) |
 | the same in reloading renders, where every visited tile saves and reloads | `overflow_tile_change` | 246 clocks at most on seed 1, 256 on seeds 1 to 8 (seed 4) | missed; `make test` fails a change of more than 256 between tiles of 1,024 quads or more in any reloading render |
-| the same, runs of 136-quad tiles in a reloading partial render | `resumed_reload_runs` | 452 clocks at most | missed |
+| the same, runs of 136-quad tiles in a reloading partial render | `resumed_reload_runs` | 452 clocks at most with `SAVE_BASE` a multiple of 256 bytes, as in every scene, and 618 at other bases (Known issues) | missed |
 | the same, across a skipped empty tile in a later partial render | `resumed_empty_tiles` | 238 clocks at most on seed 1, 248 on seeds 1 to 8 | missed |
 | (reported) idle clocks of a visited tile without quads, in an only render without ZSTORE | `bin_rate_mesh` (a row of 60 such tiles) | 267 clocks, 266 with `+sh_fixed=1` | |
 | (reported) the same in a first partial render, which saves depth (no scene has such a tile in a render with ZSTORE) | `resumed_empty_tiles` | 597 clocks at most on seed 1 (591 with `+sh_fixed=1`), 602 on seeds 1 to 8 | |
@@ -454,36 +454,45 @@ library builds at 3.4 GB.
   seeds 1 and 6, and seed 6 is listed as a known failure.
 - The tile-change target of 64 idle clocks is met where a full tile follows
   a full tile in a final render, with or without ZSTORE, and in a first
-  partial render (`tile_change` 19, `tile_change_zstore` and
-  `tile_change_partial` 38). It is missed where the write or read channel
-  has more to move at a handover than the new tile's quads can cover, in
-  the following cases, all in `make test`:
-  - A full tile after one of 136 quads in a render that saves depth (ZSTORE
-    or a first partial render) costs 323 clocks (`tile_change_zstore_short`,
-    `tile_change_partial_short`), and the full tile after it 177. Where
-    short and full tiles alternate, every full tile after a short one
-    costs 437 (`tile_change_zstore_alternate`,
-    `tile_change_partial_alternate`), because the full tile before, kept
-    late to its end, hands over only behind its queue of late quads. This
-    is a limit of the write traffic. No quad of the full tile can be tested
-    before the depth save of the tile before the short one is out, or
-    retire before that tile's writeback (or raw color save) has read its
-    buffer, 512 beats at one a clock, while the full tile's quads fill the
-    ordered queue of 128 entries. That leaves at least about 240 idle
-    clocks (Microarchitecture document, Write channel), whatever tn_tile
-    does. Lifting it takes a color handover per word, a second depth
-    buffer, an ordered queue of over 300 entries or a wider write path.
+  partial render (`tile_change` 19 on seed 1 and 32 on seeds 1 to 8,
+  `tile_change_zstore` and `tile_change_partial` 38). It is missed where the
+  write or read channel has more to move at a handover than the new tile's
+  quads can cover, in the following cases, all in `make test`:
+  - In a render that saves depth (ZSTORE or a first partial render), a full
+    tile after one of 136 quads costs 323 clocks
+    (`tile_change_zstore_short`, `tile_change_partial_short`) and the full
+    tile after it 177. Where short and full tiles alternate, the first full
+    tile after a short one costs 319 and every later one 437
+    (`tile_change_zstore_alternate`, `tile_change_partial_alternate`),
+    because the full tile before, kept late to its end, hands over only
+    behind its queue of late quads. This is a limit of the write traffic.
+    Over a run of such tiles the quads cover it (1,536 beats in 2,312 quad
+    clocks in `tile_change_zstore_short`), but the full tile after a short
+    one cannot retire a quad until the write channel has carried the depth
+    save and the writeback (or raw color save) of the tile before the short
+    one, 512 beats from that tile's handover. Release, like the rasterizer,
+    handles at most one quad a clock, so that wait is never made up, and
+    the changes after each such full tile cost at least about 240 idle
+    clocks together, whatever tn_tile does. A deeper ordered queue would
+    only move them to a later change (Microarchitecture document, Write
+    channel). A second depth buffer or a wider write path would lift the
+    limit, and the area rules both out. A ready-mask hold chosen by the
+    queue's depth instead of the save's wait was tried and raised the 323
+    to 437.
   - Between tiles of 136 quads in a render that stores depth, 397 clocks
     (`tile_change_zstore_runs`). Each tile moves 256 depth and 256 color
     beats, 512 clocks at one beat a clock, and its quads take 136 clocks,
     so a long run of such tiles idles at least 376 clocks a change with
     this memory path, whatever the design does.
-  - Between full tiles of a reloading render, 247 clocks
-    (`overflow_tile_change`, seed 3), and 238 across a skipped empty tile
-    in a later partial render (`resumed_empty_tiles`). Every block of the
-    new tile is reloaded, and its first block arrives one memory latency
-    after the handover, so the new tile runs late for about 256 beats plus
-    that latency.
+  - Between full tiles of a reloading render, 246 clocks on seed 1 and 256
+    on seeds 1 to 8 (`overflow_tile_change`, seed 4), and 238 (248 on seeds 1
+    to 8) across a skipped empty tile in a later partial render
+    (`resumed_empty_tiles`). Every block of the new tile is reloaded, and
+    its first block arrives one memory latency after the handover, so the
+    new tile runs late for about 256 beats plus that latency. `make test`
+    fails any change of more than 256 idle clocks between two tiles of
+    1,024 quads or more in a reloading render, and runs
+    `overflow_tile_change` on seed 4 as well.
   - In a reloading partial render, 452 clocks where a full tile follows
     tiles of 136 quads (`resumed_reload_runs`), and 609 between light
     tiles in a reloading final render (`tile_change_partial`, which is judged
@@ -492,8 +501,23 @@ library builds at 3.4 GB.
   By our count the reloading cases need a second depth buffer or a wider
   memory path, which the area rules out. A visited tile without quads is
   not part of a change, but it still holds the rasterizer while its own
-  tile moves through memory, for up to 958 clocks in a reloading render
+  tile moves through memory, for up to 964 clocks in a reloading render
   (Measured results).
+- Every scene places `SAVE_BASE` at a multiple of 256 bytes, and the
+  figures above are for such bases, where no save or reload burst is split
+  at a 4 KiB boundary. The Interface specification allows any 64-byte
+  aligned base, and at the other 48 offsets of a 4 KiB page the reloading
+  figures differ. A sweep of all 64 offsets (the scenes run through
+  `dv/run_tests.py` with only the base changed, outside `make test`) gave
+  at worst 618 idle clocks in `resumed_reload_runs` (offsets 0x1C0, 0x2C0
+  and so on, for example `SAVE_BASE` 0xA803C1C0, at the change from a tile
+  of 136 quads to the next one; 377 at a multiple of 256), 264 in
+  `overflow_tile_change` on seed 3 (247 at a multiple of 256) and 260 in
+  `resumed_empty_tiles` (238). `tile_change_partial` gives 609 at every
+  base. The high bits of the base do not change any figure. The
+  reference checker needs a base that is a multiple of 512 bytes to tell
+  the tiles' visits apart, so at the other offsets that one check failed
+  as it must, and every other check passed.
 - The binning rate misses 12 clocks per triangle on the scattered stream:
   12.293 on seed 1, 12.285 at best (seed 5) and 12.381 at worst (seed 4)
   of seeds 1 and 4 to 8. With the pending-append queue at 64 entries it no
