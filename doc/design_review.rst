@@ -457,9 +457,10 @@ text rather than of the design, one was a missed target, and one was wording.
        is already full. The review estimated about 290 idle clocks against
        64.
      - missed target
-     - None within the area, because a second depth buffer or a deeper write
-       path would be needed. The job order cuts the cost from 637 to 450
-       idle clocks, and the case is listed in the README.
+     - None within the area, because a wider write path or a third 4 KiB
+       buffer with a job order that sends first what the full tile needs
+       would be needed. The job order cuts the cost from 637 to 450 idle
+       clocks, and the case is listed in the README.
      - ``tile_change_zstore_short``, ``tile_change_partial_short``
      - fails its figure (README)
    * - 31

@@ -628,8 +628,9 @@ The owner and the ready mask change in the same clock. At a handover the
 mask becomes zero, or all ones when nothing is saved or reloaded. After a
 save or reload every bit is set together, one clock after the last block has
 been saved and refilled, so tn_rast runs the whole new tile late until then.
-When the save waited 96 clocks or more for a writeback, the mask also waits
-for ``od_sb_any`` to be low (see Tile unit for both rules). The mask is cleared
+When the save waited 96 clocks or more for a writeback, or the handover
+passed such a hold on in a reloading render, the mask also waits for
+``od_sb_any`` to be low (see Tile unit for these rules). The mask is cleared
 again when the last tile's depth is stored.
 
 tn_rast names each pending block that a late quad of its current tile needs,
@@ -1003,11 +1004,13 @@ channel. Take tiles A, B and C in walk order, with B short. No quad of C can
 be tested before A's whole depth save has been read out, because B's
 handover waits for it, and none can retire before B's token, which waits
 until A's writeback has read the whole spare buffer. Both jobs begin at A's
-handover, so whatever their order, C's first quad retires about 506 clocks
-after it at the earliest. That is 512 beats, less the six that the save's
-and the writeback's output buffers still hold when their reads are done.
-In ``tile_change_zstore_short`` B's 136 quads go out in the 140 clocks
-after A's handover, so release waits about 366 clocks for C.
+handover and A's token, which come within a few clocks of each other, so
+whatever their order, C's first quad retires about 506 clocks after A's
+handover at the earliest. That is 512 beats, less the few that the second
+job's output buffer still holds when its reads are done. In
+``tile_change_zstore_short`` B's 136 quads go out in the 140 clocks after
+A's handover and leave release about 25 clocks later, so release then waits
+about 340 clocks for C.
 
 Release, like the rasterizer, handles at most one quad a clock, so those
 clocks are never made up. The ordered queue only decides where they show.
@@ -1015,16 +1018,20 @@ With 128 entries tn_rast stops after C's first 128 quads, and the change
 into C costs at least 506 + 960 - 140 - 1,088, about 240 idle clocks. A
 deeper queue would let tn_rast go on through C, but release would stay the
 same distance behind, and the clocks would show at a later change, once the
-queue is full. So over a run of tiles, the changes after each full tile
-that follows a short one together cost at least about 240 idle clocks,
-whatever the depth of the queue. The tiles' quads cover their write traffic
-over such a run (in ``tile_change_zstore_short`` 1,536 beats in 2,312 quad
-clocks), but the depth and the color of A and the depth of B only leave
-the buffers at the handovers, and C needs all three within its first layer of quads. Only a
-second depth buffer or a wider write path would lift the limit.
-With the hold of the ready mask described under Depth handover the change
-into C costs 323 idle clocks (``make test``), against about 450 when C
-switches to early tests with a full queue of late quads.
+queue is full. Over a long run of tiles, each full tile after a short one
+therefore costs about 340 idle clocks in the changes after it, less the
+queue's 128 entries once. ``tile_change_zstore_short`` measures 323 at the
+change into C and 177 at the change after it. The tiles' quads do cover
+their write traffic over such a run (1,536 beats in 2,312 quad clocks in
+that scene), but A's depth, A's color and B's depth only leave the buffers
+at the two handovers and at A's token, and C's first layer of quads needs
+all three. A wider write path would lift the limit. So would a third 4 KiB
+buffer, together with a job order that sends first what C needs: with a
+third color buffer, B's save ahead of A's writeback, and with a second depth
+buffer, A's writeback ahead of A's save. The area rules out both. The hold
+of the ready mask described under Depth handover brings the change into C
+from about 450 idle clocks, where C switches to early tests with a full
+queue of late quads, to 323.
 
 Color reload
 ^^^^^^^^^^^^

@@ -471,14 +471,14 @@ library builds at 3.4 GB.
     one cannot retire a quad until the write channel has carried the depth
     save and the writeback (or raw color save) of the tile before the short
     one, 512 beats from that tile's handover. Release, like the rasterizer,
-    handles at most one quad a clock, so that wait is never made up, and
-    the changes after each such full tile cost at least about 240 idle
-    clocks together, whatever tn_tile does. A deeper ordered queue would
-    only move them to a later change (Microarchitecture document, Write
-    channel). A second depth buffer or a wider write path would lift the
-    limit, and the area rules both out. A ready-mask hold chosen by the
-    queue's depth instead of the save's wait was tried and raised the 323
-    to 437.
+    handles at most one quad a clock, so that wait is never made up. Over a
+    long run each such full tile costs about 340 idle clocks in the changes
+    after it, less the queue's 128 entries once, whatever tn_tile does with
+    these buffers, and a deeper ordered queue would only move them to a
+    later change (Microarchitecture document, Write channel). A wider write path would lift the limit, and so would a third
+    4 KiB buffer with a job order that sends first what the full tile needs.
+    The area rules out both. A ready-mask hold chosen by the queue's depth
+    instead of the save's wait was tried and raised the 323 to 437.
   - Between tiles of 136 quads in a render that stores depth, 397 clocks
     (`tile_change_zstore_runs`). Each tile moves 256 depth and 256 color
     beats, 512 clocks at one beat a clock, and its quads take 136 clocks,
