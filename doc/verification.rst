@@ -1180,6 +1180,39 @@ resumed_reload_runs            128x64      as tile_change_zstore     the tile_ch
                                                                      1,088 and of 136 quads
                                                                      follow each other in
                                                                      reloading renders
+reload_hold_runs               288x32      as tile_change_zstore     tiles 1 to 8 with 1,088,
+                                                                     136, four times 1,088, 136
+                                                                     and 1,088 quads in walk
+                                                                     order, in each of the
+                                                                     last three of four passes
+                                                                     on a pool of 175 granules.
+                                                                     The full tile after the
+                                                                     first short one is held,
+                                                                     and in a later partial
+                                                                     render it passes the hold
+                                                                     along the run. Tile (0, 0)
+                                                                     has one-quad triangles
+                                                                     only, and every pass ends
+                                                                     among them
+reload_hold_empty              352x32      as tile_change_zstore     the same with ZSTORE and
+                                                                     tiles 1 to 10 full, short,
+                                                                     full, two empty, two full,
+                                                                     short, full and empty. In
+                                                                     a later partial render the
+                                                                     held tile 3 hands over
+                                                                     across the skipped tiles 4
+                                                                     and 5, and held tile 9 to
+                                                                     the empty last tile. The
+                                                                     final render visits tiles
+                                                                     4 and 5 right after held
+                                                                     tile 3
+reload_hold_runs_4x            144x16, 4x  as tile_change_zstore     the reload_hold_runs frame
+                                                                     at 4x, with 288 quads to a
+                                                                     full tile and 36 to a
+                                                                     short one. Its idle
+                                                                     clocks are reported per
+                                                                     render and not judged,
+                                                                     as at every 4x render
 sparse_large_target            1024x256    ``+mem_lat=100``          render clocks per pass of
                                                                      a frame of 150 small
                                                                      triangles that overflows
@@ -1276,7 +1309,7 @@ and the other tile-change scenes on every render.
 
 A scene with a target fails when its figure crosses it: ``quad_rate`` and
 ``quad_rate_late`` below 0.9 quads per clock, ``bin_rate_mesh`` and
-``bin_rate_scattered`` above 12.0 clocks per triangle, and the eleven
+``bin_rate_scattered`` above 12.0 clocks per triangle, and the fourteen
 tile-change scenes above 64 idle clocks. A figure that is missing from
 ``result.txt`` fails too. Scenes that miss their
 target today are listed in ``dv/tests/known_failures.txt`` with the figure,

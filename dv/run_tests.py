@@ -241,6 +241,12 @@ FIGURES = {
                             (AT_MOST, 64)),
     "resumed_reload_runs": ("most idle rasterizer clocks at a 1x tile change, every render, "
                             "seven passes", "tile_change_idle_max", None, 0, (AT_MOST, 64)),
+    "reload_hold_runs": ("most idle rasterizer clocks at a 1x tile change, every render, held "
+                         "tile before a run of full tiles", "tile_change_idle_max", None, 0,
+                         (AT_MOST, 64)),
+    "reload_hold_empty": ("most idle rasterizer clocks at a 1x tile change, every render, held "
+                          "tile before empty tiles", "tile_change_idle_max", None, 0,
+                          (AT_MOST, 64)),
 }
 
 # Scenes whose render clocks are printed per pass

@@ -725,6 +725,60 @@ def test_alternate_tile_scenes_put_short_and_full_tiles_in_turn():
     assert not report.failures, report.failures
 
 
+def pass_of_triangle(scene, count, reserve):
+    """Pass of the count-th triangle of a one-state scene, from the estimate on the stream up to it."""
+    prefix = load(scene.name)
+    prefix.packets = scene.packets[:1 + count] + scene.packets[-1:]
+    return len(passes.estimate_passes(prefix, binning.bin_scene(prefix), reserve))
+
+
+def test_hold_scenes_keep_one_copy_a_pass():
+    """Every copy of the pattern gives tiles 1 on their full, short and empty
+    tiles, tile (0, 0) has only one-quad spacers, and each of the last three
+    passes holds exactly one whole copy, for a block that admits up to 30
+    granules a pass more than the rule alone."""
+    runs = cases.module("reload_hold_runs")
+    for name, full, short in (("reload_hold_runs", 1088, 136), ("reload_hold_empty", 1088, 136),
+                              ("reload_hold_runs_4x", 288, 36)):
+        module = cases.module(name)
+        pattern = getattr(module, "PATTERN", runs.PATTERN)
+        copies = getattr(module, "COPIES", runs.COPIES)
+        scene = load(name)
+        assert scene.expect_overflow and scene.tiles_y == 1, name
+        assert scene.tiles_x == len(pattern) + 1, name
+        assert cases.plusargs(name) == cases.plusargs("resumed_reload_runs"), name
+        # record n is triangle packet n + 1, behind the one draw state
+        binned = binning.bin_scene(scene)
+        tiles_of = {}
+        for tile, entries in binned.tile_lists.items():
+            for index, _ in entries:
+                tiles_of.setdefault(index, set()).add(tile)
+        spacer = [tiles_of[record] == {0} for record in range(len(binned.records))]
+        spans = []
+        for record, alone in enumerate(spacer):
+            if alone:
+                continue
+            if record and not spacer[record - 1]:
+                spans[-1][1] = record
+            else:
+                spans.append([record, record])
+        assert len(spans) == copies, (name, spans)
+
+        wanted = [0] + [{"F": full, "S": short, ".": 0}[kind] for kind in pattern]
+        for first, last in spans:
+            copy = load(name)
+            copy.packets = scene.packets[:1] + scene.packets[1 + first:2 + last] + scene.packets[-1:]
+            counts = [trace(copy).quads.get(tile, 0) for tile in range(scene.tiles_x)]
+            assert counts == wanted, (name, counts)
+        assert trace(scene).quads[0] == spacer.count(True), name
+
+        for reserve in range(passes.RESERVE - 30, passes.RESERVE + 1, 5):
+            assert len(passes.estimate_passes(scene, binned, reserve)) == copies + 1, name
+            for number, (first, last) in enumerate(spans):
+                assert pass_of_triangle(scene, first + 1, reserve) == number + 2, (name, reserve)
+                assert pass_of_triangle(scene, last + 1, reserve) == number + 2, (name, reserve)
+
+
 if __name__ == "__main__":
     for test_name, function in sorted(globals().items()):
         if test_name.startswith("test_") and callable(function):
