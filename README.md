@@ -184,8 +184,8 @@ reached by one scene only, `tile_change_partial_alternate`.
 ### Synthesis
 
 `make synth` synthesizes the whole design on the current RTL (OpenROAD flow,
-ASAP7, slow corner, one clock of 1.667 ns) to 391,739 cells, 50,920 flops,
-51,936.4 um2 of standard cells and 60,222.8 um2 with the 32 register-file
+ASAP7, slow corner, one clock of 1.667 ns) to 392,697 cells, 50,921 flops,
+52,017.1 um2 of standard cells and 60,303.5 um2 with the 32 register-file
 macros. Timing is taken before placement, after the flow's high-fanout
 buffering, on data pins and outputs, with the reset tree left to placement.
 The table gives each unit inside that run, with its worst path. A unit's
@@ -195,30 +195,30 @@ area is that of its standard cells, and its macros are counted apart.
 |---|---|---|---|---|---|
 | tn_setup | 67,808 | 9,135 | 9,209.1 | | +133.5 |
 | tn_bin | 12,026 | 1,800 | 1,695.4 | | +547.2 |
-| tn_list | 71,629 | 10,651 | 9,633.9 | 5 (1,170.4) | -13.0 |
+| tn_list | 72,533 | 10,651 | 9,699.7 | 5 (1,170.4) | +41.9 |
 | tn_walk | 24,948 | 4,227 | 3,441.8 | 8 (1,872.6) | +286.6 |
 | tn_rast | 82,636 | 8,435 | 10,382.6 | | +197.3 |
 | tn_order | 75,658 | 9,280 | 10,207.0 | 7 (1,872.6) | +102.6 |
-| tn_tile | 47,902 | 5,971 | 6,111.0 | 12 (3,370.8) | +239.9 |
-| tn_axi | 8,664 | 1,419 | 1,207.3 | | +354.7 |
+| tn_tile | 47,956 | 5,972 | 6,125.9 | 12 (3,370.8) | +249.8 |
+| tn_axi | 8,664 | 1,419 | 1,207.3 | | +346.1 |
 
-The block misses the clock by 13.0 ps, in tn_list, from a tail line's
-state through the victim choice back to the state of the chosen line
-(`lt_state` to `lt_state` in tn_list_tail, about 27 levels). tn_list's RTL
-is the same as in the previous run of `make synth`, which met the clock by
-41.9 ps there (`lt_fill_req_line` to `lt_draw_a`), and earlier runs put its
-worst path between +0.1 and +23.7 ps, so the margin on the victim choice
-moves with the flow and is now negative (Known issues). Before the
-high-fanout buffering the worst path runs from the same state through the
-victim choice to the write enable of the pending-append queue's register
-file (-792.9 ps). tn_rast's coverage stage now takes the slot's edge
+The block meets the clock by 41.9 ps, in tn_list, from the fill-request
+flop of the tail cache to a fill's draw-state field (`lt_fill_req_line` to
+`lt_draw_a` in tn_list_tail). tn_list's RTL is the same as in the previous
+run of `make synth`, which missed by 13.0 ps on the victim choice (a tail
+line's state through the choice back to the state of the chosen line), and
+earlier runs put its worst path between +0.1 and +41.9 ps, so the margin on
+these paths moves with the flow's mapping from run to run (Known issues).
+Before the high-fanout buffering the worst path runs from the
+pending-append count through its own update (`ls_pend_count` in tn_list,
+-844.0 ps). tn_rast's coverage stage now takes the slot's edge
 coefficients as its candidates enter (Microarchitecture document,
 Rasterizer), so the slot select that missed by 3.8 ps in an earlier run is
 off the start-value path. Synthesized alone under the port budgets of the
 Layout section, tn_rast misses by 1,347.1 ps on the late-quad scoreboard
 loop (Known issues). `make synth-report` also splits the run by submodule (lines
 `submodule`). The largest are `u_setup.u_core` (7,667.8 um2),
-`u_order.u_release` (5,324.9 um2) and `u_list.u_mem` (3,459.6 um2). The
+`u_order.u_release` (5,324.9 um2) and `u_list.u_mem` (3,441.1 um2). The
 microarchitecture document lists every array of 1 Kbit or more, whether it
 is flops or a macro, and why.
 
@@ -267,7 +267,7 @@ cross between units two or three times in one clock:
 | tn_tile | +219.1 | -364.8 | tile token |
 | tn_axi | +173.6 | +12.5 | `tl_aw_valid` to `ax_tl_aw_ready` |
 
-The tn_axi and tn_tile rows below were laid out under these budgets. Every
+The tn_bin, tn_axi and tn_tile rows below were laid out under these budgets. Every
 other routed row was laid out under the earlier SDC, which gave every port
 0.30 of the period outside.
 
@@ -316,7 +316,7 @@ macros include its blocks.
 
 | run | cells | area (um2) | utilization | setup WC (ps) | hold BC (ps) | DRC | unrouted | result |
 |---|---|---|---|---|---|---|---|---|
-| `make pnr UNIT=tn_bin` | 12,473 | 1,769.8 | 52.9% | +334.6 | +10.5 | 0 | 0 | pass |
+| `make pnr UNIT=tn_bin` (shared budgets) | 12,474 | 1,768.6 | 52.8% | +16.9 | +15.0 | 0 | 0 | pass |
 | `make pnr UNIT=tn_axi` (shared budgets) | 10,224 | 1,346.2 | 56.7% | -330.7 | +13.7 | 0 | 0 | fail |
 | `make pnr UNIT=tn_tile` (shared budgets) | 49,491 | 9,802.5 | 46.6% | -409.6 | +11.3 | 0 | 0 | fail |
 | `make pnr UNIT=tn_walk` | 27,041 | 5,563.5 | 47.2% | +64.7 | +14.1 | 0 | 0 | pass |
@@ -547,8 +547,8 @@ library builds at 3.4 GB.
   also have 0.28 of the period instead of 0.70, and its layout misses
   setup by 330.7 ps at a reset-gated ready (Layout).
 - The layouts do not yet sign off the block. No unit has been laid out with
-  its hard blocks, and only tn_axi and tn_tile under the shared port
-  budgets. Routed figures exist for tn_bin, tn_axi, tn_tile and tn_walk,
+  its hard blocks, and only tn_bin, tn_axi and tn_tile under the shared
+  port budgets. Routed figures exist for tn_bin, tn_axi, tn_tile and tn_walk,
   for tn_rast_cover and tn_rast_issue laid out alone, and for the blocks
   tn_order_zcalc,
   tn_order_sb, tn_order_tags, tn_order_tables (which misses hold by
@@ -557,8 +557,6 @@ library builds at 3.4 GB.
   misses setup by 330.7 ps at its reset-gated ready outputs, and tn_tile by
   409.6 ps on the tile token, by 375.2 ps on tn_order's depth request and
   by 221.6 ps in reset recovery at its color buffers' clear bits (Layout).
-  tn_bin's row is from before the checks report moved, so
-  `make pnr-summary` shows it as missing until it is laid out again.
   tn_setup, tn_list, tn_rast and tn_order have no routed figures, so
   routed timing and hold at the fast corner are open for them, and for every path between two blocks. A trial
   of `make pnr UNIT=tn_order` on abstracts taken after placement
@@ -608,13 +606,12 @@ library builds at 3.4 GB.
   zero, because BUSY is set one clock after the write and APB read data is
   taken in the setup phase. Software that polls BUSY right after START must
   skip that first read (Interface specification, Registers).
-- The whole-design `make synth` misses the clock by 13.0 ps before
-  placement, on tn_list_tail's victim choice (a tail line's state through
-  the choice to the state of the chosen line). tn_list's RTL did not change
-  since the run that met the clock by 41.9 ps on the same logic, and
-  earlier runs gave +0.1 to +23.7 ps, so this path sits at the clock and
-  its slack follows the flow's mapping. Cut at the block boundary of
-  tn_list_tail, the victim choice misses the block's port budget by 153.1
+- tn_list's margin in the whole-design `make synth` moves with the flow's
+  mapping from run to run on the same RTL: the current run meets the clock
+  by 41.9 ps, the one before missed it by 13.0 ps on tn_list_tail's victim
+  choice (a tail line's state through the choice to the state of the chosen
+  line), and earlier runs gave +0.1 to +23.7 ps. Cut at the block boundary
+  of tn_list_tail, the victim choice misses the block's port budget by 153.1
   ps after routing (Layout). The fix is a victim chosen one clock ahead,
   which changes the tail cache's timing and needs its own plan review. It
   has not been made, and tn_list has not been laid out whole.
