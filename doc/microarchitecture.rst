@@ -866,23 +866,24 @@ block ready at once.
 
 When the save of a handover waits 96 clocks or more for a writeback (see
 Write channel), the new tile's quads fill the ordered queue while none of
-them can retire. At one quad a clock and a shader latency of 20 the queue
-holds about 32 quads anyway, so after such a wait all 128 entries hold late
-quads when the save ends. An early test and a late test each take one clock
-of the depth port, and tn_order goes first. If the mask turned ready then,
-the rasterizer would issue one quad every two clocks until those late quads
-had been tested. In that case we keep the mask at zero after the last block
-is done for as long as tn_order still has a late quad pending
-(``od_sb_any``), and it turns all ones in the clock after ``od_sb_any`` is
-seen low. Usually that is the next handover, so the tile runs late to its
-end at one test a clock. ``tn_tile_depth`` counts the clocks that
-``save_held`` is high after a handover (``save_wait_q``, seven bits) and
-stops at 96.
+them can retire. At 1x, one quad a clock and a shader latency of 20 the
+queue holds about 32 quads anyway, so after such a wait all 128 entries hold
+late quads when the save ends. (At 4x a quad takes up to four clocks of the
+depth port, so the queue holds fewer quads but about as many clocks of late
+tests.) An early test and a late test each take one clock of the depth port,
+and tn_order goes first. If the mask turned ready then, the rasterizer would
+issue one quad every two clocks until those late quads had been tested. In
+that case we keep the mask at zero after the last block is done for as long
+as tn_order still has a late quad pending (``od_sb_any``), and it turns all
+ones in the clock after ``od_sb_any`` is seen low. Usually that is the next
+handover, so the tile runs late to its end at one test a clock.
+``tn_tile_depth`` counts the clocks that ``save_held`` is high after a
+handover (``save_wait_q``, seven bits) and stops at 96.
 
-A held tile hands over from tn_order once its queue of late quads has been
-tested, and tn_rast meanwhile fills the freed entries with the next tile's
-quads, so the queue is still full at that handover. What the next tile does
-then depends on the render:
+A held tile hands over once tn_order has tested its queue of late quads,
+and tn_rast meanwhile fills the freed entries with the next tile's quads, so
+at 1x the queue is still full at that handover. What the next tile does then
+depends on the render:
 
 - Where nothing is reloaded, the next tile's tests follow its save word by
   word, and it switches to early tests when the save is done, with the full
@@ -892,15 +893,31 @@ then depends on the render:
   behind it on the write channel, which the next full tile after a short one
   pays for. A hold chosen by queue depth instead of the wait did exactly
   that and raised the change into such a tile from 323 to 437 idle clocks.
-- In a reloading render the next tile waits about a memory latency for its
-  first block after the handover, with the queue full. Switching it to early
-  tests after its reload would make it pay for the same queue a second time.
-  A handover to a tile that reloads, made while the mask is still held,
-  therefore passes the hold on (``chain_hold_q``). In ``resumed_reload_runs``
-  the full tile after a held one costs 166 idle clocks this way and 297
-  without it, the same as a change between full tiles of a reloading render
-  that holds nothing (158 to 183 in that scene). The hold passes on until
-  ``od_sb_any`` is low when a handover's blocks are done, or the render ends.
+- In a reloading render every change already waits about a memory latency
+  for the new tile's first block after the handover, and the next tile
+  waits it with the queue full. Switching it to early tests after its
+  reload would make it pay for the same queue a second time. A handover to a
+  tile that reloads, made from either port while the mask is still held,
+  therefore passes the hold on (``chain_hold_q``, set at the handover and
+  cleared by ``ax_render_start``). The next tile then stays late until
+  ``od_sb_any`` is seen low after its blocks are done, and passes the hold
+  on in the same way. ``od_sb_any`` is seldom low there, because the late
+  quads of the next tile or a pending handover keep it high, so once a
+  reloading render holds a tile, it usually runs every later tile late to
+  its end.
+
+In the reloading renders of ``make test`` that is the better choice. In
+``resumed_reload_runs`` the change into the full tile after a held one
+costs 166 idle clocks with the hold passed on and 297 without. In
+``reload_hold_runs``, whose later partial renders hold a full tile after a
+short one and then run four full tiles, a short one and a full one, the
+changes between the full tiles cost 167 each instead of 298, 175 and 171,
+the change from the last of them into the short tile costs 140 instead of
+64 or less, the change into the full tile after the short one stays at 446,
+and the mean change of the render falls by about two clocks. The cost moves
+into the change after the last full tile, because that tile hands over
+behind its queue, but every reloading change already carries the memory
+latency of its first block, so the queue costs it little more.
 
 The threshold matters. A hold after a short wait would leave a tile late
 whose queue was not full, and the next handover would then come from
@@ -909,7 +926,9 @@ everything behind it on the write channel. In ``tile_change_zstore_medium``
 the save after each tile of 486 quads waits only a few clocks, and a hold
 there would raise the worst change from 43 to 86 idle clocks and slow the
 later changes of the frame as well. A hold on every handover would carry a
-full queue of late quads into every later tile in the same way.
+full queue of late quads into every later tile in the same way. A reloading
+render that has held a tile accepts that cost for the reason given above,
+and a render that reloads nothing never passes the hold on.
 
 A fetched block is read back in four 4-beat bursts, one per run of four
 words, and the save reads the block's words in the same order. The save
