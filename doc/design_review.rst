@@ -526,3 +526,102 @@ target, and two were in the text.
        retirement at least 506 clocks after it, about 240 idle clocks.
      - ``tile_change_zstore_short``, ``tile_change_partial_short``
      - fails its figure (README)
+
+The hold was then passed on from tile to tile in reloading renders, and the
+limit of the write traffic was restated for a run of tiles. The changed plan
+was worked through again in the same way, and the findings below were fixed
+before the change was merged. Finding 35 is the case that led to the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 26 18 8
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+     - status
+   * - 35
+     - The fifth render of ``resumed_reload_runs``: tile 6 is held, hands
+       over behind its queue of late quads, and tile 7 waits for its first
+       reloaded block with the queue full, then switches to early tests and
+       pays for the same queue again. The change costs 297 idle clocks,
+       above the figure given for changes between full tiles of a reloading
+       render.
+     - figure made worse
+     - A handover to a reloading tile made while the mask is held passes the
+       hold on (``chain_hold_q``). The change costs 166.
+     - ``resumed_reload_runs``; the testbench bound of 256 idle clocks
+       between tiles of 1,024 quads or more in a reloading render; unit test
+       "chain hold"; ``a_hold_passed_on``, ``a_ready_hold``,
+       ``c_hold_passed_on``
+     - passes
+   * - 36
+     - The Depth port section still said that the mask turns ready a clock
+       after the last block unless the save waited 96 clocks. A chained
+       tile whose own save did not wait stays clear past that clock, so a
+       checker written from that section fails.
+     - spec contradiction
+     - The Depth port section names the passed-on hold as well.
+     - ``a_ready_hold``, ``a_ready_release``; unit test "chain hold"
+     - passes
+   * - 37
+     - A held tile followed by a short tile and full tiles in a later
+       partial render. At every tile's last block ``od_sb_any`` is high,
+       because of the next tile's late quads or a pending handover, so the
+       hold runs to the end of the render, which the threshold argument
+       rejects elsewhere. The plan's figures covered one change only.
+     - wrong figure
+     - The text says that the hold usually lasts to the end of a reloading
+       render and gives every change of ``reload_hold_runs`` with and
+       without it: 167 instead of 298, 175 and 171 between full tiles, 140
+       instead of 64 or less into the short tile, 446 either way into the
+       full tile after it, and a render mean two clocks lower.
+     - ``reload_hold_runs``, ``reload_hold_empty``,
+       ``reload_hold_runs_4x``
+     - figures listed (README)
+   * - 38
+     - The plan said that only a second depth buffer or a wider write path
+       would lift the limit of the write traffic. With saves ahead of
+       writebacks a second depth buffer still leaves the full tile waiting
+       for the writeback of the tile before the short one, about 506
+       clocks, while a third color buffer with the same order would lift it.
+     - wrong claim
+     - The text and finding 30 name a wider write path, or a third 4 KiB
+       buffer with a job order that sends first what the full tile needs.
+     - the arithmetic of the Write channel section; not testable in a
+       design with these buffers
+     - text only
+   * - 39
+     - The Write channel arithmetic subtracted both jobs' output buffers from
+       512 beats, where only the second job's still holds beats, counted
+       release's wait from the short tile's issue instead of its release
+       (about 340 clocks, not 366), and gave about 240 as the run bound,
+       where the same argument gives about 340 per short tile less the
+       queue's 128 entries once.
+     - wording
+     - The text is corrected, and A's color is said to leave at A's token.
+     - ``tile_change_zstore_short`` (323 and 177 per short tile, above the
+       bound)
+     - fails its figure (README)
+   * - 40
+     - At 4x a quad takes up to four clocks of the depth port, and a 96-clock
+       wait queues about 29 quads, so "the queue is full" is true only at
+       1x.
+     - wording
+     - The text says 1x and gives the 4x reading, about as many clocks of
+       late tests.
+     - ``reload_hold_runs_4x``, ``zstore_alternate_4x``
+     - passes
+   * - 41
+     - The plan did not say that a handover from either port passes the hold
+       on, that the chain also ends when ``od_sb_any`` falls before the next
+       handover, or what clears it at the end of a render. Left set, the
+       first tile of the next reloading render would be chained.
+     - wording
+     - The text names both ports and both ends, and ``ax_render_start``
+       clears ``chain_hold_q``.
+     - unit test "chain hold" (set at the end of the render, clear after the
+       next render start)
+     - passes

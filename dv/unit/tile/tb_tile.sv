@@ -1209,6 +1209,11 @@ module tb_tile;
     done_pulses = 0;
     repeat (5) @(posedge clk);
     compare_memory("chain hold");
+    checks++;
+    if (!dut.u_depth.chain_hold_q) fail("the last tile of the render no longer held the hold");
+    render_start();
+    checks++;
+    if (dut.u_depth.chain_hold_q) fail("the hold passed on into the next render");
   endtask
 
   // A handover whose save waits for the previous tile's writeback keeps the
