@@ -155,6 +155,8 @@ scene was also run on seeds 2 to 8 with `dv/run_tests.py BUILD --seed N`.
 | the same between tiles of 136 quads in a render that stores depth | `tile_change_zstore_runs` | 397 clocks at most | missed, 376 at least by the write traffic (Known issues) |
 | the same in reloading renders, where every visited tile saves and reloads | `overflow_tile_change` | 246 clocks at most on seed 1, 256 on seeds 1 to 8 (seed 4) | missed; `make test` fails a change of more than 256 between tiles of 1,024 quads or more in any reloading render |
 | the same, runs of 136-quad tiles in a reloading partial render | `resumed_reload_runs` | 452 clocks at most with `SAVE_BASE` a multiple of 256 bytes, as in every scene, and 618 at other bases (Known issues) | missed |
+| the same, a held tile and full tiles after it in reloading renders, then a short tile and a full one | `reload_hold_runs` | 725 clocks at most, in the final render, where a full tile follows a short one (446 in a later partial render, 167 between full tiles) | missed |
+| the same with ZSTORE and visited and skipped empty tiles | `reload_hold_empty` | 622 clocks at most on seed 1, from tile (0, 0) of 106 one-quad triangles to a full tile (589 to 626 on seeds 1 to 4) | missed |
 | the same, across a skipped empty tile in a later partial render | `resumed_empty_tiles` | 238 clocks at most on seed 1, 248 on seeds 1 to 8 | missed |
 | (reported) idle clocks of a visited tile without quads, in an only render without ZSTORE | `bin_rate_mesh` (a row of 60 such tiles) | 267 clocks, 266 with `+sh_fixed=1` | |
 | (reported) the same in a first partial render, which saves depth (no scene has such a tile in a render with ZSTORE) | `resumed_empty_tiles` | 597 clocks at most on seed 1 (591 with `+sh_fixed=1`), 602 on seeds 1 to 8 | |
@@ -498,6 +500,15 @@ library builds at 3.4 GB.
     tiles in a reloading final render (`tile_change_partial`, which is judged
     on its first partial render). Every visited tile moves 512 beats each way
     whatever its quad count, and the write channel is busy throughout.
+  - In a reloading final render without ZSTORE, 725 clocks where a full tile
+    follows one of 136 quads (`reload_hold_runs`), against 446 in the later
+    partial renders of the same scene. That render saves no depth, so no
+    tile is held, and the full tile switches to early tests behind its queue
+    of late quads. The first change of a later render, from tile (0, 0)
+    with a few one-quad triangles to a full tile, costs 524 to 663 clocks
+    in `reload_hold_runs` and `reload_hold_empty`: the token of tile (0, 0)
+    waits until the spare holds the next tile's color, and that tile's depth
+    blocks follow on the same read channel.
   By our count the reloading cases need a second depth buffer or a wider
   memory path, which the area rules out. A visited tile without quads is
   not part of a change, but it still holds the rasterizer while its own
