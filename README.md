@@ -320,7 +320,7 @@ macros include its blocks.
 |---|---|---|---|---|---|---|---|---|
 | `make pnr UNIT=tn_bin` (shared budgets) | 12,474 | 1,768.6 | 52.8% | +16.9 | +15.0 | 0 | 0 | pass |
 | `make pnr UNIT=tn_axi` (shared budgets) | 10,224 | 1,346.2 | 56.7% | -330.7 | +13.7 | 0 | 0 | fail |
-| `make pnr UNIT=tn_tile` (shared budgets) | 49,491 | 9,802.5 | 46.6% | -409.6 | +11.3 | 0 | 0 | fail |
+| `make pnr UNIT=tn_tile` (shared budgets) | 49,160 | 9,740.9 | 46.5% | -414.7 | +9.0 | 0 | 0 | fail |
 | `make pnr UNIT=tn_walk` | 27,041 | 5,563.5 | 47.2% | +64.7 | +14.1 | 0 | 0 | pass |
 | `make pnr UNIT=tn_order_zcalc` (block) | 4,520 | 619.0 | 39.2% | +168.3 | +13.0 | 0 | 0 | pass |
 | `make pnr UNIT=tn_order_sb` (block) | 15,934 | 2,209.1 | 41.1% | +39.4 | +22.0 | 0 | 0 | pass |
@@ -377,18 +377,18 @@ separate, lightly loaded copy of the synchronized reset for those gates,
 which has not been made.
 
 tn_tile is laid out whole, with its twelve register files placed as
-macros, on a core of 21,029.9 um2. Detailed routing left 16,623 violations
-after its first pass and 2,885, 2,286, 81, 7, 7 and none after the next,
-in 54 minutes on six cores with a peak of 17.3 GB. It misses setup at the
+macros, on a core of 20,967.3 um2. Detailed routing left 17,464 violations
+after its first pass and 2,844, 2,148, 75, 4 and none after the next,
+in 33 minutes on six cores with a peak of 17.3 GB. It misses setup at the
 WC corner on three kinds of path:
 
 | path | worst slack WC (ps) | cause |
 |---|---|---|
-| `od_tok_tile` to `tl_tok_ready` | -409.6 | the tile token, which crosses from tn_order to tn_tile and back in one clock (Known issues) |
-| `od_zt_word` through the pending-word check to the depth port's holding register (`order_held_req_q`) | -375.2 | tn_order's depth request settles at 0.36 of the period under the shared budgets, which leaves the check about 0.4 of the period |
-| `rst_n` to the clear bits of the color buffers (`u_color/clear_q`, recovery) | -221.6 | the 512 clear bits, set asynchronously, sit at the end of a placed reset tree of nine buffers (1.28 ns) behind the port's 0.30 of the period |
+| `od_tok_tile` to `tl_tok_ready` | -414.7 | the tile token, which crosses from tn_order to tn_tile and back in one clock (Known issues) |
+| `od_zt_word` through the pending-word check to the depth port's holding register (`order_held_req_q`) | -403.1 | tn_order's depth request settles at 0.36 of the period under the shared budgets, which leaves the check about 0.4 of the period |
+| `rst_n` to the clear bits of the depth buffer (`u_depth/zt_clear_q`, recovery) | -275.2 | the 256 depth and 512 color clear bits, set asynchronously, sit at the end of a placed reset tree, here of eleven buffers (1.35 ns), behind the port's 0.30 of the period. The color clear bits met recovery by 33.0 ps in this run and missed by 221.6 ps in the one before |
 
-Hold at the BC corner is met by 11.3 ps. The first two are the chains that
+Hold at the BC corner is met by 9.0 ps. The first two are the chains that
 need one end registered. The third needs the clear bits on a reset copy of
 their own or reset synchronously, which has not been made.
 
@@ -429,8 +429,8 @@ cell functions from the Liberty files and the register-file models:
 
 | scene | what it runs | result |
 |---|---|---|
-| `full_screen` (the default) | one full-screen triangle at 1x, 4,160 quads | pass, 16 s |
-| `overflow_4x` (`GATE_SCENE=overflow_4x`) | 4x with partial renders: 32 tiles of 16x16, raw save and reload, depth-tested and blended triangles over a small pool | pass, 307 s |
+| `full_screen` (the default) | one full-screen triangle at 1x, 4,160 quads | pass, 6 s |
+| `overflow_4x` (`GATE_SCENE=overflow_4x`) | 4x with partial renders: 32 tiles of 16x16, raw save and reload, depth-tested and blended triangles over a small pool | pass, 85 s |
 
 Yosys replaces every cell by its function and flattens each module that
 `tn_top` instantiates. There are sixteen, because synthesis dissolved
@@ -439,7 +439,7 @@ each of them alone into a library (`--lib-create`), and the testbench links
 the libraries. We went this way because one conversion of the whole netlist
 grew past 7.5 GB, and Verilator's own `--hierarchical` mode parses the whole
 netlist again for every block, which took it past 10 GB with two blocks at a
-time. In this run the flattening took about 4 minutes and the sixteen
+time. In an earlier run the flattening took about 4 minutes and the sixteen
 libraries and the testbench about 8 minutes, with `JOBS=2` on the shared
 8-core machine. An earlier run measured the flattening at 6.2 GB and the
 library builds at 3.4 GB.
@@ -566,8 +566,8 @@ library builds at 3.4 GB.
   9.0 ps), tn_setup_round, tn_setup_sched, tn_rast_start, tn_rast_quad and
   tn_list_tail (which misses setup by 153.1 ps and hold by 2.1 ps). tn_axi
   misses setup by 330.7 ps at its reset-gated ready outputs, and tn_tile by
-  409.6 ps on the tile token, by 375.2 ps on tn_order's depth request and
-  by 221.6 ps in reset recovery at its color buffers' clear bits (Layout).
+  414.7 ps on the tile token, by 403.1 ps on tn_order's depth request and
+  by 275.2 ps in reset recovery at its depth buffer's clear bits (Layout).
   tn_setup, tn_list, tn_rast and tn_order have no routed figures, so
   routed timing and hold at the fast corner are open for them, and for every path between two blocks. A trial
   of `make pnr UNIT=tn_order` on abstracts taken after placement
