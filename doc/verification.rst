@@ -1495,21 +1495,21 @@ figures below, with the five exclusions in place.
 unit      line points             branch points
 ========  ======================  ======================
 tn_setup  350 of 350 (100%)       270 of 270 (100%)
-tn_bin    39 of 39 (100%)         71 of 72 (98.6%)
+tn_bin    39 of 39 (100%)         72 of 72 (100%)
 tn_list   146 of 146 (100%)       276 of 276 (100%)
 tn_walk   95 of 95 (100%)         165 of 166 (99.4%)
 tn_rast   122 of 122 (100%)       442 of 442 (100%)
 tn_order  141 of 141 (100%)       270 of 270 (100%)
-tn_tile   181 of 181 (100%)       429 of 430 (99.8%)
+tn_tile   181 of 181 (100%)       431 of 432 (99.8%)
 tn_axi    66 of 66 (100%)         80 of 80 (100%)
 shared    10 of 10 (100%)         24 of 24 (100%)
-block     1150 of 1150 (100%)     2027 of 2030 (99.9%)
+block     1150 of 1150 (100%)     2030 of 2032 (99.9%)
 ========  ======================  ======================
 
-Every one of the 189 test-plan cover points was hit in that run, with
+Every one of the 190 test-plan cover points was hit in that run, with
 ``c_pending_full`` asking for all 64 queued appends. The table below gives
 the points that an earlier full run left unreached, apart from the excluded
-defaults, and the scenes written for them since. The three marked none are
+defaults, and the scenes written for them since. The two marked none are
 unreached in the run above, for the reasons given after the table.
 
 ====================  =====================================  ========================

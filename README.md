@@ -170,12 +170,12 @@ Verification figures:
 |---|---|---|---|
 | line points of the RTL, block | `make coverage` | 90% | 100% (1,150 of 1,150) |
 | branch points of the RTL, block | `make coverage` | 90% | 99.9% (2,030 of 2,032) |
-| cover points of the test plan | `make coverage` | every one | 189 of 189 |
+| cover points of the test plan | `make coverage` | every one | 190 of 190 |
 | proofs at small sizes, bounds in the Verification document | `make formal` | every one | 8 of 8 pass |
 | deliberate test faults | `make mutants` | every one killed, at most two waived | 29 of 30 killed by the test named in their row, M23 proved equivalent by eqy and waived |
 
 The figures are from one run of `.ci/run` (`make ci`) on a clean clone with
-an empty HOME and the default `JOBS` of 8, which passed in 8 minutes 23 s
+an empty HOME and the default `JOBS` of 8, which passed in 7 minutes 53 s
 on the 8-core development machine with nothing else running. Every unit has
 all of its line points covered and at least 99.4% of its branch points.
 The two branch points left unreached cannot be reached from the ports, and
