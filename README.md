@@ -269,9 +269,9 @@ cross between units two or three times in one clock:
 | tn_tile | +219.1 | -364.8 | tile token |
 | tn_axi | +173.6 | +12.5 | `tl_aw_valid` to `ax_tl_aw_ready` |
 
-The tn_bin, tn_axi and tn_tile rows below were laid out under these budgets. Every
-other routed row was laid out under the earlier SDC, which gave every port
-0.30 of the period outside.
+The tn_bin, tn_axi and tn_tile rows below were laid out under these
+budgets. Every other routed row was laid out under the earlier SDC, which
+gave every port 0.30 of the period outside.
 
 tn_setup, tn_list, tn_rast and tn_order (68,000 to 84,000 cells each) are
 laid out hierarchically, through the flow's `BLOCKS`. Their submodules are
@@ -477,9 +477,10 @@ library builds at 3.4 GB.
     long run each such full tile costs about 340 idle clocks in the changes
     after it, less the queue's 128 entries once, whatever tn_tile does with
     these buffers, and a deeper ordered queue would only move them to a
-    later change (Microarchitecture document, Write channel). A wider write path would lift the limit, and so would a third
-    4 KiB buffer with a job order that sends first what the full tile needs.
-    The area rules out both. A ready-mask hold chosen by the queue's depth
+    later change (Microarchitecture document, Write channel). A wider write
+    path would lift the limit, and so would a third 4 KiB buffer with a job
+    order that sends first what the full tile needs. The area rules out
+    both. A ready-mask hold chosen by the queue's depth
     instead of the save's wait was tried and raised the 323 to 437.
   - Between tiles of 136 quads in a render that stores depth, 397 clocks
     (`tile_change_zstore_runs`). Each tile moves 256 depth and 256 color
