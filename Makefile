@@ -266,7 +266,9 @@ PNR_RESULTS  := $(PNR_DIR)/results/asap7/$(PNR_NICKNAME)/base
 PNR_VARS     := WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_CORES) $(if $(PNR_PATH), \
   DESIGN_CONFIG=$(ROOT)/syn/$(PNR_PATH)/config.mk, \
   DESIGN_CONFIG=$(ROOT)/syn/config.mk DESIGN_NAME=$(UNIT) DESIGN_NICKNAME=$(UNIT))
-PNR_FLOW     := $(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile $(PNR_VARS)
+# The flow's own make runs without -k: with it, the flow stops after the
+# floorplan on sub-steps that it makes as side effects of other steps.
+PNR_FLOW     := $(MAKE) -S -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile $(PNR_VARS)
 PNR_ABSTRACT  = $(BUILD)/pnr_$(firstword $(subst /, ,$(1)))/results/asap7/$(subst /,_,$(1))/base/$(notdir $(1))
 pnr_path      = $(filter $(1) %/$(1),$(PNR_TREE))
 
