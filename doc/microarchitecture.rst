@@ -1108,18 +1108,18 @@ deeper queue would let tn_rast go on through C, but release would stay the
 same distance behind, and the clocks would show at a later change, once the
 queue is full. Over a long run of tiles, each full tile after a short one
 therefore costs about 340 idle clocks in the changes after it, less the
-queue's 128 entries once. ``tile_change_zstore_short`` measures 323 at the
+queue's 128 entries once. ``tile_change_zstore_short`` measures 319 at the
 change into C and 177 at the change after it. The tiles' quads do cover
 their write traffic over such a run (1,536 beats in 2,312 quad clocks in
 that scene), but A's depth, A's color and B's depth only leave the buffers
 at the two handovers and at A's token, and C's first layer of quads needs
-all three. A wider write path would lift the limit. So would a third 4 KiB
-buffer, together with a job order that sends first what C needs: with a
-third color buffer, B's save ahead of A's writeback, and with a second depth
-buffer, A's writeback ahead of A's save. The area rules out both. The hold
+all three. A wider write path would lift the limit. So would a third color
+buffer together with a job order that sends B's save ahead of A's
+writeback, because C would then need only A's and B's depth. The area
+rules out both. The hold
 of the ready mask described under Depth handover brings the change into C
 from about 450 idle clocks, where C switches to early tests with a full
-queue of late quads, to 323.
+queue of late quads, to 319.
 
 Color reload
 ^^^^^^^^^^^^
