@@ -3,6 +3,7 @@
 
 import argparse
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -86,7 +87,8 @@ def main():
                 print(f"{label:18} missing: {missing}")
                 failed = True
                 continue
-            passed = (min(figures[key] for key in SLACKS) >= 0
+            # The report rounds to 0.1 ps, so a small violation prints as -0.0.
+            passed = (all(math.copysign(1.0, figures[key]) > 0 for key in SLACKS)
                       and figures["drc_violations"] == 0 and figures["unrouted_nets"] == 0
                       and figures["reset_timed"] == 1 and figures["parasitics"] == 1)
             failed |= not passed
